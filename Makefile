@@ -1,0 +1,36 @@
+# Guiro-IME build, lint and test entry points.
+SHELL := /bin/bash
+TOP := ime_top
+FILES := rtl/ime.f
+BUILD_DIR ?= build
+TEST ?=
+SEED ?=
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab model clean
+
+all: lint elab test
+
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILES)
+	slang --top $(TOP) -f $(FILES) -Wextra --error-limit=50
+
+test:
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(TEST) $(SEED)
+
+elab:
+	mkdir -p $(BUILD_DIR)
+	yosys -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
+
+MODELS := line_order key_switch
+
+model:
+	mkdir -p $(BUILD_DIR)/model
+	for m in $(MODELS); do \
+	  rumur --output $(BUILD_DIR)/model/$$m.c murphi/$$m.m && \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$m $(BUILD_DIR)/model/$$m.c -lpthread && \
+	  $(BUILD_DIR)/model/$$m || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,314 @@
+Guiro-IME interface specification
+=================================
+
+Guiro-IME encrypts every line that a server SoC writes to one DDR5-6400 subchannel and decrypts every line it reads back. It sits between the last-level-cache memory port and the subchannel controller. Caches hold plaintext and DRAM holds only ciphertext. Lines are encrypted with AES-XTS-128 or AES-XTS-256 under one of 512 key IDs, and key ID 0 passes data through unchanged.
+
+This document is what a user or a verifier of the block sees: ports, registers, firmware sequences, data formats, responses, ordering and reset. Sizes are the parameters of ``ime_pkg``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk`` (425 MHz, shared with the subchannel controller), and one synchronous active-low reset, ``i_rst_n``. Every port below is sampled on the rising edge of ``i_clk``.
+
+The subchannel controller and both upstream masters are in the same reset domain and must be reset together with the engine. No transfer crosses a reset.
+
+A reset does the following:
+
+- every request in flight is dropped and no response is sent for it,
+- every key ID except 0 becomes invalid, so firmware must program keys again,
+- all registers return to their reset values and the error log is emptied,
+- the key store is scrubbed to zero, which takes 512 cycles after ``i_rst_n`` is released.
+
+No port accepts a transfer while the logic behind it is in reset or scrubbing. ``AWREADY``, ``WREADY``, ``ARREADY`` of both upstream ports stay low until ``STATUS.SCRUB_DONE`` is set. A request presented in the first cycle after that is accepted normally. The APB port responds during the scrub. KEY_STS.BUSY reads 1 until the scrub ends, but KEY_DATA writes and one key command are accepted during the scrub, and the command waits for it to end. The downstream master presents nothing until a request arrives.
+
+Ports
+-----
+
+Parameters:
+
+============== ===== =========================================================
+Parameter      Value Meaning
+============== ===== =========================================================
+``ADDR_W``     40    byte address width, upstream and downstream
+``UP_ID_W``    8     upstream AXI ID width
+``UP_USER_W``  9     upstream AxUSER width, the key ID is AxUSER[8:0]
+``DS_ID_W``    9     downstream AXI ID width
+``LINE_W``     512   data width of every AXI port, one 64-byte line
+``APB_ADDR_W`` 12    APB address width
+``ENT_W``      128   entropy word width
+============== ===== =========================================================
+
+Upstream ports
+~~~~~~~~~~~~~~
+
+There are two AXI4 slave ports with the same signals, prefixed ``s0_`` (coherent port) and ``s1_`` (I/O port). Inputs carry ``i_`` and outputs ``o_`` in front of the prefix, for example ``i_s0_awvalid`` and ``o_s0_awready``.
+
+============ ========= ========= ================================================
+Signal       Direction Width     Notes
+============ ========= ========= ================================================
+awid         in        UP_ID_W
+awaddr       in        ADDR_W
+awlen        in        8
+awsize       in        3
+awburst      in        2
+awuser       in        UP_USER_W key ID
+awvalid      in        1
+awready      out       1
+wdata        in        LINE_W    byte b of the bus on bits [8b+7:8b]
+wstrb        in        64
+wlast        in        1
+wvalid       in        1
+wready       out       1
+bid          out       UP_ID_W
+bresp        out       2         OKAY or SLVERR
+bvalid       out       1
+bready       in        1
+arid         in        UP_ID_W
+araddr       in        ADDR_W
+arlen        in        8
+arsize       in        3
+arburst      in        2
+aruser       in        UP_USER_W key ID
+arvalid      in        1
+arready      out       1
+rid          out       UP_ID_W
+rdata        out       LINE_W
+rresp        out       2         OKAY or SLVERR
+rlast        out       1
+rvalid       out       1
+rready       in        1
+============ ========= ========= ================================================
+
+AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION are not present. The interconnect must drop them. The AxUSER bits above bit 8 do not exist.
+
+Downstream port
+~~~~~~~~~~~~~~~
+
+One AXI4 master to the subchannel controller, with the same signal names prefixed ``m_`` (``o_m_awvalid``, ``i_m_awready`` and so on) and without AxUSER. Every transfer is one line: AxLEN 0, AxSIZE 6, AxBURST INCR, a 64-byte aligned address, WSTRB all ones and WLAST 1. The ID is ``{kind[1:0], tag[6:0]}`` with kind 0 for a read, 1 for a write and 2 for the fetch or the write of a read-modify-write. At most one request per ID is outstanding, so the controller may return R and B in any order across IDs. The W beat is sent with or after its AW. RRESP or BRESP other than OKAY is an error for the request. ``m_bready`` is high except in reset. ``m_rready`` can drop for two cycles during a key switch and while the tweak of the returned line is still being computed.
+
+APB4 and other ports
+~~~~~~~~~~~~~~~~~~~~
+
+============== ========= ========== ===============================================
+Signal         Direction Width      Notes
+============== ========= ========== ===============================================
+i_psel         in        1
+i_penable      in        1
+i_pwrite       in        1
+i_paddr        in        APB_ADDR_W byte address, bits [1:0] ignored
+i_pwdata       in        32
+i_pstrb        in        4          must be 4'hF on a write
+o_prdata       out       32
+o_pready       out       1          always high, no wait states
+o_pslverr      out       1          see the register table
+i_ent_valid    in        1          entropy word valid
+i_ent_data     in        ENT_W      128 random bits
+o_ent_ready    out       1          the engine takes the word in this cycle
+o_irq          out       1          level, high while an enabled status bit is set
+============== ========= ========== ===============================================
+
+PPROT is not present.
+
+Data format and cryptography
+----------------------------
+
+A line is 64 bytes at a 64-byte aligned address. Its line index is ``addr[39:6]``. Byte b of a line is on data bits [8b+7:8b] of every port.
+
+Each line is one XTS data unit of four 16-byte blocks, as in IEEE Std 1619, clause 5. Block j holds bytes 16j to 16j+15, and byte k of a block is input byte k of the AES state (FIPS-197, section 3.4). The tweak of a line is its line index as a 128-bit little-endian value, so byte 0 of the tweak is ``index[7:0]`` and bytes 5 to 15 are zero. The engine computes ``T0 = AES-Enc(k2, tweak)`` and ``Tj+1 = Tj x alpha`` in GF(2^128) with the little-endian convention of IEEE Std 1619 (shift left by one bit across the 16 bytes, byte 0 lowest, and XOR 0x87 into byte 0 when bit 7 of byte 15 was set). Ciphertext block j is ``AES-Enc(k1, Pj xor Tj) xor Tj``. Key ID 0 stores the plaintext unchanged.
+
+A key ID holds one mode. XTS-128 uses a 128-bit k1 and a 128-bit k2, XTS-256 a 256-bit k1 and a 256-bit k2. Key byte 0 is the first byte of the key as FIPS-197 writes it.
+
+Registers
+---------
+
+All registers are 32 bits wide at 4-byte aligned offsets. A read of an offset not in the table, or a write to an unmapped or read-only offset, returns PSLVERR with read data 0 and has no effect. A write with PSTRB other than 4'hF returns PSLVERR and has no effect. No register ever returns a key bit.
+
+================= ====== ====== ==========================================================
+Register          Offset Access Reset
+================= ====== ====== ==========================================================
+VERSION           0x000  RO     0x0001_0000
+STATUS            0x004  RO     0 until the scrub ends
+IRQ_STATUS        0x008  W1C    0
+IRQ_ENABLE        0x00C  RW     0
+KEY_CMD           0x010  WO     reads 0
+KEY_STS           0x014  RO     0
+KEY_DATA0..15     0x040  WO     reads 0, word i at 0x040 + 4i
+PORT0_ALLOW       0x080  RW     KID_LO 0, KID_HI 511
+PORT0_SHARE       0x084  RW     WEIGHT 1, CAP 4096
+PORT1_ALLOW       0x088  RW     KID_LO 0, KID_HI 511
+PORT1_SHARE       0x08C  RW     WEIGHT 1, CAP 4096
+ERR_STATUS        0x0C0  RO     0
+ERR_ADDR_LO       0x0C4  RO     0
+ERR_ADDR_HI       0x0C8  RO     0
+ERR_INFO          0x0CC  RO     0
+ERR_POP           0x0D0  WO     reads 0
+ECC_CE_COUNT      0x100  RW     0, any write clears
+ECC_UE_COUNT      0x104  RW     0, any write clears
+PORT0_RD_LINES    0x140  RW     0, any write clears
+PORT0_WR_LINES    0x144  RW     0, any write clears
+PORT0_ERR_LINES   0x148  RW     0, any write clears
+PORT1_RD_LINES    0x150  RW     0, any write clears
+PORT1_WR_LINES    0x154  RW     0, any write clears
+PORT1_ERR_LINES   0x158  RW     0, any write clears
+================= ====== ====== ==========================================================
+
+Fields:
+
+=============== ======= ================ ============================================================
+Register        Bits    Field            Meaning
+=============== ======= ================ ============================================================
+STATUS          0       SCRUB_DONE       key store scrub finished, ports open
+STATUS          1       KEY_BUSY         same as KEY_STS.BUSY
+IRQ_STATUS      0       ERR_LOG          an entry was pushed into the error log
+IRQ_STATUS      1       KEY_DONE         a key command ended (done or refused)
+IRQ_STATUS      2       ECC_CE           a key word needed a single-bit correction
+IRQ_STATUS      3       ECC_UE           a key word had an uncorrectable error
+IRQ_STATUS      4       ERR_OVF          an error log entry was lost because the log was full
+IRQ_ENABLE      4:0     same bits        ``o_irq`` is high while (IRQ_STATUS and IRQ_ENABLE) is not zero
+KEY_CMD         1:0     OP               1 PROGRAM, 2 RANDOM, 3 ZEROIZE
+KEY_CMD         4       MODE             0 XTS-128, 1 XTS-256 (ignored by ZEROIZE)
+KEY_CMD         24:16   KID              key ID 1 to 511
+KEY_STS         0       BUSY             a command is running
+KEY_STS         1       SWITCHED         the running or last command has switched the key
+KEY_STS         2       DONE             the last command ended
+KEY_STS         3       ERROR            the last command was refused or cancelled
+KEY_STS         7:4     CODE             1 K1_EQ_K2, 2 WORDS_MISSING, 3 CANCELLED
+KEY_STS         24:16   KID              key ID of the last command
+KEY_DATAi       31:0    WORD             key bytes 4i to 4i+3 of the staged key, byte 4i on bits [7:0]
+PORTn_ALLOW     8:0     KID_LO           lowest key ID the port may use
+PORTn_ALLOW     24:16   KID_HI           highest key ID the port may use
+PORTn_SHARE     3:0     WEIGHT           arbitration weight 1 to 15, a written 0 is stored as 1
+PORTn_SHARE     28:16   CAP              lines admitted per 4,096 cycles, values above 4,096 stored as 4,096, 4,096 means no cap
+ERR_STATUS      4:0     COUNT            entries in the error log, 0 to 16
+ERR_STATUS      15:8    OVERFLOW         entries lost, saturating at 255
+ERR_ADDR_LO     31:0    ADDR             address bits [31:0] of the oldest entry
+ERR_ADDR_HI     7:0     ADDR             address bits [39:32] of the oldest entry
+ERR_INFO        8:0     KID              key ID of the failed request
+ERR_INFO        12      PORT             0 coherent, 1 I/O
+ERR_INFO        13      WRITE            0 read, 1 write
+ERR_INFO        19:16   CAUSE            see the error table
+ERR_INFO        31      VALID            the log is not empty
+ERR_POP         any     any              a write removes the oldest entry, no effect when empty
+ECC_CE_COUNT    31:0    COUNT            corrected key words read, saturating
+ECC_UE_COUNT    31:0    COUNT            uncorrectable key words read, saturating
+PORTn_RD_LINES  31:0    COUNT            read lines admitted from the port, wrapping
+PORTn_WR_LINES  31:0    COUNT            write lines admitted from the port, wrapping
+PORTn_ERR_LINES 31:0    COUNT            error log entries of the port, lost ones included and STRAY excluded, wrapping
+=============== ======= ================ ============================================================
+
+ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
+
+KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while KEY_STS.BUSY is set returns PSLVERR and is ignored.
+
+A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command is busy. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy: it is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
+
+Key commands
+------------
+
+A command that is taken sets KEY_STS.BUSY and clears SWITCHED, DONE, ERROR and CODE. Then:
+
+- PROGRAM checks that every KEY_DATA word its mode uses has been written since the last clear (else CODE WORDS_MISSING) and that k1 differs from k2 (else CODE K1_EQ_K2). A refused command ends at once with ERROR set, and nothing changes.
+- RANDOM takes two entropy words for XTS-128 (k1, then k2) or four for XTS-256 (k1 bits [127:0], k1 bits [255:128], k2 bits [127:0], k2 bits [255:128]). Each word is taken in a cycle where ``i_ent_valid`` and ``o_ent_ready`` are both high. Bit i of the word is bit i of that key part, so key byte 0 is bits [7:0]. A key with k1 equal to k2 is refused as above. The key bits are never visible in any register.
+- ZEROIZE needs no data. The key ID becomes invalid.
+
+A command that is not refused then switches the key. From the switch on, every request handshaken for that key ID uses the new key (or fails as an invalid key ID after a zeroize), and KEY_STS.SWITCHED is set. Every request handshaken before the switch finishes with the old key. When all of them have done their last key access, BUSY is cleared and DONE is set, and IRQ_STATUS.KEY_DONE is set. The next command can be written only then. While a command runs, requests of every key ID keep flowing. The switch itself holds AWREADY and ARREADY low on both ports and pauses the pipelines for at most two cycles.
+
+Firmware sequences
+------------------
+
+The tests and the C header ``sw/ime_regs.h`` implement these sequences by name.
+
+===================================================== =============================================================================
+Sequence                                              Register steps
+===================================================== =============================================================================
+``ime_key_program(kid, mode, k1, k2)``                write KEY_DATA words (0..3 and 8..11 for XTS-128, 0..15 for XTS-256), write KEY_CMD {OP 1, MODE, KID}, poll KEY_STS until BUSY is clear, return CODE
+``ime_key_random(kid, mode)``                         write KEY_CMD {OP 2, MODE, KID}, poll KEY_STS until BUSY is clear, return CODE
+``ime_key_zeroize(kid)``                              write KEY_CMD {OP 3, KID}, poll KEY_STS until BUSY is clear, return CODE
+``ime_port_allow(port, kid_lo, kid_hi)``              write PORTn_ALLOW
+``ime_port_share(port, weight, cap_lines_per_4k)``    write PORTn_SHARE
+``ime_err_pop()``                                     read ERR_INFO, and if VALID read ERR_ADDR_LO and ERR_ADDR_HI, then write ERR_POP; return address, kid, port, direction and cause
+===================================================== =============================================================================
+
+Requests
+--------
+
+Coherent port
+~~~~~~~~~~~~~
+
+The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned address and, for a write, WSTRB all ones. Any other request fails with cause UNSUPPORTED.
+
+I/O port
+~~~~~~~~
+
+The I/O port takes INCR bursts with AxSIZE 6 and up to 256 bytes of payload at any alignment. Beat i of a burst covers line ``(addr >> 6) + i``. The burst length is limited in beats: AxLEN + 1 must be at most 4, or 5 when ``addr[5:0]`` is not zero. A burst must not cross a 4 KB boundary. FIXED and WRAP bursts, AxSIZE other than 6, longer bursts and bursts crossing 4 KB fail with cause UNSUPPORTED.
+
+Each write beat is one line operation with its byte mask:
+
+- WSTRB all ones writes the line,
+- WSTRB all zeros leaves the line untouched and succeeds,
+- any other WSTRB needs a read-modify-write, which this release does not have, so that line fails with cause UNSUPPORTED and is not written.
+
+A read beat always carries the whole line, including the bytes of an unaligned head beat below the start address.
+
+Key ID checks
+~~~~~~~~~~~~~
+
+The key ID is AxUSER[8:0]. It is checked once, at the AR or AW handshake, against the port's ALLOW range (KID_LO to KID_HI inclusive, key ID 0 included) and against the key ID's valid flag. Key ID 0 is always valid. The valid flag, the mode and the key that apply are fixed at that handshake for every line of the request.
+
+Responses and errors
+--------------------
+
+Every beat of a failed read returns RRESP SLVERR with zero data. A write burst returns one B, which is SLVERR if any of its lines failed. The lines of a burst that did not fail are read or written normally. A request that fails before it is issued never reaches the controller. Each failed line pushes one entry into the error log with the address of its line. A request that fails at its handshake pushes one entry, with the address of its first line (the start address with bits [5:0] cleared).
+
+=================== ===== ============================================== =====================
+Cause               Code  Raised when                                    Reaches the controller
+=================== ===== ============================================== =====================
+KID_INVALID         1     the key ID has no valid key at the handshake   no
+KID_RANGE           2     the key ID is outside the port's ALLOW range   no
+KEY_UE              3     a key word of the line had a double-bit error  no, unless the error was found after the read was issued
+DS_RD               4     the controller returned an error for a read    yes
+DS_WR               5     the controller returned an error for a write   yes
+RMW_FETCH           6     reserved for the read-modify-write fetch       
+UNSUPPORTED         7     see the port rules above                       no
+STRAY               8     a downstream R or B arrived with no request    not applicable
+=================== ===== ============================================== =====================
+
+When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0 and key ID 0. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
+
+Single-bit errors in key words are corrected and counted in ECC_CE_COUNT. The key store is never written back by hardware.
+
+Ordering
+--------
+
+Per port, R beats and B responses of one AXI ID are returned in the order of their requests' handshakes. Requests with different IDs never wait for each other, and R beats of bursts with different IDs may interleave. A failed request keeps its place in its ID's order.
+
+The following rules apply where requests meet on one line:
+
+- Two requests on the same channel of the same port reach the controller in handshake order.
+- Between the read and the write channel, and between the two ports, the order of two requests to one line is free until the earlier one's response has left the engine. A write's B is sent only after the controller's B, so a master that needs a read to see its write waits for B.
+- A read handshaken after the B of a write to its line was received returns that write or a later one.
+- A read that overlaps writes to its line (handshaken before their B, with its last R beat after their AW handshake) returns exactly one of: the line as it was before those writes, or the line as written by one of them. It never returns a mix of two.
+- A read and a write of one line admitted in the same cycle are ordered write first. Since admission is not visible at the ports, this is a case of the rule above.
+- Several reads of one line may be in flight to the controller together. A write is sent to the controller only when no older operation on its line is in flight.
+
+Key switch window:
+
+- a request handshaken after software has seen KEY_STS.SWITCHED for a command uses the new key,
+- a request whose response left the engine before the KEY_CMD write uses the old key,
+- a request in between may use either, and uses one key for all its lines and all its key accesses.
+
+A line read with key k returns what was last written to it with key k. A line written with one key and read with another returns the decryption of the stored ciphertext under the reading key, which is not the plaintext.
+
+Performance
+-----------
+
+These are the targets of the block, measured by the tests named in the README.
+
+- One read line and one write line per cycle can be admitted. Sustained throughput is at least 0.95 line per cycle for an all-read and for an all-full-line-write stream, over 20,000 cycles, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency without backpressure.
+- Added read latency, from the controller's R handshake to the upstream RVALID, is at most 26 cycles for XTS-128 and 34 for XTS-256 when the engine is idle. Added write latency, from the upstream W handshake to the downstream WVALID, is held to the same figures. Key ID 0 has the XTS-128 latency.
+- A key command stalls other key IDs for at most 4 cycles.
+
+Sharing between ports
+---------------------
+
+The two ports share admission by weighted deficit round-robin with the PORTn_SHARE weights, one unit per line. A port's admissions are also capped at CAP lines per 4,096 cycles by a token bucket that holds at most 16 lines and is empty after reset. Every line costs one token and one unit of deficit, including lines that fail or have an empty byte mask. A CAP of 0 stops the port. The tracker has 128 read, 96 write and 16 read-modify-write entries. A port may hold at most its weighted share of the read entries (128 x WEIGHTp / (WEIGHT0 + WEIGHT1)) at any time, and 8 read entries are always kept for each port. A read entry is held from admission until the last R beat has left, so a master that stalls RREADY holds only its own share. Write entries are freed at the controller's B. A port may take more than its share of the write entries while the other port has no write waiting.
