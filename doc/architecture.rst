@@ -1,0 +1,305 @@
+Guiro-IME microarchitecture
+===========================
+
+Guiro-IME runs on one clock (``i_clk``, 425 MHz, the subchannel controller's clock) with one synchronous active-low reset. Every datapath carries one 64-byte line as one 512-bit beat per cycle, which is 27.2 GB/s in each direction against the 25.6 GB/s of a DDR5-6400 subchannel. Requests arrive on two AXI4 slave ports, are cut into line operations, and are admitted into a tracker at a rate of at most one read line and one write line per cycle. They leave on one AXI4 master to the controller. The registers sit on an APB4 slave in the same clock domain, and random keys are drawn from a 128-bit valid/ready entropy port.
+
+All sizes follow from that rate and live as parameters in ``ime_pkg``. We have four 128-bit AES lanes per direction, so a line goes through in one pass, and enough read tags to cover a controller round trip of about 100 cycles at line rate. There is one build.
+
+.. code-block:: text
+
+      s0 coherent AXI4          s1 I/O AXI4                  APB4    entropy
+           |                        |                          |        |
+     +-----v------+           +-----v------+              +----v----+   |
+     | ime_intake |           | ime_intake |              | ime_csr |   |
+     +-----+------+           +-----+------+              +----+----+   |
+           | line ops               | line ops                 |        |
+        +--v------------------------v--+                  +----v--------v-+
+        |        ime_regulator         |                  |  ime_key_unit |
+        +---------------+--------------+                  +-------+-------+
+                        | one read + one write line per cycle     |
+           +------------v------------+                    +-------v-------+
+           | ime_tracker             |<------------------>| ime_key_store |
+           |   tag pools             |  epoch, counts     | 4 SECDED banks|
+           |   ime_hazard_cam        |                    | shadow, epoch |
+           +--+---------+---------+--+                    +-------+-------+
+              |         |         |                               |
+              |   +-----v---------v------+                        |
+              |   |   ime_tweak_engine   |<-----------------------+ R-K2, W-K2
+              |   | read pipe, write pipe|                        |
+              |   +-----+----------+-----+                        |
+              |         | T0       | T0                           |
+              |         |  +-------+----------------+-------------+
+              |         |  | R-K1D |                | W-K1
+              |   +-----v--v---+ +-v----------------v-+
+              |   | read lanes | | write lanes        |
+              |   | RTB, RDB   | | WDB, WTB, output   |
+              |   | 4 x inverse| | 4 x encrypt        |
+              |   +-----^------+ +-------+------------+
+              | AR      | R              | AW, W
+           +--v---------+----------------v--+
+           |          ime_ds_port           |
+           +---------------+----------------+
+                           |  AXI4 master, ID = {kind, tag}
+                  subchannel controller
+
+Units
+-----
+
+============================ ================================ =====================================================================
+Unit                         Module                           Owns
+============================ ================================ =====================================================================
+Port intake, two instances   ime_intake                       AXI slave channels, request checks, burst split into line ops, W join, key flags and epoch latched at the handshake, per-ID R and B order, B merge
+Share regulator              ime_regulator                    read and write admission picks, weighted deficit round-robin, token buckets, tracker quotas
+Tracker                      ime_tracker, ime_tag_pool        tag pools, per-tag state, AR issue, completion routing
+Line-hazard CAM              ime_hazard_cam                   one entry per busy line, read counts, write flags, wait lists, wake-ups
+Key store                    ime_key_store                    four SECDED key banks, valid and mode flags, global epoch bit, two in-flight counters, retiring-key shadow, scrub
+Key unit                     ime_key_unit, ime_key_expander   KEY_DATA staging, command sequencing, entropy draw, forward key expansion, switch request
+Tweak engine                 ime_tweak_engine                 read-side and write-side AES encrypt pipes, GF(2^128) doubling
+Write lanes                  ime_write_lanes                  WDB, WTB, lane entry scheduler, four encrypt lanes with one shared key schedule, write output buffer and its credits
+Read lanes                   ime_read_lanes, ime_read_pipe    RTB, four inverse lanes with one shared reverse key schedule, RDB and its read arbiter
+RMW engine                   not built                        merge buffer, fetch, merge and re-encrypt
+Downstream port              ime_ds_port                      AXI master, AR and AW/W issue, R and B decode by ID, stray responses
+CSR block                    ime_csr                          registers, error log FIFO, interrupts, per-port counters
+============================ ================================ =====================================================================
+
+Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, ``ime_fifo``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
+
+Tags
+----
+
+A line op holds a tag from admission until the engine is done with it. There are 128 read tags, 96 write tags and 16 RMW tags. The downstream ID is ``{kind, tag}`` (kind 0 read, 1 write, 2 RMW), so the controller sees at most one request per ID and can return R and B in any order. The CAM links its wait lists through one 8-bit tag space in which read tag t is t, write tag t is 128 + t and RMW tag t is 224 + t.
+
+Each port also has 128 B slots. A write burst takes one slot at its AW handshake, the slot collects the results of the burst's lines, and B leaves from the slot in per-ID order. This keeps upstream B backpressure away from the write tags.
+
+Read path
+---------
+
+1. The intake takes the AR, checks the request and the key ID against the port's ALLOW range, and latches the key's valid flag, mode and the global epoch. The burst is split into line ops (at most five on the I/O port), and its line count is added to the in-flight counter of that epoch.
+2. The regulator admits at most one read line per cycle. The line takes a read tag and enters the CAM. A request that already failed at its handshake still takes a tag, so that its SLVERR keeps its place in the ID order, but it takes no CAM entry and never reaches the controller.
+3. The read tweak pipe looks up k2 in bank R-K2, encrypts the line index, and writes T0 into the RTB at the tag.
+4. The tracker sends the AR once the CAM has granted the line and its tweak has entered the pipe. An R beat that arrives before its tweak is done is held, for at most the tweak pipe latency.
+5. On the controller's R beat the tag gives the key ID, bank R-K1D gives the decryption start words and the RTB gives T0. The doubling forms T1 to T3, the four inverse lanes decrypt, and the result goes to the RDB at the tag. This R beat is the read's completion for the CAM.
+6. Each intake asks for its lines in per-ID order. One round-robin arbiter owns the RDB read port for both intakes, because the controller delivers at most one line per cycle. An idle engine bypasses the RDB write and read. The tag is freed after the line's last upstream R beat.
+
+Write path
+----------
+
+1. The intake takes the AW, checks it and latches the key flags and epoch as for a read. W beats are joined into line ops with a 64-bit byte mask.
+2. The regulator admits at most one write line per cycle. The line takes a write tag, its plaintext goes into the WDB, and it enters the CAM.
+3. The write tweak pipe looks up k2 in bank W-K2 and writes T0 into the WTB.
+4. The lane entry scheduler starts one line per cycle whose tweak is done, whose CAM grant has arrived and for which an output credit is free. It starts the WDB, WTB and W-K1 reads two cycles ahead, so key, data and tweak meet at the first round. A fresh write in an idle engine takes T0 straight from the tweak pipe.
+5. Four encrypt lanes produce the ciphertext, which is XORed with the tweaks and goes into the write output buffer. The downstream port sends the AW and the W beat, never the W before its AW.
+6. The controller's B completes the write for the CAM and frees the tag. The result goes to the burst's B slot.
+
+On the I/O port a full mask is a write and an empty mask is a no-op that succeeds. A partial mask needs a read-modify-write.
+
+Read-modify-write
+-----------------
+
+The RMW engine is planned and not built yet. Until it exists a partial-mask line fails with cause UNSUPPORTED, nothing is written for that line, and the burst's other lines are written.
+
+The planned engine takes an RMW tag and holds the line in the CAM as a write from admission to the controller's B. Its tweak is computed once, on the write side, and serves both the fetch decrypt and the re-encrypt. The fetch shares the AR channel with reads in round-robin and goes through the read lanes. The lane output is merged into the merge buffer (bytes whose mask bit is clear take the fetched data), and the merged line asks the lane entry scheduler for a slot like any write. A fetch error or an uncorrectable key word aborts it with nothing written. Its key reads are W-K2, R-K1D and W-K1, and W-K1 is the last one for the epoch counter.
+
+Line ordering
+-------------
+
+Admission order is the order that counts. On one port and channel it equals the handshake order. A read and a write admitted in the same cycle are ordered write first. AXI gives no order between the read and write channels or between ports, so the interface leaves the order of two requests to one line open until the earlier response has left.
+
+The CAM holds one entry per line that has ops in the engine. An entry keeps the line index, the number of reads in flight, a write-in-flight flag, and the head and tail of a wait list linked through the tags.
+
+- A read is granted at once when its line has no write in flight and nothing waiting. Several reads of one line can be in flight together.
+- A write is granted only when nothing is in flight on its line and nothing waits.
+- Anything else joins the tail of the wait list.
+- A read completes at its controller R beat and a write at its controller B. Completion is indexed by the tag, which holds the entry index, so it never searches.
+- When the head can go, it is woken. Reads that follow a woken read wake behind it, one per cycle. A write at the head waits until no read is in flight.
+- An entry with nothing in flight and an empty list is freed.
+
+An op that fails after admission (an uncorrectable k2 word found by the tweak pipe) keeps its tag and its place in the list. When its turn comes, the CAM completes it without a request. Its tag is freed only after that and, for a read, after its SLVERR beat has left. If the failure is found after the CAM granted the op but before the request was sent, the failure itself is the op's CAM completion. Freeing the tag any earlier would leave a stale tag in the list, which the next holder of that tag would then receive as its wake-up.
+
+A lookup against 240 entries followed by the entry update does not fit in one 2.35 ns cycle. The CAM therefore has a lookup register, a compare stage and an update stage, and each new lookup is also compared against the two ops in the update stage. Two wake slots pop list heads. The CAM result is needed only at AR issue or lane entry, several cycles later, so no latency budget moves.
+
+Key updates
+-----------
+
+One global epoch bit orders key updates for all 512 key IDs. Every line op is counted in the in-flight counter of the epoch it latched at its AXI handshake, from that handshake until its last key read (R-K1D for a read, W-K1 for a write) or its failure. Two counters exist, one for the current epoch and one for the retiring epoch. They are 10 bits wide, which covers every tag plus every line that can wait in the two intakes.
+
+A key command (PROGRAM, RANDOM or ZEROIZE) first prepares its words. PROGRAM checks KEY_DATA and refuses k1 equal to k2, RANDOM draws two or four entropy words, and the expander computes the decryption start words. The switch then takes two cycles.
+
+- In cycle S the key store reads kid K's four bank words into the retiring-key shadow.
+- In cycle S+1 it writes the new words into all four banks, sets K's valid flag and mode, and flips the epoch.
+- In S and S+1 both intakes hold AWREADY and ARREADY low and every bank lookup pauses. ``o_bank_stall`` is registered and high in exactly those two cycles. The banks are single-port, and S reads them while S+1 writes them.
+
+A lookup of kid K whose op epoch differs from the current epoch takes its words from the shadow while the shadow is live. Every other lookup reads the bank. An op handshaken before S therefore uses the old key for every key read of every line, and an op handshaken after S+1 uses the new one.
+
+The command is done when the retiring counter reaches zero. The shadow is then cleared and KEY_STS.BUSY drops. This waits for the old ops of every key ID, not only K, which is conservative but bounded. A second command is accepted only after done, because the epoch is a single bit and a second flip would make the oldest ops look current.
+
+ZEROIZE switches K to zero words with its valid flag clear. Requests handshaken afterwards fail as KID_INVALID, and requests handshaken before it finish with the old key from the shadow. A ZEROIZE written while a RANDOM command still waits for entropy cancels it. The partial key is cleared, CANCELLED is reported, and the zeroize runs. Any other KEY_CMD write and every KEY_DATA write while a command is busy get PSLVERR and are ignored. A PROGRAM is refused unless every KEY_DATA word its mode uses has been written since the last clear, and KEY_DATA is cleared after every command.
+
+Key store
+---------
+
+A bank word holds 256 key bits as four SECDED (72,64) code words, 288 bits in all. Each bank is 512 deep, single-port, and read at one point of the pipeline.
+
+====== ========== =========================== ==============================
+Bank   Copy       Holds                       Read at
+====== ========== =========================== ==============================
+R-K2   read side  k2                          read admission, for the tweak
+R-K1D  read side  k1 decryption start words   controller R beat
+W-K2   write side k2                          write admission, for the tweak
+W-K1   write side k1                          lane entry
+====== ========== =========================== ==============================
+
+A lookup returns its words two cycles after the request. A single-bit error is corrected and counted. A double-bit error fails only the line that read it, with SLVERR and an error log entry. Hardware never writes a word back, because every bank port is busy every cycle at line rate. The shadow keeps the uncorrectable flags of the words it copied, so an old op that meets a bad old word still fails.
+
+After reset the key store writes zero with valid check bits into all 512 words of every bank, which takes 512 cycles. Until then every valid flag is clear, STATUS.SCRUB_DONE is low and both intakes hold their ready signals low.
+
+AES pipelines
+-------------
+
+The AES arithmetic follows Lin, Yeh and Yang, introduction to Rijndael, with the 128-bit block only. We compute the S-box inverse in the composite field GF((2^4)^2) and fold the basis changes into the affine maps.
+
+- The tweak pipes and the write lanes run one round per stage, 14 stages, with the key schedule computed beside the data. The four write lanes share one schedule, because the four blocks of a line always use the same key and enter together.
+- The read lanes run each inverse round in two stages, 28 stages in all, with a reverse key schedule from the decryption start words shared by the four lanes.
+- XTS-128 lines leave at an early tap (stage 10, or 20 in the inverse pipe) when that tap is free in their exit cycle, and otherwise ride to the last stage. Each pipe has exactly one output per cycle and never stalls. Lines may leave out of order, which is safe because every consumer is indexed by tag and the CAM never has two ops of one line in the lanes.
+- The tweak pipe's last stage has no MixColumn, so it also does the GF(2^128) doubling and hands T0 to T3 on. P xor K0 is formed in the read-ahead cycle before lane entry, so the first lane stage holds only a round.
+- Key ID 0 is bypass. Its lines flow through the same pipes with the rounds disabled and take the XTS-128 timing.
+
+Latency budget
+--------------
+
+These are budgets in cycles for an idle engine. A unit that needs another cycle must win it back elsewhere on the same path.
+
+Write path, from the upstream W beat to the downstream W beat:
+
+========================================== ======= =======
+Segment                                    XTS-128 XTS-256
+========================================== ======= =======
+intake                                     1       1
+admission pick and bank address            1       1
+bank read and SECDED                       2       2
+tweak pipe, last stage also doubles        10      14
+encrypt lanes                              10      14
+output                                     1       1
+total                                      25      33
+target                                     26      34
+========================================== ======= =======
+
+Read path, from the downstream R beat to the upstream R beat:
+
+========================================== ======= =======
+Segment                                    XTS-128 XTS-256
+========================================== ======= =======
+R capture and tag lookup                   1       1
+bank and RTB read                          1       1
+SECDED and doubling                        1       1
+inverse lanes                              20      28
+tweak XOR and RDB bypass                   1       1
+R output                                   1       1
+total                                      25      33
+target                                     26      34
+========================================== ======= =======
+
+Write throughput has less margin than read. A loaded write holds its tag for about 98 cycles (pipes, WTB, the 60-cycle controller and B), and 96 tags then give about 0.98 line per cycle. Three more cycles on that loop would miss the 0.95 target, so a cycle lost there counts as a failed budget.
+
+RAMs
+----
+
+Every RAM sits behind one of the two wrappers. An array over 4,096 bits maps to ASAP7 macros, and a smaller one stays in flops.
+
+=================================== ============= ===== ===========================================
+RAM                                 Depth x width Ports Macros
+=================================== ============= ===== ===========================================
+Key banks R-K2, R-K1D, W-K2, W-K1   512 x 288     1RW   2 fakeram7_256x256 and 2 fakeram7_256x32 each
+RTB (read lanes)                    128 x 128     1R1W  2 fakeregfile_128x64
+RDB (read lanes)                    128 x 512     1R1W  8 fakeregfile_128x64
+WDB (write lanes)                   96 x 512      1R1W  8 fakeregfile_128x64
+WTB (write lanes)                   96 x 128      1R1W  2 fakeregfile_128x64
+=================================== ============= ===== ===========================================
+
+The write output buffer (20 lines), the error log (16 entries), the small per-tag tables and the planned RMW merge buffer (16 x 576) stay in flops.
+
+Share regulator
+---------------
+
+- Each admission point runs weighted deficit round-robin between the ports with the PORTn_SHARE weights. A line costs one unit, and a port that is not eligible loses its turn and its remaining credit.
+- Each port has a token bucket of CAP lines per 4,096 cycles. CAP is added every cycle to a 12-bit fraction, so no divide is needed. Both admission points draw on the same bucket, and a CAP of 4,096 means no cap.
+- The read-tag quota applies at all times. Port p is not admitted for a read while held_rd[p] x (w0 + w1) >= 128 x w_p. The left side is a running register stepped by w0 + w1 on each allocation and free, so the admission cycle holds only a compare.
+- Each port keeps 8 read tags that the other port cannot take, because read tags are held until the upstream R beat and a master that holds RREADY low must not starve the other port.
+- Write and RMW quotas apply only while the other port has a line waiting at that admission point. One port alone can then fill the write pool, which the single-port write throughput target needs. Write tags are freed at the controller's B, so they need no reserve.
+
+Flow control
+------------
+
+- Each intake holds its ready signals low when its queues are full, in reset, during the scrub and in the two switch cycles.
+- Admission skips a port whose tag pool, quota or tokens are exhausted, so the other port keeps flowing.
+- Downstream AR or AW backpressure fills the issue queue and then the write output buffer. Output credits then stop lane entry, and tags run out, which stops admission. The lanes themselves never stall.
+- The engine drops ``m_rready`` only in the two switch cycles and while an R beat waits for its tweak. ``m_bready`` is always high.
+- Upstream R backpressure holds data in the RDB until the port's read tags run out. Upstream B backpressure holds only B slots. A read completes for the CAM when the controller returns it, so an upstream stall never delays a write to the same line.
+
+Errors
+------
+
+A failed line gets SLVERR on its R beats or in its burst's B, and it never reaches the controller when the failure is found before issue. It pushes {address, key ID, port, direction, cause} into the 16-entry error log, which counts the entries it loses. A failed read returns zero data. The other lines of an I/O burst are read or written normally.
+
+Causes found at the handshake (UNSUPPORTED, KID_RANGE, KID_INVALID, first one wins) fail the whole request without a CAM entry. A KEY_UE on a k2 word is found before issue, and the op is handled in the CAM as described under line ordering. A KEY_UE on the R-K1D word of a read is found after the controller returned the line, so the read already completed in the CAM and only its response changes. A KEY_UE on W-K1 is found at lane entry, before the AW.
+
+Reset
+-----
+
+There is one clock domain, and the controller and both upstream masters are reset together with the engine, so no transfer crosses a reset. A reset clears all control state, drops every request in flight and clears every key valid flag, and then the scrub runs. As a defence, a downstream R or B whose ID has no request outstanding is accepted, dropped and logged as STRAY. Firmware must program its keys again after a reset.
+
+Protocol models
+---------------
+
+The line ordering and the key switch were model-checked in Murphi with rumur before their RTL was written. ``make model`` runs both, outside CI. Each model is message-level and atomic per step. Steps interleave in every order, which covers every relative timing of the real pipeline but not its exact cycles.
+
+``line_order.m`` follows line ops from admission through the CAM, the controller and the upstream response. It checks the following:
+
+- no two ops of one line are sent out of admission order, except two reads,
+- no read is sent while an older write of its line is in flight or waiting,
+- a write is sent only when nothing is in flight on its line and nothing older waits,
+- every read returns the last successful write admitted before it,
+- the CAM counts and wait lists match the ops, and no stale tag is completed or woken,
+- every op completes exactly once, there is no deadlock, and from every state all ops can complete.
+
+``key_switch.m`` follows requests from their handshake through every key read of every line, against PROGRAM, RANDOM and ZEROIZE commands and an entropy source that can stop for good. It checks the following:
+
+- every key read of a request returns the one key that applied at its handshake,
+- no op of an old epoch reads after the shadow is cleared,
+- the two counters match the live lines, and no switch starts while the previous one drains,
+- from every state the running command can complete and every request can complete.
+
+================ ================================================================================= ========= ==========
+Model            Size                                                                              States    CPU time
+================ ================================================================================= ========= ==========
+``line_order.m`` 2 lines, 2 read and 2 write tags, 2 CAM entries, 4 line values                    953,757   about 2 min
+``key_switch.m`` 2 key IDs, 3 requests of 1 or 2 lines, 2 key reads per line, 4 key values         2,299,336 about 2 min
+================ ================================================================================= ========= ==========
+
+Both models found no error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. With a third read tag the line-order model had passed 6.4 million states after 12 CPU minutes without finishing, so it stays at two read tags.
+
+The models leave out the following:
+
+- Port identity. The CAM sees only the two admission points, so the line-order model has one read and one write admission per step from either port.
+- The CAM's pipeline (lookup, compare and update stages, forwarding, the two wake slots). The CAM testbench covers it cycle by cycle.
+- The RMW engine, which is not built. An RMW would be a write-type CAM op with three key reads.
+- KEY_DATA staging, the k1 equal to k2 check and the WORDS_MISSING check. Directed tests cover them.
+- Key ID 0, the ALLOW range check and reset.
+- The real bank timing. In the model S and S+1 are atomic steps, and a variant without the handshake block and lookup pause also passed (2,299,336 states). The stall is there for the single-port banks and the registered flags, not for the protocol.
+
+Writing the models forced a few decisions, and the design follows them:
+
+- A line that fails after the CAM granted it but before its request was sent completes in the CAM at its failure, without waiting for a wake-up.
+- A failed op at the head of a list wakes under the normal condition for its kind, so a failed write waits for the reads in flight.
+- A failed read's SLVERR may leave before its CAM completion. The tag is freed after both.
+- A read ordered after a failed write returns the last write before it that succeeded.
+- A request that fails at its handshake is not counted in an epoch counter. A k2 failure closes the line at once, and a k1 failure counts as the last key read.
+- k2 reads follow line order within a request (lines are admitted in order), while k1 reads may come in any order.
+
+With a review fix undone, each model fails in a few steps. The cases below are the traces in short, with the tests that cover them.
+
+- Failed op freed at once. W1 and W2 to line L are admitted and W2 waits. W1 fails after its grant and completes. W2 fails and frees its tag. L's next wake-up finds a head tag that is not waiting. (CAM testbench: ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``.)
+- Key flags latched per line instead of per request. A one-line request for kid K is handshaken, kid K is reprogrammed, and the line is admitted after the switch. It reads the new key although the request preceded the command. (Top-level test not written yet.)
+- Second command before done. A request is handshaken after one switch, two more switches follow before it reads its key, and the single epoch bit makes it look current. It reads the newest key. (Key store testbench ``ku_refuse`` and top-level test ``key_data_busy`` check that a command written while busy is refused.)
+- No cancel on ZEROIZE. A RANDOM command waits for entropy, the source stops, and no command can ever run again. (Top-level test ``key_data_busy``, key store testbench ``ku_cancel``.)
+- Done without draining. The command ends right after S+1 and clears the shadow. An op of kid K handshaken before the switch then makes a key read with no shadow to serve it. (Key store testbench ``ks_traffic``.)

@@ -1,0 +1,303 @@
+-- SIZES
+
+const
+  KIDS: 2;
+  OPS: 3;
+  MAX_LINES: 2;
+  KEYS: 4;          -- key values 1..KEYS, 0 is the zero key
+
+type
+  kid_t: scalarset(KIDS);
+  op_id_t: 0..OPS-1;
+  line_idx_t: 0..MAX_LINES-1;
+  line_count_t: 1..MAX_LINES;
+  key_t: 0..KEYS;
+  epoch_t: 0..1;
+  count_t: 0..OPS*MAX_LINES;
+
+  -- Each line reads k2 at admission and k1 later (lane entry or controller R beat)
+  line_phase_t: enum { NEEDS_K2, NEEDS_K1, LINE_DONE };
+
+  cmd_state_t: enum {
+    CMD_IDLE,
+    CMD_ENTROPY,   -- random key waits for entropy words
+    CMD_READY,     -- words prepared
+    CMD_S,         -- shadow copied, bank write next
+    CMD_DRAIN      -- waits for the retiring count
+  };
+
+  op_t: record
+    live: boolean;
+    kid: kid_t;
+    epoch: epoch_t;
+    key: key_t;                                -- the one key all its reads must see
+    phase: array [line_idx_t] of line_phase_t; -- undefined past the last line
+  end;
+
+var
+  op: array [op_id_t] of op_t;
+  bank: array [kid_t] of key_t;
+  valid: array [kid_t] of boolean;
+  epoch: epoch_t;
+  in_flight: array [epoch_t] of count_t;
+  shadow_live: boolean;
+  shadow_kid: kid_t;
+  shadow_key: key_t;
+  cmd_state: cmd_state_t;
+  cmd_kid: kid_t;
+  cmd_key: key_t;
+  entropy_dead: boolean;
+
+-- HELPERS
+
+-- S and S+1 are single steps here, so the stall covers the state between them.
+function switching(): boolean;
+begin
+  return cmd_state = CMD_S;
+end;
+
+function retiring(): epoch_t;
+begin
+  return 1 - epoch;
+end;
+
+function key_in_use(v: key_t): boolean;
+begin
+  if exists k: kid_t do bank[k] = v end then
+    return true;
+  end;
+  if shadow_live & shadow_key = v then
+    return true;
+  end;
+  if !isundefined(cmd_key) & cmd_key = v then
+    return true;
+  end;
+  return exists o: op_id_t do op[o].live & op[o].key = v end;
+end;
+
+function fresh_key(): key_t;
+begin
+  for v: key_t do
+    if v != 0 & !key_in_use(v) then
+      return v;
+    end;
+  end;
+  error "key space exhausted";
+end;
+
+function free_op(): op_id_t;
+begin
+  for o: op_id_t do
+    if !op[o].live then
+      return o;
+    end;
+  end;
+  error "no free op slot";
+end;
+
+procedure retire_line(o: op_id_t; i: line_idx_t);
+begin
+  assert in_flight[op[o].epoch] > 0 "in-flight count underflow";
+  in_flight[op[o].epoch] := in_flight[op[o].epoch] - 1;
+  op[o].phase[i] := LINE_DONE;
+
+  if forall j: line_idx_t do isundefined(op[o].phase[j]) | op[o].phase[j] = LINE_DONE end then
+    undefine op[o];
+    op[o].live := false;
+  end;
+end;
+
+-- RULES
+
+startstate
+begin
+  for o: op_id_t do
+    undefine op[o];
+    op[o].live := false;
+  end;
+  for k: kid_t do
+    bank[k] := 0;
+    valid[k] := false;
+  end;
+  epoch := 0;
+  in_flight[0] := 0;
+  in_flight[1] := 0;
+  shadow_live := false;
+  undefine shadow_kid;
+  undefine shadow_key;
+  cmd_state := CMD_IDLE;
+  undefine cmd_kid;
+  undefine cmd_key;
+  entropy_dead := false;
+end;
+
+-- AR or AW handshake. Valid flag, epoch and key are latched once for every line.
+ruleset k: kid_t; lines: line_count_t do
+  rule "handshake"
+    !switching() & valid[k] & exists o: op_id_t do !op[o].live end
+  ==>
+  var o: op_id_t;
+  begin
+    o := free_op();
+    op[o].live := true;
+    op[o].kid := k;
+    op[o].epoch := epoch;
+    op[o].key := bank[k];
+    for i: line_idx_t do
+      if i < lines then
+        op[o].phase[i] := NEEDS_K2;
+      end;
+    end;
+    in_flight[epoch] := in_flight[epoch] + lines;
+  end;
+end;
+
+-- Lines are admitted in order, so k2 reads follow line order. k1 reads do not.
+ruleset o: op_id_t; i: line_idx_t do
+  rule "key read"
+    !switching() & op[o].live & !isundefined(op[o].phase[i]) &
+    op[o].phase[i] != LINE_DONE &
+    (op[o].phase[i] = NEEDS_K2 & i > 0 -> op[o].phase[i-1] != NEEDS_K2)
+  ==>
+  var word: key_t;
+  begin
+    if op[o].epoch != epoch then
+      assert shadow_live "old op reads after the shadow was cleared";
+    end;
+
+    if shadow_live & op[o].kid = shadow_kid & op[o].epoch != epoch then
+      word := shadow_key;
+    else
+      word := bank[op[o].kid];
+    end;
+    assert word = op[o].key "op sees two keys";
+
+    if op[o].phase[i] = NEEDS_K2 then
+      op[o].phase[i] := NEEDS_K1;
+    else
+      retire_line(o, i);
+    end;
+  end;
+
+  -- Uncorrectable k2 word: the line fails and never reads k1
+  rule "k2 read fails"
+    !switching() & op[o].live & !isundefined(op[o].phase[i]) &
+    op[o].phase[i] = NEEDS_K2 &
+    (i > 0 -> op[o].phase[i-1] != NEEDS_K2)
+  ==>
+  begin
+    retire_line(o, i);
+  end;
+end;
+
+-- KEY COMMANDS
+
+ruleset k: kid_t do
+  rule "KEY_CMD program"
+    cmd_state = CMD_IDLE
+  ==>
+  begin
+    cmd_kid := k;
+    cmd_key := fresh_key();
+    cmd_state := CMD_READY;
+  end;
+
+  rule "KEY_CMD random"
+    cmd_state = CMD_IDLE
+  ==>
+  begin
+    cmd_kid := k;
+    cmd_state := CMD_ENTROPY;
+  end;
+
+  -- A zeroize also cancels a random key still waiting for entropy.
+  rule "KEY_CMD zeroize"
+    cmd_state = CMD_IDLE | cmd_state = CMD_ENTROPY
+  ==>
+  begin
+    cmd_kid := k;
+    cmd_key := 0;
+    cmd_state := CMD_READY;
+  end;
+end;
+
+rule "entropy words"
+  cmd_state = CMD_ENTROPY & !entropy_dead
+==>
+begin
+  cmd_key := fresh_key();
+  cmd_state := CMD_READY;
+end;
+
+rule "entropy source stops"
+  !entropy_dead
+==>
+begin
+  entropy_dead := true;
+end;
+
+rule "switch S"
+  cmd_state = CMD_READY
+==>
+begin
+  assert !shadow_live & in_flight[retiring()] = 0 "switch while the last one drains";
+  shadow_key := bank[cmd_kid];
+  shadow_kid := cmd_kid;
+  shadow_live := true;
+  cmd_state := CMD_S;
+end;
+
+rule "switch S+1"
+  cmd_state = CMD_S
+==>
+begin
+  bank[cmd_kid] := cmd_key;
+  valid[cmd_kid] := cmd_key != 0;
+  epoch := retiring();
+  undefine cmd_key;
+  cmd_state := CMD_DRAIN;
+end;
+
+rule "command done"
+  cmd_state = CMD_DRAIN & in_flight[retiring()] = 0
+==>
+begin
+  shadow_live := false;
+  undefine shadow_kid;
+  undefine shadow_key;
+  undefine cmd_kid;
+  cmd_state := CMD_IDLE;
+end;
+
+-- INVARIANTS
+
+function lines_left(e: epoch_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for o: op_id_t do
+    if op[o].live & op[o].epoch = e then
+      for i: line_idx_t do
+        if !isundefined(op[o].phase[i]) & op[o].phase[i] != LINE_DONE then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "counts match the live lines"
+  in_flight[0] = lines_left(0) & in_flight[1] = lines_left(1);
+
+invariant "retiring ops only while a command drains"
+  in_flight[retiring()] > 0 -> (shadow_live & cmd_state = CMD_DRAIN);
+
+invariant "zero key never valid"
+  forall k: kid_t do valid[k] = (bank[k] != 0) end;
+
+liveness "command completes"
+  cmd_state = CMD_IDLE;
+
+liveness "every op completes"
+  forall o: op_id_t do !op[o].live end;
