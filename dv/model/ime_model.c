@@ -1,0 +1,1367 @@
+#include "ime_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ime_dpi_util.h"
+#include "ime_xts.h"
+
+/* SIZES AND CODES */
+
+#define PORTS        2
+#define IDS          256
+#define KIDS         512
+#define MAX_LINES    5
+#define KEY_WORDS    16
+#define MAX_CANDIDATES 3
+#define MAX_MESSAGES 50
+
+#define RESP_OKAY   0
+#define RESP_SLVERR 2
+
+#define KIND_READ  0
+#define KIND_WRITE 1
+#define DS_TAG_W   7
+#define DS_IDS     512
+
+#define BURST_INCR 1
+#define SIZE_LINE  6
+
+#define CIPHER_BYPASS 0
+#define CIPHER_XTS128 1
+#define CIPHER_XTS256 2
+
+#define OP_PROGRAM 1
+#define OP_RANDOM  2
+#define OP_ZEROIZE 3
+
+#define CODE_NONE          0
+#define CODE_K1_EQ_K2      1
+#define CODE_WORDS_MISSING 2
+#define CODE_CANCELLED     3
+
+#define CAUSE_NONE        0
+#define CAUSE_KID_INVALID 1
+#define CAUSE_KID_RANGE   2
+#define CAUSE_KEY_UE      3
+#define CAUSE_DS_RD       4
+#define CAUSE_DS_WR       5
+#define CAUSE_UNSUPPORTED 7
+#define CAUSE_STRAY       8
+
+#define VERSION_BYPASS  0
+#define VERSION_INVALID 1
+
+/* line operation states */
+#define LINE_WAIT    0 /* no W beat yet, or a read not answered */
+#define LINE_PENDING 1 /* write data known, not yet at the controller */
+#define LINE_DONE    2
+#define LINE_NOOP    3
+#define LINE_FAILED  4
+
+/* TYPES */
+
+typedef struct {
+  int valid;
+  int cipher;
+  int dead; /* refused or cancelled, never took effect */
+  int read_fault;
+  int write_fault;
+  uint8_t k1[IME_KEY_BYTES];
+  uint8_t k2[IME_KEY_BYTES];
+  ime_aes_schedule_t s1;
+  ime_aes_schedule_t s2;
+} version_t;
+
+typedef struct {
+  int state;
+  int cause;
+  int ds_b; /* controller B seen */
+  uint8_t data[IME_LINE_BYTES];
+} line_op_t;
+
+typedef struct {
+  int open;
+  int number;
+  int port;
+  int write;
+  int id;
+  int kid;
+  int len;
+  uint64_t addr;
+  uint64_t first_line;
+  uint64_t seq;
+  int lines;
+  int static_cause;
+  int strobe_cause;
+  int handshake_cause; /* cause chosen when a response showed a handshake failure */
+  int candidate[MAX_CANDIDATES];
+  int candidates;
+  int pinned; /* version, or -1 while the key is still open */
+  int beats;
+  int w_complete;
+  line_op_t op[MAX_LINES];
+  int next;   /* same port, channel and ID */
+  int w_next; /* same port, waiting for W beats */
+} request_t;
+
+typedef struct {
+  uint64_t seq;
+  int kind;
+  int error;
+  uint8_t data[IME_LINE_BYTES];
+} ds_read_t;
+
+typedef struct {
+  uint64_t line;
+  int stored;
+  uint8_t data[IME_LINE_BYTES];
+  ds_read_t *reads; /* controller reads not yet matched to an R beat */
+  int read_count;
+  int read_capacity;
+} line_t;
+
+typedef struct {
+  uint64_t addr;
+  uint64_t alt_addr;
+  int kid;
+  int port; /* -1 for any */
+  int write;
+  int cause;
+} log_entry_t;
+
+typedef struct {
+  uint8_t data[IME_LINE_BYTES];
+  uint64_t strb;
+  int last;
+} w_beat_t;
+
+/* Growable array of fixed-size items */
+typedef struct {
+  void *items;
+  int count;
+  int capacity;
+} array_t;
+
+static void *array_push(array_t *array, size_t item_size) {
+  if (array->count == array->capacity) {
+    array->capacity = array->capacity ? 2 * array->capacity : 64;
+    array->items = realloc(array->items, (size_t)array->capacity * item_size);
+    if (!array->items) {
+      fprintf(stderr, "ime_model: out of memory\n");
+      exit(2);
+    }
+  }
+  return (char *)array->items + (size_t)array->count++ * item_size;
+}
+
+static void array_remove(array_t *array, int index, size_t item_size) {
+  char *base = (char *)array->items;
+
+  memmove(base + (size_t)index * item_size, base + (size_t)(index + 1) * item_size,
+          (size_t)(array->count - index - 1) * item_size);
+  array->count--;
+}
+
+/* STATE */
+
+static int started;
+static uint64_t now;
+static unsigned long long cycle;
+static int faults;
+static int request_numbers;
+
+static array_t versions; /* version_t */
+static int kid_version[KIDS];
+static int kid_lo[PORTS];
+static int kid_hi[PORTS];
+
+static struct {
+  int taken;  /* a command has been taken since reset */
+  int active; /* BUSY not yet seen clear */
+  int op;
+  int kid;
+  int version; /* new key state, -1 when refused */
+  int window;  /* requests of the key ID may take either key */
+  int committed;
+  int code;
+  int entropy_needed;
+  int entropy_taken;
+} command;
+
+static uint32_t staged[KEY_WORDS];
+static unsigned staged_mask;
+
+static array_t requests; /* request_t */
+static array_t free_slots; /* int */
+static int fifo_head[PORTS][2][IDS];
+static int fifo_tail[PORTS][2][IDS];
+static int w_head[PORTS];
+static int w_tail[PORTS];
+static array_t early_w[PORTS]; /* w_beat_t, W beats ahead of their AW */
+
+static array_t lines; /* line_t */
+static int *line_table;
+static int line_table_size;
+
+static struct {
+  int slot;
+  int number;
+  int beat;
+} ds_write_by_id[DS_IDS]; /* controller writes waiting for their B, slot -1 when free */
+
+static array_t expected_log;  /* log_entry_t */
+static array_t unexplained_log; /* log_entry_t */
+
+static uint32_t *key_word_table;
+static int key_word_table_size;
+static int key_word_count;
+
+static void step(void);
+
+/* MESSAGES */
+
+static void fault(const char *format, ...) {
+  va_list args;
+
+  faults++;
+  if (faults > MAX_MESSAGES) return;
+  printf("ime_model: cycle %llu: ERROR ", cycle);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+  if (faults == MAX_MESSAGES) printf("ime_model: further errors are counted, not printed\n");
+  fflush(stdout);
+}
+
+static void print_line(const char *label, const uint8_t *data) {
+  if (faults > MAX_MESSAGES) return;
+  printf("ime_model:   %-9s", label);
+  for (int b = IME_LINE_BYTES - 1; b >= 0; b--) printf("%02x%s", data[b], (b % 16 == 0 && b) ? "_" : "");
+  printf("\n");
+}
+
+/* KEY WORD SET */
+
+static uint32_t hash32(uint32_t value) {
+  value ^= value >> 16;
+  value *= 0x7feb352dU;
+  value ^= value >> 15;
+  value *= 0x846ca68bU;
+  return value ^ (value >> 16);
+}
+
+static int key_word_known(uint32_t word) {
+  if (!key_word_table_size) return 0;
+  for (int i = (int)(hash32(word) & (uint32_t)(key_word_table_size - 1));; i = (i + 1) & (key_word_table_size - 1)) {
+    if (key_word_table[i] == 0) return 0;
+    if (key_word_table[i] == word) return 1;
+  }
+}
+
+static void key_word_add(uint32_t word) {
+  if (word == 0 || key_word_known(word)) return;
+  if (2 * (key_word_count + 1) > key_word_table_size) {
+    uint32_t *old_table = key_word_table;
+    int old_size = key_word_table_size;
+
+    key_word_table_size = old_size ? 2 * old_size : 1024;
+    key_word_table = (uint32_t *)calloc((size_t)key_word_table_size, sizeof(uint32_t));
+    key_word_count = 0;
+    for (int i = 0; i < old_size; i++)
+      if (old_table[i]) key_word_add(old_table[i]);
+    free(old_table);
+  }
+  for (int i = (int)(hash32(word) & (uint32_t)(key_word_table_size - 1));; i = (i + 1) & (key_word_table_size - 1)) {
+    if (key_word_table[i] == 0) {
+      key_word_table[i] = word;
+      key_word_count++;
+      return;
+    }
+  }
+}
+
+static void key_bytes_add(const uint8_t *bytes, int count) {
+  for (int i = 0; i + 4 <= count; i += 4)
+    key_word_add((uint32_t)bytes[i] | (uint32_t)bytes[i + 1] << 8 | (uint32_t)bytes[i + 2] << 16 |
+                 (uint32_t)bytes[i + 3] << 24);
+}
+
+static uint32_t line_word(const uint8_t *data, int word) {
+  const uint8_t *p = data + 4 * word;
+
+  return (uint32_t)p[0] | (uint32_t)p[1] << 8 | (uint32_t)p[2] << 16 | (uint32_t)p[3] << 24;
+}
+
+/* Report key words on an output line, skipping words equal to the expected ones at the same place */
+static int leak_scan(const char *what, const uint8_t *data, const uint8_t *expected) {
+  int found = 0;
+
+  for (int w = 0; w < IME_LINE_BYTES / 4; w++) {
+    uint32_t word = line_word(data, w);
+
+    if (expected && word == line_word(expected, w)) continue;
+    if (word && key_word_known(word)) {
+      fault("%s: key word %08x on data word %d", what, word, w);
+      found++;
+    }
+  }
+  return found;
+}
+
+/* KEYS */
+
+static version_t *version_at(int index) { return (version_t *)versions.items + index; }
+
+static int new_version(int valid, int cipher) {
+  version_t *version = (version_t *)array_push(&versions, sizeof(version_t));
+
+  memset(version, 0, sizeof(*version));
+  version->valid = valid;
+  version->cipher = cipher;
+  return versions.count - 1;
+}
+
+static int key_bytes_for(int cipher) { return cipher == CIPHER_XTS256 ? 32 : 16; }
+
+static int nk_for(int cipher) { return cipher == CIPHER_XTS256 ? 8 : 4; }
+
+static void expand_version(version_t *version) {
+  ime_aes_expand(&version->s1, version->k1, nk_for(version->cipher));
+  ime_aes_expand(&version->s2, version->k2, nk_for(version->cipher));
+}
+
+static void line_crypt(int index, uint64_t line, const uint8_t *in, uint8_t *out, int decrypt) {
+  const version_t *version = version_at(index);
+
+  if (version->cipher == CIPHER_BYPASS)
+    memcpy(out, in, IME_LINE_BYTES);
+  else if (decrypt)
+    ime_xts_decrypt_expanded(&version->s1, &version->s2, line, in, out);
+  else
+    ime_xts_encrypt_expanded(&version->s1, &version->s2, line, in, out);
+}
+
+/* LINES */
+
+static uint64_t hash64(uint64_t value) {
+  value += 0x9e3779b97f4a7c15ull;
+  value = (value ^ (value >> 30)) * 0xbf58476d1ce4e5b9ull;
+  value = (value ^ (value >> 27)) * 0x94d049bb133111ebull;
+  return value ^ (value >> 31);
+}
+
+static line_t *line_at(int index) { return (line_t *)lines.items + index; }
+
+static void line_table_insert(uint64_t line, int index) {
+  int slot = (int)(hash64(line) & (uint64_t)(line_table_size - 1));
+
+  while (line_table[slot] >= 0) slot = (slot + 1) & (line_table_size - 1);
+  line_table[slot] = index;
+}
+
+static line_t *find_line(uint64_t line, int create) {
+  line_t *entry;
+
+  if (line_table_size) {
+    for (int slot = (int)(hash64(line) & (uint64_t)(line_table_size - 1)); line_table[slot] >= 0;
+         slot = (slot + 1) & (line_table_size - 1))
+      if (line_at(line_table[slot])->line == line) return line_at(line_table[slot]);
+  }
+  if (!create) return NULL;
+
+  if (2 * (lines.count + 1) > line_table_size) {
+    line_table_size = line_table_size ? 2 * line_table_size : 4096;
+    free(line_table);
+    line_table = (int *)malloc((size_t)line_table_size * sizeof(int));
+    for (int i = 0; i < line_table_size; i++) line_table[i] = -1;
+    for (int i = 0; i < lines.count; i++) line_table_insert(line_at(i)->line, i);
+  }
+  entry = (line_t *)array_push(&lines, sizeof(line_t));
+  memset(entry, 0, sizeof(*entry));
+  entry->line = line;
+  line_table_insert(line, lines.count - 1);
+  return entry;
+}
+
+static void initial_bytes(uint64_t line, uint8_t *data) {
+  for (int k = 0; k < IME_LINE_BYTES / 8; k++) {
+    uint64_t value = hash64(line * 8 + (uint64_t)k);
+    for (int b = 0; b < 8; b++) data[8 * k + b] = (uint8_t)(value >> (8 * b));
+  }
+}
+
+static void stored_bytes(uint64_t line, uint8_t *data) {
+  line_t *entry = find_line(line, 0);
+
+  if (entry && entry->stored)
+    memcpy(data, entry->data, IME_LINE_BYTES);
+  else
+    initial_bytes(line, data);
+}
+
+static void drop_reads(line_t *entry, int index) {
+  memmove(&entry->reads[index], &entry->reads[index + 1], (size_t)(entry->read_count - index - 1) * sizeof(ds_read_t));
+  entry->read_count--;
+}
+
+/* REQUESTS */
+
+static request_t *request_at(int slot) { return (request_t *)requests.items + slot; }
+
+static int candidate_list(const request_t *request, int *list) {
+  int count = 0;
+
+  if (request->pinned >= 0) {
+    list[0] = request->pinned;
+    return 1;
+  }
+  for (int i = 0; i < request->candidates; i++)
+    if (!version_at(request->candidate[i])->dead) list[count++] = request->candidate[i];
+  return count;
+}
+
+static void add_candidate(request_t *request, int version) {
+  for (int i = 0; i < request->candidates; i++)
+    if (request->candidate[i] == version) return;
+  if (request->candidates < MAX_CANDIDATES) request->candidate[request->candidates++] = version;
+}
+
+/* Handshake cause in the order UNSUPPORTED, KID_RANGE, KID_INVALID */
+static int cause_under(const request_t *request, int version) {
+  if (request->static_cause == CAUSE_UNSUPPORTED || request->strobe_cause == CAUSE_UNSUPPORTED)
+    return CAUSE_UNSUPPORTED;
+  if (request->static_cause == CAUSE_KID_RANGE) return CAUSE_KID_RANGE;
+  if (!version_at(version)->valid) return CAUSE_KID_INVALID;
+  return CAUSE_NONE;
+}
+
+/* A request whose every remaining key fails at the handshake never reaches the controller */
+static int may_issue(const request_t *request) {
+  int list[MAX_CANDIDATES];
+  int count = candidate_list(request, list);
+
+  for (int i = 0; i < count; i++)
+    if (cause_under(request, list[i]) == CAUSE_NONE) return 1;
+  return 0;
+}
+
+static int may_fail_silently(const request_t *request) {
+  int list[MAX_CANDIDATES];
+  int count = candidate_list(request, list);
+
+  for (int i = 0; i < count; i++) {
+    if (cause_under(request, list[i]) != CAUSE_NONE) return 1;
+    if (request->write ? version_at(list[i])->write_fault : version_at(list[i])->read_fault) return 1;
+  }
+  return 0;
+}
+
+static void fifo_push(int slot) {
+  request_t *request = request_at(slot);
+  int *head = &fifo_head[request->port][request->write][request->id];
+  int *tail = &fifo_tail[request->port][request->write][request->id];
+
+  request->next = -1;
+  if (*tail >= 0)
+    request_at(*tail)->next = slot;
+  else
+    *head = slot;
+  *tail = slot;
+}
+
+static void log_expect(uint64_t addr, uint64_t alt_addr, int kid, int port, int write, int cause);
+
+/* Response has left: push the expected log entries and free the slot */
+static void close_request(int slot) {
+  request_t *request = request_at(slot);
+  int *head = &fifo_head[request->port][request->write][request->id];
+
+  *head = request->next;
+  if (*head < 0) fifo_tail[request->port][request->write][request->id] = -1;
+
+  if (request->handshake_cause) {
+    log_expect(request->addr & ~63ull, request->addr & ~63ull, request->kid, request->port, request->write,
+               request->handshake_cause);
+  } else {
+    for (int i = 0; i < request->lines; i++) {
+      const line_op_t *op = &request->op[i];
+      uint64_t line_addr = (request->first_line + (uint64_t)i) << 6;
+
+      if (op->state == LINE_FAILED)
+        log_expect(line_addr, line_addr, request->kid, request->port, request->write, op->cause);
+    }
+  }
+
+  request->open = 0;
+  *(int *)array_push(&free_slots, sizeof(int)) = slot;
+}
+
+/* Key ID checks and burst rules of the interface specification */
+static int static_cause(int port, unsigned long long addr, int len, int size, int burst, int kid) {
+  int unsupported;
+
+  if (port == 0) {
+    unsupported = len != 0 || size != SIZE_LINE || (addr & 63);
+  } else {
+    uint64_t last_byte = (addr & ~63ull) + 64ull * (uint64_t)(len + 1) - 1;
+
+    unsupported = burst != BURST_INCR || size != SIZE_LINE || len + 1 > ((addr & 63) ? 5 : 4) ||
+                  (last_byte >> 12) != (addr >> 12);
+  }
+  if (unsupported) return CAUSE_UNSUPPORTED;
+  if (kid < kid_lo[port] || kid > kid_hi[port]) return CAUSE_KID_RANGE;
+  return CAUSE_NONE;
+}
+
+/* ERROR LOG */
+
+static int log_matches(const log_entry_t *expected, const log_entry_t *popped) {
+  return (popped->addr == expected->addr || popped->addr == expected->alt_addr) && popped->kid == expected->kid &&
+         (expected->port < 0 || popped->port == expected->port) && popped->write == expected->write &&
+         popped->cause == expected->cause;
+}
+
+static void log_expect(uint64_t addr, uint64_t alt_addr, int kid, int port, int write, int cause) {
+  log_entry_t entry;
+
+  entry.addr = addr;
+  entry.alt_addr = alt_addr;
+  entry.kid = kid;
+  entry.port = port;
+  entry.write = write;
+  entry.cause = cause;
+
+  /* an entry popped before its request answered is matched now */
+  for (int i = 0; i < unexplained_log.count; i++) {
+    if (log_matches(&entry, (log_entry_t *)unexplained_log.items + i)) {
+      array_remove(&unexplained_log, i, sizeof(log_entry_t));
+      return;
+    }
+  }
+  *(log_entry_t *)array_push(&expected_log, sizeof(log_entry_t)) = entry;
+}
+
+int model_err_entry(unsigned long long addr, int kid, int port, int write, int cause) {
+  log_entry_t popped;
+
+  step();
+  popped.addr = addr;
+  popped.alt_addr = addr;
+  popped.kid = kid;
+  popped.port = port;
+  popped.write = write;
+  popped.cause = cause;
+  for (int i = 0; i < expected_log.count; i++) {
+    if (log_matches((log_entry_t *)expected_log.items + i, &popped)) {
+      array_remove(&expected_log, i, sizeof(log_entry_t));
+      return 0;
+    }
+  }
+  *(log_entry_t *)array_push(&unexplained_log, sizeof(log_entry_t)) = popped;
+  return 0;
+}
+
+int model_err_outstanding(void) { return expected_log.count; }
+
+void model_ds_stray(int write) {
+  step();
+  log_expect(0, 0, 0, -1, write ? 1 : 0, CAUSE_STRAY);
+}
+
+/* CONTROL */
+
+/* Every event advances the model's own clock, which orders handshakes against controller accesses */
+static void step(void) {
+  if (!started) model_reset();
+  now++;
+}
+
+void model_reset(void) {
+  started = 1;
+  now++;
+  for (int port = 0; port < PORTS; port++) {
+    for (int channel = 0; channel < 2; channel++)
+      for (int id = 0; id < IDS; id++) fifo_head[port][channel][id] = fifo_tail[port][channel][id] = -1;
+    w_head[port] = w_tail[port] = -1;
+    early_w[port].count = 0;
+    kid_lo[port] = 0;
+    kid_hi[port] = KIDS - 1;
+  }
+  requests.count = 0;
+  free_slots.count = 0;
+
+  if (versions.items) memset(versions.items, 0, (size_t)versions.capacity * sizeof(version_t));
+  versions.count = 0;
+  new_version(1, CIPHER_BYPASS);
+  new_version(0, CIPHER_BYPASS);
+  for (int kid = 0; kid < KIDS; kid++) kid_version[kid] = kid ? VERSION_INVALID : VERSION_BYPASS;
+
+  memset(&command, 0, sizeof(command));
+  memset(staged, 0, sizeof(staged));
+  staged_mask = 0;
+
+  for (int i = 0; i < lines.count; i++) line_at(i)->read_count = 0;
+  for (int id = 0; id < DS_IDS; id++) ds_write_by_id[id].slot = -1;
+  expected_log.count = 0;
+  unexplained_log.count = 0;
+}
+
+void model_memory_clear(void) {
+  for (int i = 0; i < lines.count; i++) free(line_at(i)->reads);
+  lines.count = 0;
+  for (int i = 0; i < line_table_size; i++) line_table[i] = -1;
+}
+
+void model_set_cycle(unsigned long long value) { cycle = value; }
+
+int model_error_count(void) { return faults; }
+
+int model_final_check(void) {
+  int before = faults;
+
+  for (int slot = 0; slot < requests.count; slot++) {
+    const request_t *request = request_at(slot);
+    if (request->open)
+      fault("request %d (port %d %s id %d addr %010llx) has no complete response", request->number, request->port,
+            request->write ? "write" : "read", request->id, (unsigned long long)request->addr);
+  }
+  for (int port = 0; port < PORTS; port++)
+    if (early_w[port].count) fault("port %d: %d W beats never met an AW", port, early_w[port].count);
+  for (int i = 0; i < lines.count; i++) {
+    const line_t *entry = line_at(i);
+    for (int r = 0; r < entry->read_count; r++)
+      fault("controller read of line %09llx was returned to no request", (unsigned long long)entry->line);
+  }
+  for (int i = 0; i < unexplained_log.count; i++) {
+    const log_entry_t *entry = (const log_entry_t *)unexplained_log.items + i;
+    fault("error log entry addr %010llx kid %d port %d write %d cause %d matches no failed line",
+          (unsigned long long)entry->addr, entry->kid, entry->port, entry->write, entry->cause);
+  }
+  return faults - before;
+}
+
+/* KEY COMMANDS */
+
+int model_key_data(int word, int value) {
+  step();
+  key_word_add((uint32_t)value);
+  if (word < 0 || word >= KEY_WORDS) return 0;
+
+  /* a command that has not switched yet is certainly busy */
+  if (command.active && !command.committed) {
+    fault("KEY_DATA%d write taken while a key command is busy, PSLVERR expected", word);
+    return 1;
+  }
+  staged[word] = (uint32_t)value;
+  staged_mask |= 1u << word;
+  return 0;
+}
+
+static void open_window(int version) {
+  command.version = version;
+  command.window = 1;
+  for (int slot = 0; slot < requests.count; slot++) {
+    request_t *request = request_at(slot);
+    if (request->open && request->kid == command.kid && request->pinned < 0) add_candidate(request, version);
+  }
+}
+
+int model_key_command(int op, int mode, int kid) {
+  int cipher = mode ? CIPHER_XTS256 : CIPHER_XTS128;
+  int before = faults;
+
+  step();
+  kid &= KIDS - 1;
+  if (op < OP_PROGRAM || op > OP_ZEROIZE || kid == 0) {
+    fault("KEY_CMD op %d kid %d was taken, PSLVERR expected", op, kid);
+    return faults - before;
+  }
+
+  /* a zeroize cancels a random command that still waits for entropy */
+  if (command.active) {
+    if (op == OP_ZEROIZE && command.op == OP_RANDOM && !command.committed &&
+        command.entropy_taken < command.entropy_needed) {
+      version_at(command.version)->dead = 1;
+      command.op = OP_ZEROIZE;
+      command.kid = kid;
+      command.code = CODE_CANCELLED;
+      command.committed = 0;
+      open_window(new_version(0, CIPHER_BYPASS));
+      return 0;
+    }
+    /* once the switch was seen, the command may have ended without KEY_STS being read */
+    if (!command.committed) {
+      fault("KEY_CMD op %d kid %d was taken while a command is busy, PSLVERR expected", op, kid);
+      return faults - before;
+    }
+  }
+
+  memset(&command, 0, sizeof(command));
+  command.taken = 1;
+  command.active = 1;
+  command.op = op;
+  command.kid = kid;
+  command.version = -1;
+
+  if (op == OP_PROGRAM) {
+    unsigned needed = cipher == CIPHER_XTS256 ? 0xffffu : 0x0f0fu;
+    int bytes = key_bytes_for(cipher);
+    int index;
+    version_t *version;
+
+    if ((staged_mask & needed) != needed) {
+      command.code = CODE_WORDS_MISSING;
+      command.active = 0;
+    } else {
+      index = new_version(1, cipher);
+      version = version_at(index);
+      for (int b = 0; b < bytes; b++) {
+        version->k1[b] = (uint8_t)(staged[b / 4] >> (8 * (b % 4)));
+        version->k2[b] = (uint8_t)(staged[8 + b / 4] >> (8 * (b % 4)));
+      }
+      if (memcmp(version->k1, version->k2, (size_t)bytes) == 0) {
+        version->dead = 1;
+        command.code = CODE_K1_EQ_K2;
+        command.active = 0;
+      } else {
+        expand_version(version);
+        open_window(index);
+      }
+    }
+  } else if (op == OP_RANDOM) {
+    command.entropy_needed = cipher == CIPHER_XTS256 ? 4 : 2;
+    open_window(new_version(1, cipher));
+  } else {
+    open_window(new_version(0, CIPHER_BYPASS));
+  }
+
+  /* KEY_DATA is cleared when the command ends, and no write to it is taken before that */
+  memset(staged, 0, sizeof(staged));
+  staged_mask = 0;
+  return 0;
+}
+
+int model_entropy_word(const uint32_t *word) {
+  uint8_t bytes[16];
+  version_t *version;
+  int before = faults;
+
+  step();
+  ime_sv_to_bytes(word, bytes, sizeof(bytes));
+  key_bytes_add(bytes, sizeof(bytes));
+  if (!command.active || command.op != OP_RANDOM || command.entropy_taken >= command.entropy_needed) {
+    fault("entropy word taken with no random command waiting for it");
+    return faults - before;
+  }
+
+  /* k1 low, k1 high, k2 low, k2 high for XTS-256; k1, k2 for XTS-128 */
+  version = version_at(command.version);
+  if (command.entropy_needed == 2)
+    memcpy(command.entropy_taken == 0 ? version->k1 : version->k2, bytes, 16);
+  else
+    memcpy((command.entropy_taken < 2 ? version->k1 : version->k2) + 16 * (command.entropy_taken & 1), bytes, 16);
+  command.entropy_taken++;
+
+  if (command.entropy_taken == command.entropy_needed) {
+    if (memcmp(version->k1, version->k2, (size_t)key_bytes_for(version->cipher)) == 0) {
+      version->dead = 1;
+      command.window = 0;
+      command.code = CODE_K1_EQ_K2;
+      command.active = 0;
+    } else {
+      expand_version(version);
+    }
+  }
+  return 0;
+}
+
+static int command_refused(void) { return command.version < 0 || version_at(command.version)->dead; }
+
+int model_key_status(int value) {
+  int busy = value & 1;
+  int switched = (value >> 1) & 1;
+  int done = (value >> 2) & 1;
+  int error = (value >> 3) & 1;
+  int code = (value >> 4) & 15;
+  int kid = (value >> 16) & (KIDS - 1);
+  int before = faults;
+
+  step();
+  if (!command.taken) {
+    if (value != 0) fault("KEY_STS %08x before any command, 0 expected", (unsigned)value);
+    return faults - before;
+  }
+  if (kid != command.kid) fault("KEY_STS.KID %d, command was for kid %d", kid, command.kid);
+
+  if (switched && !command.committed) {
+    if (command_refused()) {
+      fault("KEY_STS.SWITCHED set for a command that must be refused (code %d)", command.code);
+    } else if (command.op == OP_RANDOM && command.entropy_taken < command.entropy_needed) {
+      fault("KEY_STS.SWITCHED set after %d of %d entropy words", command.entropy_taken, command.entropy_needed);
+    } else {
+      kid_version[command.kid] = command.version;
+      command.committed = 1;
+      command.window = 0;
+    }
+  }
+
+  if (busy) {
+    if (!command.active) fault("KEY_STS.BUSY set after the command ended or was refused");
+    if (done || error || code) fault("KEY_STS %08x: DONE, ERROR and CODE must be clear while BUSY", (unsigned)value);
+    return faults - before;
+  }
+
+  if (!done) fault("KEY_STS %08x: neither BUSY nor DONE after a command", (unsigned)value);
+  if (error != (command.code != CODE_NONE) || code != command.code)
+    fault("KEY_STS %08x: ERROR %d CODE %d, expected CODE %d", (unsigned)value, error, code, command.code);
+  if (!command_refused() && !switched) fault("KEY_STS %08x: command ended without SWITCHED", (unsigned)value);
+  if (command_refused() && switched) fault("KEY_STS %08x: refused command shows SWITCHED", (unsigned)value);
+  command.active = 0;
+  return faults - before;
+}
+
+void model_port_allow(int port, int lo, int hi) {
+  step();
+  if (port < 0 || port >= PORTS) return;
+  kid_lo[port] = lo & (KIDS - 1);
+  kid_hi[port] = hi & (KIDS - 1);
+}
+
+void model_key_fault(int kid, int side) {
+  version_t *version = version_at(kid_version[kid & (KIDS - 1)]);
+
+  step();
+  if (side)
+    version->write_fault = 1;
+  else
+    version->read_fault = 1;
+}
+
+int model_leak_check(int value) {
+  if (value == 0 || !key_word_known((uint32_t)value)) return 0;
+  fault("register read returned key word %08x", (unsigned)value);
+  return 1;
+}
+
+/* W BEATS */
+
+static void apply_w_beat(int slot, const uint8_t *data, uint64_t strb, int last) {
+  request_t *request = request_at(slot);
+  int beat = request->beats;
+
+  if (last != (beat == request->len))
+    fault("port %d W beat %d of request %d: WLAST %d, burst has %d beats", request->port, beat, request->number, last,
+          request->len + 1);
+
+  /* a partial coherent write is unsupported whatever else is wrong with it */
+  if (request->port == 0 && strb != ~0ull) request->strobe_cause = CAUSE_UNSUPPORTED;
+
+  if (beat < request->lines && request->static_cause == CAUSE_NONE) {
+    line_op_t *op = &request->op[beat];
+
+    memcpy(op->data, data, IME_LINE_BYTES);
+    if (request->port == 0 || strb == ~0ull) {
+      op->state = LINE_PENDING;
+    } else if (strb == 0) {
+      op->state = LINE_NOOP;
+    } else {
+      op->state = LINE_FAILED;
+      op->cause = CAUSE_UNSUPPORTED;
+    }
+  }
+
+  request->beats++;
+  if (request->beats == request->len + 1) {
+    request->w_complete = 1;
+    w_head[request->port] = request->w_next;
+    if (w_head[request->port] < 0) w_tail[request->port] = -1;
+  }
+}
+
+int model_w_beat(int port, const uint32_t *data, unsigned long long strb, int last) {
+  w_beat_t *beat;
+  int before = faults;
+
+  step();
+  if (w_head[port] >= 0) {
+    uint8_t bytes[IME_LINE_BYTES];
+    ime_sv_to_bytes(data, bytes, IME_LINE_BYTES);
+    apply_w_beat(w_head[port], bytes, strb, last ? 1 : 0);
+    return faults - before;
+  }
+
+  /* AXI lets W run ahead of its AW */
+  beat = (w_beat_t *)array_push(&early_w[port], sizeof(w_beat_t));
+  ime_sv_to_bytes(data, beat->data, IME_LINE_BYTES);
+  beat->strb = strb;
+  beat->last = last ? 1 : 0;
+  return 0;
+}
+
+/* REQUEST HANDSHAKE */
+
+int model_req_begin(int port, int write, int id, unsigned long long addr, int len, int size, int burst, int kid) {
+  request_t *request;
+  int slot;
+
+  step();
+  kid &= KIDS - 1;
+  if (free_slots.count) {
+    slot = ((int *)free_slots.items)[--free_slots.count];
+  } else {
+    array_push(&requests, sizeof(request_t));
+    slot = requests.count - 1;
+  }
+  request = request_at(slot);
+  memset(request, 0, sizeof(*request));
+  request->open = 1;
+  request->number = ++request_numbers;
+  request->port = port;
+  request->write = write ? 1 : 0;
+  request->id = id & (IDS - 1);
+  request->kid = kid;
+  request->len = len;
+  request->addr = addr;
+  request->first_line = addr >> 6;
+  request->seq = now;
+  request->lines = len + 1 < MAX_LINES ? len + 1 : MAX_LINES;
+  request->static_cause = static_cause(port, addr, len, size, burst, kid);
+  request->pinned = -1;
+  request->candidate[0] = kid_version[kid];
+  request->candidates = 1;
+  if (command.window && command.kid == kid) add_candidate(request, command.version);
+  request->w_next = -1;
+  fifo_push(slot);
+
+  if (request->write) {
+    if (w_tail[port] >= 0)
+      request_at(w_tail[port])->w_next = slot;
+    else
+      w_head[port] = slot;
+    w_tail[port] = slot;
+
+    while (early_w[port].count && w_head[port] >= 0) {
+      w_beat_t beat = *(w_beat_t *)early_w[port].items;
+      array_remove(&early_w[port], 0, sizeof(w_beat_t));
+      apply_w_beat(w_head[port], beat.data, beat.strb, beat.last);
+    }
+  }
+  return request->number;
+}
+
+/* R BEATS */
+
+typedef struct {
+  int ok;
+  int version;
+  int cause;  /* handshake or line cause on SLVERR */
+  int record; /* controller read used, or -1 */
+  int handshake;
+} outcome_t;
+
+static int data_is_zero(const uint8_t *data) {
+  for (int b = 0; b < IME_LINE_BYTES; b++)
+    if (data[b]) return 0;
+  return 1;
+}
+
+/* Earliest controller read of the line after the handshake that explains the beat */
+static int find_read(const line_t *entry, const request_t *request, int version, const uint8_t *data, int want_error,
+                     int any) {
+  uint8_t plain[IME_LINE_BYTES];
+
+  if (!entry) return -1;
+  for (int r = 0; r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind != KIND_READ || read->seq <= request->seq) continue;
+    if (any) return r;
+    if (want_error) {
+      if (read->error) return r;
+      continue;
+    }
+    if (read->error) continue;
+    line_crypt(version, entry->line, read->data, plain, 1);
+    if (memcmp(plain, data, IME_LINE_BYTES) == 0) return r;
+  }
+  return -1;
+}
+
+/* Latest line the read could have seen, decrypted, for the message */
+static void describe_expected(const request_t *request, int version, uint64_t line, uint8_t *expected) {
+  const line_t *entry = find_line(line, 0);
+  uint8_t stored[IME_LINE_BYTES];
+  int record = -1;
+
+  if (entry)
+    for (int r = 0; r < entry->read_count; r++)
+      if (entry->reads[r].kind == KIND_READ && !entry->reads[r].error && entry->reads[r].seq > request->seq)
+        record = r;
+  if (record >= 0)
+    memcpy(stored, entry->reads[record].data, IME_LINE_BYTES);
+  else
+    stored_bytes(line, stored);
+  line_crypt(version, line, stored, expected, 1);
+}
+
+int model_r_check(int port, int id, const uint32_t *data_words, int resp, int last) {
+  uint8_t data[IME_LINE_BYTES];
+  uint8_t expected[IME_LINE_BYTES];
+  outcome_t outcomes[MAX_CANDIDATES];
+  int list[MAX_CANDIDATES];
+  int count;
+  int explained = 0;
+  int chosen = -1;
+  int slot;
+  int beat;
+  uint64_t line;
+  line_t *entry;
+  request_t *request;
+  int before = faults;
+
+  step();
+  ime_sv_to_bytes(data_words, data, IME_LINE_BYTES);
+  slot = fifo_head[port][0][id & (IDS - 1)];
+  if (slot < 0) {
+    fault("port %d R beat id %d with no read outstanding", port, id);
+    leak_scan("stray R beat", data, NULL);
+    return faults - before;
+  }
+  request = request_at(slot);
+  beat = request->beats;
+  line = request->first_line + (uint64_t)beat;
+  entry = find_line(line, 0);
+
+  if (last != (beat == request->len))
+    fault("port %d id %d R beat %d of request %d: RLAST %d, burst has %d beats", port, id, beat, request->number, last,
+          request->len + 1);
+  if (resp != RESP_OKAY && resp != RESP_SLVERR) fault("port %d id %d RRESP %d", port, id, resp);
+  if (resp == RESP_SLVERR && !data_is_zero(data)) {
+    fault("port %d id %d request %d: SLVERR beat %d carries data", port, id, request->number, beat);
+    leak_scan("SLVERR beat", data, NULL);
+  }
+
+  /* each remaining key gives one explanation at most */
+  count = candidate_list(request, list);
+  for (int c = 0; c < count; c++) {
+    outcome_t *outcome = &outcomes[c];
+    int cause = cause_under(request, list[c]);
+
+    memset(outcome, 0, sizeof(*outcome));
+    outcome->version = list[c];
+    outcome->record = -1;
+    if (cause != CAUSE_NONE) {
+      outcome->ok = resp == RESP_SLVERR;
+      outcome->cause = cause;
+      outcome->handshake = 1;
+    } else if (resp == RESP_OKAY) {
+      outcome->record = find_read(entry, request, list[c], data, 0, 0);
+      outcome->ok = outcome->record >= 0;
+    } else if ((outcome->record = find_read(entry, request, list[c], data, 1, 0)) >= 0) {
+      outcome->ok = 1;
+      outcome->cause = CAUSE_DS_RD;
+    } else if (version_at(list[c])->read_fault) {
+      /* a k1 error is found after the controller read, a k2 error before it */
+      outcome->ok = 1;
+      outcome->cause = CAUSE_KEY_UE;
+      outcome->record = find_read(entry, request, list[c], data, 0, 1);
+    }
+    if (outcome->ok) {
+      explained++;
+      if (chosen < 0) chosen = c;
+    }
+  }
+
+  if (chosen < 0) {
+    if (resp == RESP_SLVERR) {
+      fault("port %d id %d request %d (kid %d addr %010llx) beat %d: SLVERR with no cause", port, id, request->number,
+            request->kid, (unsigned long long)request->addr, beat);
+    } else if (count && cause_under(request, list[0]) != CAUSE_NONE) {
+      fault("port %d id %d request %d (kid %d addr %010llx) beat %d: OKAY, expected SLVERR cause %d", port, id,
+            request->number, request->kid, (unsigned long long)request->addr, beat, cause_under(request, list[0]));
+      leak_scan("R beat", data, NULL);
+    } else if (count) {
+      describe_expected(request, list[0], line, expected);
+      fault("port %d id %d request %d (kid %d line %09llx) beat %d: data matches no allowed line", port, id,
+            request->number, request->kid, (unsigned long long)line, beat);
+      print_line("got", data);
+      print_line("expected", expected);
+      leak_scan("R beat", data, expected);
+    } else {
+      fault("port %d id %d request %d: no key left to explain the beat", port, id, request->number);
+    }
+  } else {
+    const outcome_t *outcome = &outcomes[chosen];
+
+    if (explained == 1) request->pinned = outcome->version;
+    if (outcome->record >= 0) drop_reads(entry, outcome->record);
+    if (outcome->handshake) {
+      request->handshake_cause = outcome->cause;
+    } else if (beat < request->lines) {
+      request->op[beat].state = outcome->cause ? LINE_FAILED : LINE_DONE;
+      request->op[beat].cause = outcome->cause;
+    }
+  }
+
+  request->beats++;
+  if (request->beats == request->len + 1) close_request(slot);
+  return faults - before;
+}
+
+/* B RESPONSES */
+
+int model_b_check(int port, int id, int resp) {
+  int list[MAX_CANDIDATES];
+  int ok[MAX_CANDIDATES];
+  int count;
+  int chosen = -1;
+  int explained = 0;
+  int slot;
+  request_t *request;
+  int before = faults;
+
+  step();
+  slot = fifo_head[port][1][id & (IDS - 1)];
+  if (slot < 0) {
+    fault("port %d B id %d with no write outstanding", port, id);
+    return faults - before;
+  }
+  request = request_at(slot);
+  if (!request->w_complete) fault("port %d id %d request %d: B before its last W beat", port, id, request->number);
+  for (int i = 0; i < request->lines; i++) {
+    const line_op_t *op = &request->op[i];
+    if ((op->state == LINE_DONE || op->cause == CAUSE_DS_WR) && !op->ds_b)
+      fault("port %d id %d request %d: B before the controller B of line %d", port, id, request->number, i);
+  }
+
+  /* a failed handshake writes nothing, otherwise every line is written, skipped or failed */
+  count = candidate_list(request, list);
+  for (int c = 0; c < count; c++) {
+    int failed = 0;
+    int consistent = 1;
+
+    if (cause_under(request, list[c]) != CAUSE_NONE) {
+      for (int i = 0; i < request->lines; i++)
+        if (request->op[i].state == LINE_DONE) consistent = 0;
+      failed = 1;
+    } else {
+      for (int i = 0; i < request->lines; i++) {
+        int state = request->op[i].state;
+
+        if (state == LINE_FAILED) failed = 1;
+        if (state == LINE_PENDING || state == LINE_WAIT) {
+          if (version_at(list[c])->write_fault)
+            failed = 1;
+          else
+            consistent = 0;
+        }
+      }
+    }
+    ok[c] = consistent && resp == (failed ? RESP_SLVERR : RESP_OKAY);
+    if (ok[c]) {
+      explained++;
+      if (chosen < 0) chosen = c;
+    }
+  }
+
+  if (chosen < 0) {
+    fault("port %d id %d request %d (kid %d addr %010llx, %d beats) BRESP %d not allowed", port, id, request->number,
+          request->kid, (unsigned long long)request->addr, request->len + 1, resp);
+    for (int i = 0; i < request->lines && faults <= MAX_MESSAGES; i++)
+      printf("ime_model:   line %d state %d cause %d\n", i, request->op[i].state, request->op[i].cause);
+  } else {
+    int cause = cause_under(request, list[chosen]);
+
+    if (explained == 1) request->pinned = list[chosen];
+    if (cause != CAUSE_NONE) {
+      request->handshake_cause = cause;
+    } else {
+      for (int i = 0; i < request->lines; i++) {
+        line_op_t *op = &request->op[i];
+        if (op->state == LINE_PENDING || op->state == LINE_WAIT) {
+          op->state = LINE_FAILED;
+          op->cause = CAUSE_KEY_UE;
+        }
+      }
+    }
+  }
+  close_request(slot);
+  return faults - before;
+}
+
+/* CONTROLLER */
+
+void model_initial_line(unsigned long long addr, uint32_t *data) {
+  uint8_t bytes[IME_LINE_BYTES];
+
+  initial_bytes(addr >> 6, bytes);
+  ime_bytes_to_sv(bytes, data, IME_LINE_BYTES);
+}
+
+int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, int resp) {
+  int kind = (id >> DS_TAG_W) & 3;
+  uint64_t line = addr >> 6;
+  uint8_t data[IME_LINE_BYTES];
+  uint8_t stored[IME_LINE_BYTES];
+  line_t *entry;
+  ds_read_t *read;
+  int waiting = 0;
+  int unmatched = 0;
+  int before = faults;
+
+  step();
+  ime_sv_to_bytes(data_words, data, IME_LINE_BYTES);
+  if (addr & 63) fault("controller read address %010llx is not line aligned", addr);
+  if (kind != KIND_READ) fault("controller read with ID %03x, kind %d, at %010llx", id, kind, addr);
+  stored_bytes(line, stored);
+  if (resp == RESP_OKAY && memcmp(stored, data, IME_LINE_BYTES) != 0)
+    fault("controller returned line %09llx other than the one it stored", (unsigned long long)line);
+
+  entry = find_line(line, 1);
+  if (entry->read_count == entry->read_capacity) {
+    entry->read_capacity = entry->read_capacity ? 2 * entry->read_capacity : 4;
+    entry->reads = (ds_read_t *)realloc(entry->reads, (size_t)entry->read_capacity * sizeof(ds_read_t));
+  }
+  read = &entry->reads[entry->read_count++];
+  read->seq = now;
+  read->kind = kind;
+  read->error = resp != RESP_OKAY;
+  memcpy(read->data, data, IME_LINE_BYTES);
+
+  /* every controller read must belong to a read of the line that can still issue */
+  for (int slot = 0; slot < requests.count; slot++) {
+    const request_t *request = request_at(slot);
+    uint64_t beat = line - request->first_line;
+
+    if (!request->open || request->write || line < request->first_line || beat >= (uint64_t)request->lines) continue;
+    if ((int)beat >= request->beats && may_issue(request)) waiting++;
+  }
+  for (int r = 0; r < entry->read_count; r++)
+    if (entry->reads[r].kind == KIND_READ) unmatched++;
+  if (unmatched > waiting)
+    fault("controller read of line %09llx: %d reads at the controller, %d requests may issue one",
+          (unsigned long long)line, unmatched, waiting);
+  return faults - before;
+}
+
+/* An older write of the same port on the same line must reach the controller first */
+static int older_pending(const request_t *request, uint64_t line) {
+  for (int slot = 0; slot < requests.count; slot++) {
+    const request_t *other = request_at(slot);
+    uint64_t beat = line - other->first_line;
+
+    if (!other->open || !other->write || other == request || other->port != request->port) continue;
+    if (other->seq >= request->seq || line < other->first_line || beat >= (uint64_t)other->lines) continue;
+    if (other->op[beat].state == LINE_PENDING && !may_fail_silently(other)) return other->number;
+  }
+  return 0;
+}
+
+int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, int resp) {
+  int kind = (id >> DS_TAG_W) & 3;
+  uint64_t line = addr >> 6;
+  uint8_t data[IME_LINE_BYTES];
+  uint8_t expected[IME_LINE_BYTES];
+  int match_slot = -1;
+  int match_version = -1;
+  int match_in_order = 0;
+  int pending = 0;
+  request_t *request;
+  line_op_t *op;
+  version_t *version;
+  int before = faults;
+
+  step();
+  ime_sv_to_bytes(data_words, data, IME_LINE_BYTES);
+  if (addr & 63) fault("controller write address %010llx is not line aligned", addr);
+  id &= DS_IDS - 1;
+  if (kind != KIND_WRITE) fault("controller write with ID %03x, kind %d, at %010llx", id, kind, addr);
+  if (ds_write_by_id[id].slot >= 0) fault("controller write ID %03x used again before its B", id);
+
+  /* the oldest pending write of the line whose ciphertext this is, in port order if possible */
+  for (int slot = 0; slot < requests.count; slot++) {
+    request_t *candidate = request_at(slot);
+    int list[MAX_CANDIDATES];
+    int count;
+    uint64_t beat = line - candidate->first_line;
+
+    if (!candidate->open || !candidate->write || line < candidate->first_line ||
+        beat >= (uint64_t)candidate->lines || candidate->op[beat].state != LINE_PENDING)
+      continue;
+    pending++;
+    count = candidate_list(candidate, list);
+    for (int c = 0; c < count; c++) {
+      int in_order;
+
+      if (cause_under(candidate, list[c]) != CAUSE_NONE) continue;
+      line_crypt(list[c], line, candidate->op[beat].data, expected, 0);
+      if (memcmp(expected, data, IME_LINE_BYTES) != 0) continue;
+
+      in_order = !older_pending(candidate, line);
+      if (match_slot < 0 || in_order > match_in_order ||
+          (in_order == match_in_order && candidate->seq < request_at(match_slot)->seq)) {
+        match_slot = slot;
+        match_version = list[c];
+        match_in_order = in_order;
+      }
+    }
+  }
+
+  if (match_slot < 0) {
+    fault("controller write of line %09llx matches none of its %d pending writes", (unsigned long long)line, pending);
+    print_line("got", data);
+    leak_scan("controller write", data, NULL);
+    return faults - before;
+  }
+
+  request = request_at(match_slot);
+  op = &request->op[line - request->first_line];
+  if (!match_in_order)
+    fault("line %09llx of request %d reached the controller before request %d of the same port",
+          (unsigned long long)line, request->number, older_pending(request, line));
+  request->pinned = match_version;
+
+  /* stored ciphertext must also be OpenSSL's */
+  version = version_at(match_version);
+  if (version->cipher != CIPHER_BYPASS) {
+    if (!ime_ossl_xts_encrypt_line(version->k1, version->k2, nk_for(version->cipher), line, op->data, expected))
+      fault("OpenSSL refused the key of request %d", request->number);
+    else if (memcmp(expected, data, IME_LINE_BYTES) != 0)
+      fault("line %09llx: OpenSSL ciphertext differs from the model's", (unsigned long long)line);
+  }
+
+  if (resp == RESP_OKAY) {
+    line_t *entry = find_line(line, 1);
+    memcpy(entry->data, data, IME_LINE_BYTES);
+    entry->stored = 1;
+    op->state = LINE_DONE;
+  } else {
+    op->state = LINE_FAILED;
+    op->cause = CAUSE_DS_WR;
+  }
+  ds_write_by_id[id].slot = match_slot;
+  ds_write_by_id[id].number = request->number;
+  ds_write_by_id[id].beat = (int)(line - request->first_line);
+  return faults - before;
+}
+
+int model_ds_b(int id) {
+  int before = faults;
+  int slot;
+
+  step();
+  id &= DS_IDS - 1;
+  slot = ds_write_by_id[id].slot;
+  if (slot < 0) {
+    fault("controller B for ID %03x with no write of that ID", id);
+    return faults - before;
+  }
+  if (request_at(slot)->open && request_at(slot)->number == ds_write_by_id[id].number)
+    request_at(slot)->op[ds_write_by_id[id].beat].ds_b = 1;
+  ds_write_by_id[id].slot = -1;
+  return 0;
+}

@@ -1,0 +1,91 @@
+package ime_model_pkg;
+
+  // CONTROL
+  import "DPI-C" function void model_reset();
+  import "DPI-C" function void model_memory_clear();
+  import "DPI-C" function void model_set_cycle(input longint unsigned cycle);
+  import "DPI-C" function int model_error_count();
+  import "DPI-C" function int model_final_check();
+
+  // REGISTERS
+  import "DPI-C" function int model_key_data(
+    input int word,
+    input int value
+  );
+  import "DPI-C" function int model_key_command(
+    input int op,
+    input int mode,
+    input int kid
+  );
+  import "DPI-C" function int model_entropy_word(input bit [127:0] word);
+  import "DPI-C" function int model_key_status(input int value);
+  import "DPI-C" function void model_port_allow(
+    input int port,
+    input int kid_lo,
+    input int kid_hi
+  );
+  import "DPI-C" function void model_key_fault(
+    input int kid,
+    input int side
+  );
+  import "DPI-C" function int model_err_entry(
+    input longint unsigned addr,
+    input int kid,
+    input int port,
+    input int is_write,
+    input int cause
+  );
+  import "DPI-C" function int model_err_outstanding();
+  import "DPI-C" function void model_ds_stray(input int is_write);
+  import "DPI-C" function int model_leak_check(input int value);
+
+  // UPSTREAM PORTS
+  import "DPI-C" function int model_req_begin(
+    input int port,
+    input int is_write,
+    input int id,
+    input longint unsigned addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int kid
+  );
+  import "DPI-C" function int model_w_beat(
+    input int port,
+    input bit [511:0] data,
+    input longint unsigned strb,
+    input int last
+  );
+  import "DPI-C" function int model_r_check(
+    input int port,
+    input int id,
+    input bit [511:0] data,
+    input int resp,
+    input int last
+  );
+  import "DPI-C" function int model_b_check(
+    input int port,
+    input int id,
+    input int resp
+  );
+
+  // CONTROLLER
+  import "DPI-C" function int model_ds_read(
+    input int id,
+    input longint unsigned addr,
+    input bit [511:0] data,
+    input int resp
+  );
+  import "DPI-C" function int model_ds_write(
+    input int id,
+    input longint unsigned addr,
+    input bit [511:0] data,
+    input int resp
+  );
+  import "DPI-C" function int model_ds_b(input int id);
+  import "DPI-C" function void model_initial_line(
+    input longint unsigned addr,
+    output bit [511:0] data
+  );
+
+endpackage
