@@ -1,0 +1,1 @@
+dv/bench/regulator/tb_regulator.sv
