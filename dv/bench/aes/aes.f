@@ -1,0 +1,2 @@
+dv/model/ime_dpi_pkg.sv
+dv/bench/aes/tb_aes.sv

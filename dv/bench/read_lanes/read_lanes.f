@@ -1,0 +1,2 @@
+dv/model/ime_dpi_pkg.sv
+dv/bench/read_lanes/tb_read_lanes.sv

@@ -1,0 +1,477 @@
+// Unit testbench of the tweak engine against the C model.
+module tb_tweak_engine;
+
+  import ime_pkg::*;
+  import ime_dpi_pkg::*;
+
+  localparam int KEY_SLOTS = 24;
+  localparam int LOOKUP_CYCLES = 2;
+  localparam int DRAIN_CYCLES = 40;
+
+  typedef struct {
+    int                tag;
+    kid_t              kid;
+    logic              epoch;
+    cipher_e           cipher;
+    line_idx_t         line;
+    logic              ue;
+    longint            admitted;
+    longint            leaves;
+    logic [LINE_W-1:0] tweaks;
+  } op_t;
+
+  typedef struct {
+    logic valid;
+    key_t key;
+    logic ue;
+  } lookup_t;
+
+  // SETTINGS
+  string      test_name;
+  int         seed;
+  int         cycles;
+  int         rate_pct;
+  int         xts256_pct;
+  int         bypass_pct;
+  int         ue_pct;
+  int         reset_every;
+
+  // KEY STORE STAND-IN
+  kid_t       slot_kid     [KEY_SLOTS];
+  key_t       slot_k2      [KEY_SLOTS];
+  cipher_e    slot_cipher  [KEY_SLOTS];
+  lookup_t    rd_bank_r;
+  lookup_t    wr_bank_r;
+
+  // SCOREBOARD (index 0 read side, 1 write side)
+  op_t        ops          [        2] [$];
+  int         leaving      [        2] [longint];
+  bit         tag_busy     [        2] [int];
+  int         admitted     [        2];
+  int         finished     [        2];
+  int         early_count  [        2];
+  int         riding_count [        2];
+  int         long_count   [        2];
+  int         ue_count     [        2];
+  int         dropped      [        2];
+  longint     now;
+  bit         stimulus_on;
+  int         checks;
+
+  // DUT
+  logic       clk;
+  logic       rst_n;
+  logic       rd_valid;
+  rd_tag_t    rd_tag;
+  kid_t       rd_kid;
+  logic       rd_epoch;
+  cipher_e    rd_cipher;
+  line_idx_t  rd_line;
+  logic       wr_valid;
+  wr_tag_t    wr_tag;
+  kid_t       wr_kid;
+  logic       wr_epoch;
+  cipher_e    wr_cipher;
+  line_idx_t  wr_line;
+  logic       rk2_req;
+  kid_t       rk2_kid;
+  logic       rk2_epoch;
+  logic       rk2_valid;
+  key_t       rk2_key;
+  logic       rk2_ue;
+  logic       wk2_req;
+  kid_t       wk2_kid;
+  logic       wk2_epoch;
+  logic       wk2_valid;
+  key_t       wk2_key;
+  logic       wk2_ue;
+  logic       rt_start;
+  rd_tag_t    rt_start_tag;
+  logic       rt_valid;
+  rd_tag_t    rt_tag;
+  block_t     rt_t0;
+  logic       rt_ue;
+  logic       wt_soon;
+  wr_tag_t    wt_soon_tag;
+  logic       wt_valid;
+  wr_tag_t    wt_tag;
+  line_data_t wt_tweak;
+  logic       wt_ue;
+
+  ime_tweak_engine u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_rd_valid(rd_valid),
+      .i_rd_tag(rd_tag),
+      .i_rd_kid(rd_kid),
+      .i_rd_epoch(rd_epoch),
+      .i_rd_cipher(rd_cipher),
+      .i_rd_line(rd_line),
+      .i_wr_valid(wr_valid),
+      .i_wr_tag(wr_tag),
+      .i_wr_kid(wr_kid),
+      .i_wr_epoch(wr_epoch),
+      .i_wr_cipher(wr_cipher),
+      .i_wr_line(wr_line),
+      .o_rk2_req(rk2_req),
+      .o_rk2_kid(rk2_kid),
+      .o_rk2_epoch(rk2_epoch),
+      .i_rk2_valid(rk2_valid),
+      .i_rk2_key(rk2_key),
+      .i_rk2_ue(rk2_ue),
+      .o_wk2_req(wk2_req),
+      .o_wk2_kid(wk2_kid),
+      .o_wk2_epoch(wk2_epoch),
+      .i_wk2_valid(wk2_valid),
+      .i_wk2_key(wk2_key),
+      .i_wk2_ue(wk2_ue),
+      .o_rt_start(rt_start),
+      .o_rt_start_tag(rt_start_tag),
+      .o_rt_valid(rt_valid),
+      .o_rt_tag(rt_tag),
+      .o_rt_t0(rt_t0),
+      .o_rt_ue(rt_ue),
+      .o_wt_soon(wt_soon),
+      .o_wt_soon_tag(wt_soon_tag),
+      .o_wt_valid(wt_valid),
+      .o_wt_tag(wt_tag),
+      .o_wt_tweak(wt_tweak),
+      .o_wt_ue(wt_ue)
+  );
+
+  // CHECKING
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, now);
+    $fatal(1, reason);
+  endtask
+
+  function automatic int percent();
+    return int'($urandom_range(99, 0));
+  endfunction
+
+  // KEYS
+  task automatic make_keys();
+    slot_kid[0]    = '0;
+    slot_k2[0]     = '0;
+    slot_cipher[0] = CIPH_BYPASS;
+    for (int s = 1; s < KEY_SLOTS; s++) begin
+      slot_kid[s] = kid_t'(s * 21 + int'($urandom_range(20, 1)));
+      for (int w = 0; w < 8; w++) slot_k2[s][32*w+:32] = $urandom();
+      slot_cipher[s] = (percent() < 50) ? CIPH_XTS256 : CIPH_XTS128;
+      if (slot_cipher[s] == CIPH_XTS128) slot_k2[s][255:128] = '0;
+    end
+  endtask
+
+  function automatic int slot_of(input kid_t kid);
+    for (int s = 0; s < KEY_SLOTS; s++) if (slot_kid[s] == kid) return s;
+    return -1;
+  endfunction
+
+  // Picks a slot whose cipher follows the test mix
+  function automatic int pick_slot();
+    int      roll;
+    cipher_e want;
+    int      tries;
+    roll = percent();
+    if (roll < bypass_pct) want = CIPH_BYPASS;
+    else if (roll < bypass_pct + xts256_pct) want = CIPH_XTS256;
+    else want = CIPH_XTS128;
+    if (want == CIPH_BYPASS) return 0;
+    tries = 0;
+    while (tries < 200) begin
+      int s;
+      s = int'($urandom_range(KEY_SLOTS - 1, 1));
+      if (slot_cipher[s] == want) return s;
+      tries++;
+    end
+    return 0;
+  endfunction
+
+  function automatic line_idx_t random_line();
+    int roll;
+    roll = percent();
+    if (roll < 3) return '0;
+    if (roll < 6) return '1;
+    return {$urandom(), $urandom()};
+  endfunction
+
+  // ADMISSION
+  // The leave cycle follows the early tap rule: an XTS-128 or bypass line leaves Nr + 2 cycles
+  // after admission unless that output slot already belongs to an older line.
+  task automatic admit(input int side, output op_t op);
+    int     slot;
+    int     tag;
+    int     tags;
+    longint early;
+    longint late;
+    tags = (side == 0) ? RD_TAGS : WR_TAGS;
+    do tag = int'($urandom_range(tags - 1, 0)); while (tag_busy[side].exists(tag));
+    slot = pick_slot();
+    op.tag = tag;
+    op.kid = slot_kid[slot];
+    op.epoch = 1'($urandom());
+    op.cipher = slot_cipher[slot];
+    op.line = random_line();
+    op.ue = percent() < ue_pct;
+    op.admitted = now + 1;
+    early = op.admitted + LOOKUP_CYCLES + NR_XTS128;
+    late = op.admitted + LOOKUP_CYCLES + NR_XTS256;
+    if (op.cipher != CIPH_XTS256 && !leaving[side].exists(early)) begin
+      op.leaves = early;
+      early_count[side]++;
+    end else begin
+      op.leaves = late;
+      if (op.cipher == CIPH_XTS256) long_count[side]++;
+      else riding_count[side]++;
+    end
+    if (leaving[side].exists(op.leaves)) fail("bench leave slot reused");
+    leaving[side][op.leaves] = tag;
+    if (op.cipher == CIPH_BYPASS) op.tweaks = '0;
+    else dpi_xts_tweaks(slot_k2[slot], op.cipher == CIPH_XTS256 ? 8 : 4, 64'(op.line), op.tweaks);
+    if (op.ue) ue_count[side]++;
+    tag_busy[side][tag] = 1'b1;
+    ops[side].push_back(op);
+    admitted[side]++;
+  endtask
+
+  function automatic int find_op(input int side, input int tag);
+    foreach (ops[side][i]) if (ops[side][i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  // KEY STORE STAND-IN
+  // Returns k2 of the requested kid two cycles after the request, with the ue chosen at admission.
+  task automatic serve_lookup(input int side, input logic req, input kid_t kid, input logic epoch,
+                              inout lookup_t bank);
+    lookup_t next;
+    int      index;
+    int      slot;
+    next = '{valid: 1'b0, key: '0, ue: 1'b0};
+    if (req) begin
+      index = -1;
+      foreach (ops[side][i]) if (ops[side][i].admitted == now) index = i;
+      if (index < 0) fail("k2 lookup without an admission");
+      if (kid !== ops[side][index].kid || epoch !== ops[side][index].epoch)
+        fail("k2 lookup kid or epoch");
+      slot = slot_of(kid);
+      next.valid = 1'b1;
+      next.ue = ops[side][index].ue;
+      next.key = next.ue ? '0 : slot_k2[slot];
+    end
+    if (side == 0) begin
+      rk2_valid <= bank.valid;
+      rk2_key <= bank.key;
+      rk2_ue <= bank.ue;
+    end else begin
+      wk2_valid <= bank.valid;
+      wk2_key <= bank.key;
+      wk2_ue <= bank.ue;
+    end
+    bank = next;
+  endtask
+
+  // OUTPUT CHECKS
+  task automatic check_side(input int side, input logic valid, input int tag, input logic ue,
+                            input logic [LINE_W-1:0] tweaks, input int width);
+    int index;
+    logic [LINE_W-1:0] want;
+    if (leaving[side].exists(now)) begin
+      if (!valid) fail($sformatf("side %0d: tag %0d did not leave", side, leaving[side][now]));
+      if (tag != leaving[side][now]) begin
+        fail($sformatf("side %0d: tag %0d left, %0d expected", side, tag, leaving[side][now]));
+      end
+      index = find_op(side, tag);
+      if (index < 0) fail("tag not in flight");
+      if (ue !== ops[side][index].ue) fail($sformatf("side %0d tag %0d: ue %0b", side, tag, ue));
+      if (!ops[side][index].ue) begin
+        want = ops[side][index].tweaks;
+        if (width == BLOCK_W) want[LINE_W-1:BLOCK_W] = '0;
+        if (tweaks !== want) begin
+          fail($sformatf(
+               "side %0d tag %0d line %h cipher %s: tweaks %h, want %h",
+               side,
+               tag,
+               ops[side][index].line,
+               ops[side][index].cipher.name(),
+               tweaks,
+               want
+               ));
+        end
+        checks++;
+      end
+      leaving[side].delete(now);
+      tag_busy[side].delete(tag);
+      ops[side].delete(index);
+      finished[side]++;
+    end else if (valid) begin
+      fail($sformatf("side %0d: unexpected tweak for tag %0d", side, tag));
+    end
+  endtask
+
+  task automatic check_outputs();
+    logic expect_start;
+    int   start_index;
+    logic expect_soon;
+
+    // Read start two cycles after admission unless the key word was bad
+    expect_start = 1'b0;
+    start_index  = -1;
+    foreach (ops[0][i]) begin
+      if (ops[0][i].admitted + LOOKUP_CYCLES == now && !ops[0][i].ue) begin
+        expect_start = 1'b1;
+        start_index  = i;
+      end
+    end
+    if (rt_start !== expect_start)
+      fail($sformatf("o_rt_start %0b, want %0b", rt_start, expect_start));
+    if (expect_start && int'(rt_start_tag) != ops[0][start_index].tag) fail("o_rt_start_tag");
+
+    // Write notice exactly two cycles ahead, never for a bad key word
+    expect_soon = 1'b0;
+    if (leaving[1].exists(now + 2)) begin
+      int index;
+      index = find_op(1, leaving[1][now+2]);
+      expect_soon = !ops[1][index].ue;
+    end
+    if (wt_soon !== expect_soon) fail($sformatf("o_wt_soon %0b, want %0b", wt_soon, expect_soon));
+    if (expect_soon && int'(wt_soon_tag) != leaving[1][now+2]) fail("o_wt_soon_tag");
+
+    check_side(0, rt_valid, int'(rt_tag), rt_ue, LINE_W'(rt_t0), BLOCK_W);
+    check_side(1, wt_valid, int'(wt_tag), wt_ue, wt_tweak, LINE_W);
+  endtask
+
+  // STIMULUS
+  task automatic drive_admissions();
+    op_t op;
+    rd_valid <= 1'b0;
+    wr_valid <= 1'b0;
+    if (!stimulus_on) return;
+    if (percent() < rate_pct && tag_busy[0].num() < RD_TAGS) begin
+      admit(0, op);
+      rd_valid  <= 1'b1;
+      rd_tag    <= rd_tag_t'(op.tag);
+      rd_kid    <= op.kid;
+      rd_epoch  <= op.epoch;
+      rd_cipher <= op.cipher;
+      rd_line   <= op.line;
+    end else begin
+      rd_kid  <= kid_t'($urandom());
+      rd_line <= line_idx_t'({$urandom(), $urandom()});
+    end
+    if (percent() < rate_pct && tag_busy[1].num() < WR_TAGS) begin
+      admit(1, op);
+      wr_valid  <= 1'b1;
+      wr_tag    <= wr_tag_t'(op.tag);
+      wr_kid    <= op.kid;
+      wr_epoch  <= op.epoch;
+      wr_cipher <= op.cipher;
+      wr_line   <= op.line;
+    end else begin
+      wr_kid  <= kid_t'($urandom());
+      wr_line <= line_idx_t'({$urandom(), $urandom()});
+    end
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // Everything in flight is dropped, and the first admission lands in the first cycle after reset.
+  task automatic mid_reset();
+    for (int side = 0; side < 2; side++) begin
+      dropped[side] += ops[side].size();
+      ops[side].delete();
+      leaving[side].delete();
+      tag_busy[side].delete();
+    end
+    rd_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    wr_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    rst_n <= 1'b0;
+    rd_valid <= 1'b0;
+    wr_valid <= 1'b0;
+    rk2_valid <= 1'b0;
+    wk2_valid <= 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      now++;
+    end
+    rst_n <= 1'b1;
+    drive_admissions();
+  endtask
+
+  // CLOCK AND MAIN LOOP
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "tweak_mix";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("RATE=%d", rate_pct)) rate_pct = 100;
+    if (!$value$plusargs("XTS256=%d", xts256_pct)) xts256_pct = 40;
+    if (!$value$plusargs("BYPASS=%d", bypass_pct)) bypass_pct = 15;
+    if (!$value$plusargs("UE=%d", ue_pct)) ue_pct = 2;
+    if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
+    void'($urandom(seed));
+    make_keys();
+    $display("%s: seed %0d, %0d cycles, rate %0d%%, XTS-256 %0d%%, bypass %0d%%, ue %0d%%",
+             test_name, seed, cycles, rate_pct, xts256_pct, bypass_pct, ue_pct);
+
+    now = -1;
+    checks = 0;
+    stimulus_on = 1'b0;
+    rd_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    wr_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    rst_n = 1'b0;
+    rd_valid = 1'b0;
+    wr_valid = 1'b0;
+    rk2_valid = 1'b0;
+    wk2_valid = 1'b0;
+    rk2_key = '0;
+    wk2_key = '0;
+    rk2_ue = 1'b0;
+    wk2_ue = 1'b0;
+    repeat (4) @(posedge clk);
+
+    // The first admission lands in the first cycle after reset
+    rst_n <= 1'b1;
+    stimulus_on = 1'b1;
+    drive_admissions();
+    for (int c = 0; c < cycles + DRAIN_CYCLES; c++) begin
+      @(posedge clk);
+      now++;
+      if (c == cycles) stimulus_on = 1'b0;
+      check_outputs();
+      if (stimulus_on && reset_every > 0 && c % reset_every == reset_every - 1) begin
+        mid_reset();
+        continue;
+      end
+      serve_lookup(0, rk2_req, rk2_kid, rk2_epoch, rd_bank_r);
+      serve_lookup(1, wk2_req, wk2_kid, wk2_epoch, wr_bank_r);
+      drive_admissions();
+    end
+
+    for (int side = 0; side < 2; side++) begin
+      if (ops[side].size() != 0)
+        fail($sformatf("side %0d: %0d lines never left", side, ops[side].size()));
+      if (finished[side] + dropped[side] != admitted[side])
+        fail("admitted and finished counts differ");
+      $display(
+          "side %s: %0d lines, %0d early, %0d riding, %0d XTS-256, %0d ue, %0d dropped by reset",
+          side == 0 ? "read" : "write", admitted[side], early_count[side], riding_count[side],
+          long_count[side], ue_count[side], dropped[side]);
+    end
+    if (rate_pct == 100 && xts256_pct > 0 && xts256_pct < 100 - bypass_pct
+        && (riding_count[0] == 0 || riding_count[1] == 0)) begin
+      fail("no line rode past the tap");
+    end
+    $display("%0d tweak checks", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #10ms;
+    fail("watchdog");
+  end
+
+endmodule

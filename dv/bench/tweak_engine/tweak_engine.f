@@ -1,0 +1,2 @@
+dv/model/ime_dpi_pkg.sv
+dv/bench/tweak_engine/tb_tweak_engine.sv

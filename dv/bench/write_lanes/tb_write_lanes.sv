@@ -1,0 +1,613 @@
+// Unit testbench of the write lanes behind the tweak engine, against the C model.
+module tb_write_lanes;
+
+  import ime_pkg::*;
+  import ime_dpi_pkg::*;
+
+  localparam int KEY_SLOTS = 24;
+  localparam int DRAIN_LIMIT = 4000;
+  localparam int GO_DELAY = 2;
+  localparam int MODES = 3;
+
+  typedef struct {
+    int         tag;
+    kid_t       kid;
+    logic       epoch;
+    cipher_e    cipher;
+    line_idx_t  line;
+    line_data_t plain;
+    line_data_t cipher_text;
+    logic       k2_ue;
+    longint     admitted;
+    longint     go_due;
+    bit         go_sent;
+    longint     first_valid;
+  } op_t;
+
+  typedef struct {
+    logic valid;
+    key_t key;
+    logic ue;
+  } lookup_t;
+
+  typedef struct {
+    kid_t kid;
+    logic epoch;
+  } kid_epoch_t;
+
+  // SETTINGS
+  string            test_name;
+  int               seed;
+  int               cycles;
+  int               rate_pct;
+  int               xts256_pct;
+  int               bypass_pct;
+  int               k2_ue_pct;
+  int               k1_ue_pct;
+  int               ready_pct;
+  int               go_late_pct;
+  int               go_max;
+  int               stall_per_mille;
+  int               min_rate_pct;
+  bit               idle;
+  int               reset_every;
+
+  // KEY STORE STAND-IN
+  kid_t             slot_kid         [KEY_SLOTS];
+  key_t             slot_k1          [KEY_SLOTS];
+  key_t             slot_k2          [KEY_SLOTS];
+  cipher_e          slot_cipher      [KEY_SLOTS];
+  lookup_t          wk2_bank_r;
+  lookup_t          wk1_bank_r;
+  int               stall_left;
+  int               k1_lookups       [int];
+  kid_epoch_t       k1_ue_queue      [        $];
+
+  // SCOREBOARD
+  op_t              ops              [int];
+  longint           now;
+  bit               stimulus_on;
+  int               admitted_count;
+  int               written_count;
+  int               k1_drop_count;
+  int               k2_fail_count;
+  int               reset_drop_count;
+  int               window_writes;
+  longint           latency_min      [    MODES];
+  longint           latency_max      [    MODES];
+  longint           latency_sum      [    MODES];
+  int               latency_count    [    MODES];
+
+  // DUT
+  logic             clk;
+  logic             rst_n;
+  logic             adm_valid;
+  wr_tag_t          adm_tag;
+  kid_t             adm_kid;
+  logic             adm_epoch;
+  cipher_e          adm_cipher;
+  line_idx_t        adm_line;
+  line_data_t       adm_data;
+  logic             wk2_req;
+  kid_t             wk2_kid;
+  logic             wk2_epoch;
+  logic             wk2_valid;
+  key_t             wk2_key;
+  logic             wk2_ue;
+  logic             wt_soon;
+  wr_tag_t          wt_soon_tag;
+  logic             wt_valid;
+  wr_tag_t          wt_tag;
+  line_data_t       wt_tweak;
+  logic             wt_ue;
+  logic       [1:0] go_valid;
+  wr_tag_t    [1:0] go_tag;
+  logic             bank_stall;
+  logic             wk1_req;
+  kid_t             wk1_kid;
+  logic             wk1_epoch;
+  logic             wk1_valid;
+  key_t             wk1_key;
+  logic             wk1_ue;
+  logic             ue_valid;
+  wr_tag_t          ue_tag;
+  logic             out_valid;
+  wr_tag_t          out_tag;
+  line_idx_t        out_line;
+  line_data_t       out_data;
+  logic             out_ready;
+  logic             rk2_req;
+  kid_t             rk2_kid;
+  logic             rk2_epoch;
+  logic             rt_start;
+  rd_tag_t          rt_start_tag;
+  logic             rt_valid;
+  rd_tag_t          rt_tag;
+  block_t           rt_t0;
+  logic             rt_ue;
+
+  ime_tweak_engine u_tweak_engine (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_rd_valid(1'b0),
+      .i_rd_tag('0),
+      .i_rd_kid('0),
+      .i_rd_epoch(1'b0),
+      .i_rd_cipher(CIPH_BYPASS),
+      .i_rd_line('0),
+      .i_wr_valid(adm_valid),
+      .i_wr_tag(adm_tag),
+      .i_wr_kid(adm_kid),
+      .i_wr_epoch(adm_epoch),
+      .i_wr_cipher(adm_cipher),
+      .i_wr_line(adm_line),
+      .o_rk2_req(rk2_req),
+      .o_rk2_kid(rk2_kid),
+      .o_rk2_epoch(rk2_epoch),
+      .i_rk2_valid(1'b0),
+      .i_rk2_key('0),
+      .i_rk2_ue(1'b0),
+      .o_wk2_req(wk2_req),
+      .o_wk2_kid(wk2_kid),
+      .o_wk2_epoch(wk2_epoch),
+      .i_wk2_valid(wk2_valid),
+      .i_wk2_key(wk2_key),
+      .i_wk2_ue(wk2_ue),
+      .o_rt_start(rt_start),
+      .o_rt_start_tag(rt_start_tag),
+      .o_rt_valid(rt_valid),
+      .o_rt_tag(rt_tag),
+      .o_rt_t0(rt_t0),
+      .o_rt_ue(rt_ue),
+      .o_wt_soon(wt_soon),
+      .o_wt_soon_tag(wt_soon_tag),
+      .o_wt_valid(wt_valid),
+      .o_wt_tag(wt_tag),
+      .o_wt_tweak(wt_tweak),
+      .o_wt_ue(wt_ue)
+  );
+
+  ime_write_lanes u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_adm_valid(adm_valid),
+      .i_adm_tag(adm_tag),
+      .i_adm_kid(adm_kid),
+      .i_adm_epoch(adm_epoch),
+      .i_adm_cipher(adm_cipher),
+      .i_adm_line(adm_line),
+      .i_adm_data(adm_data),
+      .i_wt_soon(wt_soon),
+      .i_wt_soon_tag(wt_soon_tag),
+      .i_wt_valid(wt_valid),
+      .i_wt_tag(wt_tag),
+      .i_wt_tweak(wt_tweak),
+      .i_wt_ue(wt_ue),
+      .i_go_valid(go_valid),
+      .i_go_tag(go_tag),
+      .i_bank_stall(bank_stall),
+      .o_wk1_req(wk1_req),
+      .o_wk1_kid(wk1_kid),
+      .o_wk1_epoch(wk1_epoch),
+      .i_wk1_valid(wk1_valid),
+      .i_wk1_key(wk1_key),
+      .i_wk1_ue(wk1_ue),
+      .o_ue_valid(ue_valid),
+      .o_ue_tag(ue_tag),
+      .o_out_valid(out_valid),
+      .o_out_tag(out_tag),
+      .o_out_line(out_line),
+      .o_out_data(out_data),
+      .i_out_ready(out_ready)
+  );
+
+  // CHECKING
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, now);
+    $fatal(1, reason);
+  endtask
+
+  function automatic int percent();
+    return int'($urandom_range(99, 0));
+  endfunction
+
+  function automatic int mode_of(input cipher_e cipher);
+    return (cipher == CIPH_BYPASS) ? 0 : (cipher == CIPH_XTS128) ? 1 : 2;
+  endfunction
+
+  function automatic string mode_name(input int mode);
+    return (mode == 0) ? "bypass" : (mode == 1) ? "XTS-128" : "XTS-256";
+  endfunction
+
+  // Idle budget from admission to o_out_valid: key 2, tweak Nr, lanes Nr, read-ahead 1
+  function automatic int budget_of(input cipher_e cipher);
+    int nr;
+    nr = (cipher == CIPH_XTS256) ? NR_XTS256 : NR_XTS128;
+    return 2 + nr + nr + 1;
+  endfunction
+
+  function automatic int lookup_key(input kid_t kid, input logic epoch);
+    return 2 * int'(kid) + int'(epoch);
+  endfunction
+
+  // KEYS
+  task automatic make_keys();
+    slot_kid[0]    = '0;
+    slot_k1[0]     = '0;
+    slot_k2[0]     = '0;
+    slot_cipher[0] = CIPH_BYPASS;
+    for (int s = 1; s < KEY_SLOTS; s++) begin
+      slot_kid[s] = kid_t'(s * 21 + int'($urandom_range(20, 1)));
+      for (int w = 0; w < 8; w++) begin
+        slot_k1[s][32*w+:32] = $urandom();
+        slot_k2[s][32*w+:32] = $urandom();
+      end
+      slot_cipher[s] = (percent() < 50) ? CIPH_XTS256 : CIPH_XTS128;
+      if (slot_cipher[s] == CIPH_XTS128) begin
+        slot_k1[s][255:128] = '0;
+        slot_k2[s][255:128] = '0;
+      end
+    end
+  endtask
+
+  function automatic int slot_of(input kid_t kid);
+    for (int s = 0; s < KEY_SLOTS; s++) if (slot_kid[s] == kid) return s;
+    return -1;
+  endfunction
+
+  function automatic int pick_slot();
+    int      roll;
+    cipher_e want;
+    roll = percent();
+    if (roll < bypass_pct) return 0;
+    want = (roll < bypass_pct + xts256_pct) ? CIPH_XTS256 : CIPH_XTS128;
+    for (int tries = 0; tries < 200; tries++) begin
+      int s;
+      s = int'($urandom_range(KEY_SLOTS - 1, 1));
+      if (slot_cipher[s] == want) return s;
+    end
+    return 0;
+  endfunction
+
+  // ADMISSION
+  task automatic admit();
+    op_t op;
+    int  slot;
+    int  tag;
+    do tag = int'($urandom_range(WR_TAGS - 1, 0)); while (ops.exists(tag));
+    slot = pick_slot();
+    op.tag = tag;
+    op.kid = slot_kid[slot];
+    op.epoch = 1'($urandom());
+    op.cipher = slot_cipher[slot];
+    op.line = {$urandom(), $urandom()};
+    for (int w = 0; w < LINE_W / 32; w++) op.plain[32*w+:32] = $urandom();
+    if (op.cipher == CIPH_BYPASS) begin
+      op.cipher_text = op.plain;
+    end else begin
+      dpi_xts_encrypt_line(slot_k1[slot], slot_k2[slot], op.cipher == CIPH_XTS256 ? 8 : 4,
+                           64'(op.line), op.plain, op.cipher_text);
+    end
+    op.k2_ue = percent() < k2_ue_pct;
+    op.admitted = now + 1;
+    op.go_due = op.admitted + GO_DELAY;
+    if (percent() < go_late_pct) op.go_due = op.admitted + longint'($urandom_range(go_max, 0));
+    op.go_sent = 1'b0;
+    op.first_valid = -1;
+    ops[tag] = op;
+    admitted_count++;
+    adm_valid  <= 1'b1;
+    adm_tag    <= wr_tag_t'(tag);
+    adm_kid    <= op.kid;
+    adm_epoch  <= op.epoch;
+    adm_cipher <= op.cipher;
+    adm_line   <= op.line;
+    adm_data   <= op.plain;
+  endtask
+
+  task automatic finish_op(input int tag);
+    ops.delete(tag);
+  endtask
+
+  // KEY STORE STAND-IN
+  // Both banks answer two cycles after the request. A W-K1 word is made uncorrectable at random.
+  task automatic serve_lookups();
+    lookup_t next;
+    int      slot;
+
+    if (bank_stall && (wk1_req || wk2_req)) fail("key lookup during a bank stall");
+
+    next = '{valid: 1'b0, key: '0, ue: 1'b0};
+    if (wk2_req) begin
+      int tag;
+      tag = -1;
+      foreach (ops[t]) if (ops[t].admitted == now) tag = t;
+      if (tag < 0) fail("W-K2 lookup without an admission");
+      if (wk2_kid !== ops[tag].kid || wk2_epoch !== ops[tag].epoch) fail("W-K2 kid or epoch");
+      next.valid = 1'b1;
+      next.ue = ops[tag].k2_ue;
+      next.key = next.ue ? '0 : slot_k2[slot_of(wk2_kid)];
+    end
+    wk2_valid <= wk2_bank_r.valid;
+    wk2_key <= wk2_bank_r.key;
+    wk2_ue <= wk2_bank_r.ue;
+    wk2_bank_r = next;
+
+    next = '{valid: 1'b0, key: '0, ue: 1'b0};
+    if (wk1_req) begin
+      slot = slot_of(wk1_kid);
+      if (slot < 0) fail("W-K1 lookup of an unknown kid");
+      next.valid = 1'b1;
+      next.ue = percent() < k1_ue_pct;
+      next.key = next.ue ? '0 : slot_k1[slot];
+      if (next.ue) k1_ue_queue.push_back('{kid: wk1_kid, epoch: wk1_epoch});
+      if (!k1_lookups.exists(lookup_key(wk1_kid, wk1_epoch)))
+        k1_lookups[lookup_key(wk1_kid, wk1_epoch)] = 0;
+      k1_lookups[lookup_key(wk1_kid, wk1_epoch)]++;
+    end
+    wk1_valid <= wk1_bank_r.valid;
+    wk1_key <= wk1_bank_r.key;
+    wk1_ue <= wk1_bank_r.ue;
+    wk1_bank_r = next;
+  endtask
+
+  // Every line that leaves or is dropped must have made exactly one W-K1 lookup with its kid and epoch
+  task automatic close_lookup(input int tag);
+    int key;
+    key = lookup_key(ops[tag].kid, ops[tag].epoch);
+    if (!k1_lookups.exists(key) || k1_lookups[key] == 0)
+      fail($sformatf("tag %0d left without a W-K1 lookup", tag));
+    k1_lookups[key]--;
+  endtask
+
+  // OUTPUT CHECKS
+  task automatic check_outputs();
+    if (wt_valid && wt_ue) begin
+      int tag;
+      tag = int'(wt_tag);
+      if (!ops.exists(tag) || !ops[tag].k2_ue)
+        fail($sformatf("unexpected tweak ue for tag %0d", tag));
+      k2_fail_count++;
+      finish_op(tag);
+    end
+
+    if (ue_valid) begin
+      kid_epoch_t dropped;
+      int         tag;
+      tag = int'(ue_tag);
+      if (k1_ue_queue.size() == 0) fail("o_ue_valid without an uncorrectable W-K1 word");
+      dropped = k1_ue_queue.pop_front();
+      if (!ops.exists(tag)) fail($sformatf("o_ue_tag %0d not in flight", tag));
+      if (ops[tag].kid != dropped.kid || ops[tag].epoch != dropped.epoch)
+        fail("o_ue_tag kid or epoch");
+      if (!ops[tag].go_sent) fail("dropped line entered without its go");
+      close_lookup(tag);
+      k1_drop_count++;
+      finish_op(tag);
+    end
+
+    if (out_valid) begin
+      int tag;
+      int mode;
+      tag = int'(out_tag);
+      if (!ops.exists(tag)) fail($sformatf("output of tag %0d not in flight", tag));
+      if (!ops[tag].go_sent) fail($sformatf("tag %0d left without its go", tag));
+      if (ops[tag].k2_ue) fail($sformatf("tag %0d left after a tweak ue", tag));
+      if (ops[tag].first_valid < 0) begin
+        ops[tag].first_valid = now;
+        mode = mode_of(ops[tag].cipher);
+        if (now - ops[tag].admitted < latency_min[mode])
+          latency_min[mode] = now - ops[tag].admitted;
+        if (now - ops[tag].admitted > latency_max[mode])
+          latency_max[mode] = now - ops[tag].admitted;
+        latency_sum[mode] += now - ops[tag].admitted;
+        latency_count[mode]++;
+        if (idle && now - ops[tag].admitted > budget_of(ops[tag].cipher)) begin
+          fail($sformatf(
+               "%s line took %0d cycles, budget %0d",
+               mode_name(
+                   mode
+               ),
+               now - ops[tag].admitted,
+               budget_of(
+                   ops[tag].cipher
+               )
+               ));
+        end
+      end
+      if (out_ready) begin
+        if (out_line !== ops[tag].line)
+          fail($sformatf("tag %0d: line %h, want %h", tag, out_line, ops[tag].line));
+        if (out_data !== ops[tag].cipher_text) begin
+          fail($sformatf(
+               "tag %0d %s line %h: ciphertext %h, want %h",
+               tag,
+               mode_name(
+                   mode_of(ops[tag].cipher)
+               ),
+               ops[tag].line,
+               out_data,
+               ops[tag].cipher_text
+               ));
+        end
+        close_lookup(tag);
+        written_count++;
+        if (stimulus_on) window_writes++;
+        finish_op(tag);
+      end
+    end
+  endtask
+
+  // STIMULUS
+  task automatic drive_inputs();
+    int            due           [$];
+    logic    [1:0] go_valid_next;
+    wr_tag_t [1:0] go_tag_next;
+
+    // Switch stalls come in pairs of cycles, and nothing is admitted during them
+    if (stall_left > 0) stall_left--;
+    else if (stimulus_on && int'($urandom_range(999, 0)) < stall_per_mille) stall_left = 2;
+    bank_stall <= (stall_left > 0);
+
+    out_ready  <= percent() < ready_pct;
+
+    adm_valid  <= 1'b0;
+    adm_data   <= {LINE_W / 32{$urandom()}};
+    if (stimulus_on && stall_left == 0 && ops.num() < WR_TAGS && percent() < rate_pct
+        && (!idle || ops.num() == 0)) begin
+      admit();
+    end
+
+    // Up to two gos per cycle, in random order among those due. The vectors are built first
+    // because Verilator keeps only the last of several indexed nonblocking writes in a task loop.
+    foreach (ops[t])
+      if (!ops[t].go_sent && ops[t].go_due <= now + 1 && ops[t].admitted <= now) due.push_back(t);
+    due.shuffle();
+    go_valid_next = '0;
+    go_tag_next   = '0;
+    for (int k = 0; k < 2 && k < due.size(); k++) begin
+      go_valid_next[k] = 1'b1;
+      go_tag_next[k] = wr_tag_t'(due[k]);
+      ops[due[k]].go_sent = 1'b1;
+    end
+    go_valid <= go_valid_next;
+    go_tag   <= go_tag_next;
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // Everything in flight is dropped, and the first admission lands in the first cycle after reset.
+  task automatic mid_reset();
+    reset_drop_count += ops.num();
+    ops.delete();
+    k1_lookups.delete();
+    k1_ue_queue.delete();
+    wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    stall_left = 0;
+    rst_n <= 1'b0;
+    adm_valid <= 1'b0;
+    go_valid <= '0;
+    bank_stall <= 1'b0;
+    wk1_valid <= 1'b0;
+    wk2_valid <= 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      now++;
+    end
+    rst_n <= 1'b1;
+    drive_inputs();
+  endtask
+
+  // CLOCK AND MAIN LOOP
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial begin
+    longint stop;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "wl_mix";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("RATE=%d", rate_pct)) rate_pct = 100;
+    if (!$value$plusargs("XTS256=%d", xts256_pct)) xts256_pct = 40;
+    if (!$value$plusargs("BYPASS=%d", bypass_pct)) bypass_pct = 15;
+    if (!$value$plusargs("K2UE=%d", k2_ue_pct)) k2_ue_pct = 0;
+    if (!$value$plusargs("K1UE=%d", k1_ue_pct)) k1_ue_pct = 0;
+    if (!$value$plusargs("READY=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("GO_LATE=%d", go_late_pct)) go_late_pct = 0;
+    if (!$value$plusargs("GO_MAX=%d", go_max)) go_max = 60;
+    if (!$value$plusargs("STALL=%d", stall_per_mille)) stall_per_mille = 0;
+    if (!$value$plusargs("MIN_RATE=%d", min_rate_pct)) min_rate_pct = 0;
+    idle = $test$plusargs("IDLE");
+    if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
+    void'($urandom(seed));
+    make_keys();
+    $display(
+        "%s: seed %0d, %0d cycles, rate %0d%%, XTS-256 %0d%%, bypass %0d%%, k2 ue %0d%%, k1 ue %0d%%",
+        test_name, seed, cycles, rate_pct, xts256_pct, bypass_pct, k2_ue_pct, k1_ue_pct);
+    $display("  ready %0d%%, late go %0d%% up to %0d cycles, stall %0d per mille%s", ready_pct,
+             go_late_pct, go_max, stall_per_mille, idle ? ", idle" : "");
+
+    for (int m = 0; m < MODES; m++) begin
+      latency_min[m]   = 1 << 30;
+      latency_max[m]   = 0;
+      latency_sum[m]   = 0;
+      latency_count[m] = 0;
+    end
+    now = -1;
+    stimulus_on = 1'b0;
+    stall_left = 0;
+    wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    rst_n = 1'b0;
+    adm_valid = 1'b0;
+    go_valid = '0;
+    bank_stall = 1'b0;
+    out_ready = 1'b0;
+    wk1_valid = 1'b0;
+    wk2_valid = 1'b0;
+    wk1_key = '0;
+    wk2_key = '0;
+    wk1_ue = 1'b0;
+    wk2_ue = 1'b0;
+    repeat (4) @(posedge clk);
+
+    // The first admission lands in the first cycle after reset
+    rst_n <= 1'b1;
+    stimulus_on = 1'b1;
+    drive_inputs();
+    stop = cycles;
+    while (stimulus_on || ops.num() != 0) begin
+      @(posedge clk);
+      now++;
+      if (now == stop) stimulus_on = 1'b0;
+      if (now > stop + DRAIN_LIMIT) begin
+        foreach (ops[t]) begin
+          $display("tag %0d: admitted %0d, go due %0d, go sent %0b, k2 ue %0b, first valid %0d", t,
+                   ops[t].admitted, ops[t].go_due, ops[t].go_sent, ops[t].k2_ue,
+                   ops[t].first_valid);
+        end
+        fail($sformatf("%0d lines never finished", ops.num()));
+      end
+      check_outputs();
+      if (stimulus_on && reset_every > 0 && now % reset_every == reset_every - 1) begin
+        mid_reset();
+        continue;
+      end
+      serve_lookups();
+      drive_inputs();
+    end
+    repeat (4) @(posedge clk);
+    if (k1_ue_queue.size() != 0) fail("uncorrectable W-K1 word without o_ue_valid");
+    foreach (k1_lookups[k])
+    if (k1_lookups[k] != 0) fail("W-K1 lookup count does not match the lines");
+
+    $display(
+        "%0d lines: %0d written, %0d dropped on a k1 ue, %0d failed on a k2 ue, %0d dropped by reset",
+        admitted_count, written_count, k1_drop_count, k2_fail_count, reset_drop_count);
+    if (written_count + k1_drop_count + k2_fail_count + reset_drop_count != admitted_count) begin
+      fail("line counts do not add up");
+    end
+    for (int m = 0; m < MODES; m++) begin
+      if (latency_count[m] > 0) begin
+        $display(
+            "  %-7s latency from admission to o_out_valid: min %0d, mean %0.1f, max %0d cycles (budget %0d idle)",
+            mode_name(m), latency_min[m], real'(latency_sum[m]) / real'(latency_count[m]),
+            latency_max[m], budget_of(m == 0 ? CIPH_BYPASS : m == 1 ? CIPH_XTS128 : CIPH_XTS256));
+      end
+    end
+    $display("  throughput %0.3f lines per cycle while admitting",
+             real'(window_writes) / real'(cycles));
+    if (real'(window_writes) < real'(cycles) * real'(min_rate_pct) / 100.0)
+      fail("throughput below target");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #10ms;
+    fail("watchdog");
+  end
+
+endmodule

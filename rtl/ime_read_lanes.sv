@@ -1,0 +1,302 @@
+// Four AES inverse lanes with a shared reverse key schedule, tweak buffer and read data buffer.
+module ime_read_lanes
+  import ime_pkg::*;
+  import ime_aes_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // READ ADMISSION (every admitted read, failed ones included)
+    input logic      i_adm_valid,
+    input rd_tag_t   i_adm_tag,
+    input logic      i_adm_port,
+    input kid_t      i_adm_kid,
+    input logic      i_adm_epoch,
+    input cipher_e   i_adm_cipher,
+    input line_idx_t i_adm_line,
+
+    // READ TWEAKS INTO THE TWEAK BUFFER
+    input logic    i_rt_valid,
+    input rd_tag_t i_rt_tag,
+    input block_t  i_rt_t0,
+
+    // CONTROLLER R BEAT (captured, tweak present)
+    input logic       i_r_valid,
+    input rd_tag_t    i_r_tag,
+    input line_data_t i_r_data,
+    input logic       i_r_err,
+
+    // R-K1D LOOKUP
+    output logic o_rk1d_req,
+    output kid_t o_rk1d_kid,
+    output logic o_rk1d_epoch,
+    input  logic i_rk1d_valid,
+    input  key_t i_rk1d_key,
+    input  logic i_rk1d_ue,
+
+    // PLAINTEXT OUT, ALSO WRITTEN TO THE READ DATA BUFFER
+    output logic       o_done_valid,
+    output rd_tag_t    o_done_tag,
+    output logic       o_done_err,
+    output line_data_t o_done_data,
+
+    // READ DATA BUFFER PORT, SHARED BY BOTH INTAKES
+    input  logic       [NUM_PORTS-1:0] i_rdb_req,
+    input  rd_tag_t    [NUM_PORTS-1:0] i_rdb_tag,
+    output logic       [NUM_PORTS-1:0] o_rdb_gnt,
+    output line_data_t                 o_rdb_data, // cycle after the grant
+
+    // ERROR LOG
+    output logic       o_err_valid,
+    output err_entry_t o_err
+);
+
+  typedef struct packed {
+    kid_t    kid;
+    logic    epoch;
+    cipher_e cipher;
+  } tag_key_t;
+
+  typedef struct packed {
+    logic      port;
+    line_idx_t line;
+  } tag_place_t;
+
+  // Stage registers ahead of the pipe: c2 holds the captured beat, c3 the whitened line
+  typedef struct packed {
+    logic    valid;
+    rd_tag_t tag;
+    logic    err;
+    cipher_e cipher;
+    kid_t    kid;
+  } front_ctrl_t;
+
+  tag_key_t                    tag_key_r    [RD_TAGS];
+  tag_key_t                    r_tag_key;
+  tag_place_t                  c2_place;
+
+  front_ctrl_t                 c2_ctrl_r;
+  line_data_t                  c2_data_r;
+  block_t                      c2_t0;
+  line_data_t                  c2_whitened;
+
+  front_ctrl_t                 c3_ctrl_r;
+  tag_place_t                  c3_place_r;
+  line_data_t                  c3_data_r;
+  block_t                      c3_t0_r;
+  logic                        c3_fail;
+
+  logic                        err_valid_r;
+  err_entry_t                  err_r;
+
+  logic        [NUM_PORTS-1:0] rdb_gnt;
+  logic                        rdb_rd_en;
+  rd_tag_t                     rdb_rd_tag;
+  logic                        rdb_last_r;
+  logic                        rdb_last_nxt;
+
+  // TAG TABLE
+  // Kid, epoch and cipher sit in flops because the key lookup leaves in the R cycle itself.
+  // Port and line are needed only for the error log and go through a RAM.
+  always_ff @(posedge i_clk) begin
+    if (i_adm_valid) begin
+      tag_key_r[i_adm_tag] <= '{kid: i_adm_kid, epoch: i_adm_epoch, cipher: i_adm_cipher};
+    end
+  end
+
+  assign r_tag_key = tag_key_r[i_r_tag];
+
+  ime_ram_1r1w #(
+      .DEPTH(RD_TAGS),
+      .WIDTH($bits(tag_place_t))
+  ) u_place_ram (
+      .i_clk(i_clk),
+      .i_wr_en(i_adm_valid),
+      .i_wr_addr(i_adm_tag),
+      .i_wr_data({i_adm_port, i_adm_line}),
+      .i_rd_en(i_r_valid),
+      .i_rd_addr(i_r_tag),
+      .o_rd_data(c2_place)
+  );
+
+  // R-K1D LOOKUP
+  // Every R beat closes its line op with exactly one lookup, error or not.
+  assign o_rk1d_req   = i_r_valid;
+  assign o_rk1d_kid   = r_tag_key.kid;
+  assign o_rk1d_epoch = r_tag_key.epoch;
+
+  // TWEAK BUFFER
+  ime_ram_1r1w #(
+      .DEPTH(RD_TAGS),
+      .WIDTH(BLOCK_W)
+  ) u_rtb (
+      .i_clk(i_clk),
+      .i_wr_en(i_rt_valid),
+      .i_wr_addr(i_rt_tag),
+      .i_wr_data(i_rt_t0),
+      .i_rd_en(i_r_valid),
+      .i_rd_addr(i_r_tag),
+      .o_rd_data(c2_t0)
+  );
+
+  // CAPTURE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) c2_ctrl_r.valid <= 1'b0;
+    else c2_ctrl_r.valid <= i_r_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    c2_ctrl_r.tag    <= i_r_tag;
+    c2_ctrl_r.err    <= i_r_err;
+    c2_ctrl_r.cipher <= r_tag_key.cipher;
+    c2_ctrl_r.kid    <= r_tag_key.kid;
+    c2_data_r        <= i_r_data;
+  end
+
+  // TWEAK DOUBLING AND PRE-WHITENING
+  always_comb begin
+    block_t tweak;
+    tweak = c2_t0;
+    c2_whitened = c2_data_r;
+    for (int j = 0; j < BLOCKS; j++) begin
+      if (c2_ctrl_r.cipher != CIPH_BYPASS) c2_whitened[BLOCK_W*j+:BLOCK_W] ^= tweak;
+      tweak = xts_double(tweak);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) c3_ctrl_r.valid <= 1'b0;
+    else c3_ctrl_r.valid <= c2_ctrl_r.valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    c3_ctrl_r.tag    <= c2_ctrl_r.tag;
+    c3_ctrl_r.err    <= c2_ctrl_r.err;
+    c3_ctrl_r.cipher <= c2_ctrl_r.cipher;
+    c3_ctrl_r.kid    <= c2_ctrl_r.kid;
+    c3_place_r       <= c2_place;
+    c3_data_r        <= c2_whitened;
+    c3_t0_r          <= c2_t0;
+  end
+
+  // INVERSE LANES
+  assign c3_fail = c3_ctrl_r.err || (i_rk1d_valid && i_rk1d_ue);
+
+  ime_read_pipe u_pipe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(c3_ctrl_r.valid),
+      .i_tag(c3_ctrl_r.tag),
+      .i_err(c3_fail),
+      .i_cipher(c3_ctrl_r.cipher),
+      .i_data(c3_data_r),
+      .i_tweak(c3_t0_r),
+      .i_key(i_rk1d_key),
+      .o_valid(o_done_valid),
+      .o_tag(o_done_tag),
+      .o_err(o_done_err),
+      .o_data(o_done_data)
+  );
+
+  // ERROR LOG
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) err_valid_r <= 1'b0;
+    else err_valid_r <= c3_ctrl_r.valid && c3_fail;
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_r.addr  <= {c3_place_r.line, LINE_OFS_W'(0)};
+    err_r.kid   <= c3_ctrl_r.kid;
+    err_r.port  <= c3_place_r.port;
+    err_r.write <= 1'b0;
+    err_r.cause <= c3_ctrl_r.err ? ERR_DS_RD : ERR_KEY_UE;
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // READ DATA BUFFER
+  ime_ram_1r1w #(
+      .DEPTH(RD_TAGS),
+      .WIDTH(LINE_W)
+  ) u_rdb (
+      .i_clk(i_clk),
+      .i_wr_en(o_done_valid),
+      .i_wr_addr(o_done_tag),
+      .i_wr_data(o_done_data),
+      .i_rd_en(rdb_rd_en),
+      .i_rd_addr(rdb_rd_tag),
+      .o_rd_data(o_rdb_data)
+  );
+
+  // RDB ARBITER
+  // Round robin between the two intakes. The port granted last loses a tie.
+  if (NUM_PORTS != 2) begin : g_port_check
+    $error("the RDB arbiter serves exactly two intakes");
+  end
+
+  always_comb begin
+    rdb_gnt = i_rdb_req;
+    if (&i_rdb_req) rdb_gnt = rdb_last_r ? 2'b01 : 2'b10;
+    rdb_rd_en    = |rdb_gnt;
+    rdb_rd_tag   = rdb_gnt[1] ? i_rdb_tag[1] : i_rdb_tag[0];
+    rdb_last_nxt = rdb_rd_en ? rdb_gnt[1] : rdb_last_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rdb_last_r <= 1'b0;
+    else rdb_last_r <= rdb_last_nxt;
+  end
+
+  assign o_rdb_gnt = rdb_gnt;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int MAX_AGE = 2 * NR_XTS256 + 2;
+
+  logic [RD_TAGS-1:0] in_flight_r;
+  logic [        7:0] age_r       [RD_TAGS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else begin
+      if (i_r_valid) in_flight_r[i_r_tag] <= 1'b1;
+      if (o_done_valid) in_flight_r[o_done_tag] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < RD_TAGS; t++) begin
+      if (i_r_valid && (i_r_tag == rd_tag_t'(t))) age_r[t] <= '0;
+      else if (in_flight_r[t]) age_r[t] <= age_r[t] + 1'b1;
+    end
+  end
+
+  a_key_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rk1d_valid == c3_ctrl_r.valid);
+
+  a_tweak_written_before_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_rt_valid && i_r_valid && (i_rt_tag == i_r_tag)));
+
+  a_tag_not_duplicated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> !in_flight_r[i_r_tag]);
+
+  a_done_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid |-> in_flight_r[o_done_tag]);
+
+  for (genvar t = 0; t < RD_TAGS; t++) begin : g_tag_age
+    a_tag_not_lost :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_flight_r[t] |-> (age_r[t] < 8'(MAX_AGE)));
+  end
+
+  a_rdb_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_rdb_gnt
+  ) && ((o_rdb_gnt & ~i_rdb_req) == '0) && ((i_rdb_req != '0) == (o_rdb_gnt != '0)));
+`endif
+
+endmodule

@@ -1,0 +1,176 @@
+// Inverse AES pipeline for one line: four lanes, a shared reverse key schedule and the XTS-128 tap.
+module ime_read_pipe
+  import ime_pkg::*;
+  import ime_aes_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LINE IN, KEY AND TWEAK ALIGNED
+    input logic       i_valid,
+    input rd_tag_t    i_tag,
+    input logic       i_err,
+    input cipher_e    i_cipher,
+    input line_data_t i_data,    // ciphertext already XORed with T0..T3
+    input block_t     i_tweak,   // T0
+    input key_t       i_key,     // decryption start words
+
+    // PLAINTEXT OUT
+    output logic       o_valid,
+    output rd_tag_t    o_tag,
+    output logic       o_err,
+    output line_data_t o_data    // zero when o_err
+);
+
+  localparam int STAGES = 2 * NR_XTS256;
+  localparam int TAP_STAGE = 2 * NR_XTS128;
+
+  typedef struct packed {
+    logic    valid;
+    rd_tag_t tag;
+    logic    err;
+    logic    xts256;
+    logic    bypass;
+  } stage_ctrl_t;
+
+  // Index 0 is the pipe input, index s the register behind stage s
+  stage_ctrl_t ctrl_q     [STAGES+1];
+  line_data_t  data_q     [STAGES+1];
+  block_t      tweak_q    [STAGES+1];
+  key_t        key_q      [STAGES+1];
+
+  logic        take_early;
+
+  // INPUT
+  always_comb begin
+    ctrl_q[0].valid  = i_valid;
+    ctrl_q[0].tag    = i_tag;
+    ctrl_q[0].err    = i_err;
+    ctrl_q[0].xts256 = i_cipher == CIPH_XTS256;
+    ctrl_q[0].bypass = i_cipher == CIPH_BYPASS;
+    data_q[0]        = i_data;
+    tweak_q[0]       = i_tweak;
+    key_q[0]         = i_key;
+  end
+
+  // STAGES
+  // Odd stages do InvShiftRows and InvSubBytes and step the key schedule back by four
+  // words. Even stages add the round key and do InvMixColumns, or finish the line.
+  for (genvar s = 1; s <= STAGES; s++) begin : g_stage
+    localparam int ROUND = (s + 1) / 2;
+    localparam bit SUB_HALF = (s % 2) == 1;
+    localparam bit NK4_LIVE = s <= TAP_STAGE;
+    localparam bit NK4_STEP = SUB_HALF && (ROUND <= NR_XTS128);
+    localparam bit NK8_STEP = SUB_HALF && (ROUND >= 2);
+    localparam bit NK8_ROTATE = (ROUND % 2) == 0;
+    localparam logic [3:0] NK4_RCON_INDEX = 4'(NR_XTS128 + 1 - ROUND);
+    localparam logic [3:0] NK8_RCON_INDEX = 4'((NR_XTS256 + 2 - ROUND) / 2);
+
+    stage_ctrl_t ctrl_in;
+    stage_ctrl_t ctrl_nxt;
+    line_data_t  data_nxt;
+    key_t        key_nxt;
+    block_t      first_key;
+    block_t      tweaks    [BLOCKS];
+    logic        active;
+    logic        last_half;
+
+    // XTS-128 lines that ride past the tap keep their place but are not processed again
+    always_comb begin
+      ctrl_in = ctrl_q[s-1];
+      if (s == TAP_STAGE + 1) ctrl_in.valid = ctrl_q[s-1].valid && !take_early;
+    end
+
+    always_comb begin
+      ctrl_nxt  = ctrl_in;
+      data_nxt  = data_q[s-1];
+      key_nxt   = key_q[s-1];
+      active    = !ctrl_in.bypass && (ctrl_in.xts256 || NK4_LIVE);
+      last_half = ctrl_in.xts256 ? (s == STAGES) : (s == TAP_STAGE);
+      first_key = '0;
+      if (s == 1) first_key = ctrl_in.xts256 ? key_q[s-1][255:128] : key_q[s-1][127:0];
+
+      tweaks[0] = tweak_q[s-1];
+      for (int j = 1; j < BLOCKS; j++) tweaks[j] = xts_double(tweaks[j-1]);
+
+      if (active && SUB_HALF) begin
+        for (int j = 0; j < BLOCKS; j++) begin
+          data_nxt[BLOCK_W*j+:BLOCK_W] = dec_round_sub(data_q[s-1][BLOCK_W*j+:BLOCK_W] ^ first_key);
+        end
+        if (ctrl_in.xts256 && NK8_STEP) begin
+          key_nxt = key_reverse_step(key_q[s-1], 1'b1, NK8_ROTATE, rcon(NK8_RCON_INDEX));
+        end else if (!ctrl_in.xts256 && NK4_STEP) begin
+          key_nxt = key_reverse_step(key_q[s-1], 1'b0, 1'b1, rcon(NK4_RCON_INDEX));
+        end
+      end else if (active && last_half) begin
+        for (int j = 0; j < BLOCKS; j++) begin
+          data_nxt[BLOCK_W*j+:BLOCK_W] = data_q[s-1][BLOCK_W*j+:BLOCK_W] ^ key_q[s-1][127:0]
+              ^ tweaks[j];
+        end
+      end else if (active) begin
+        for (int j = 0; j < BLOCKS; j++) begin
+          data_nxt[BLOCK_W*j+:BLOCK_W] =
+              dec_round_mix(data_q[s-1][BLOCK_W*j+:BLOCK_W], key_q[s-1][127:0]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) ctrl_q[s].valid <= 1'b0;
+      else ctrl_q[s].valid <= ctrl_nxt.valid;
+    end
+
+    always_ff @(posedge i_clk) begin
+      ctrl_q[s].tag    <= ctrl_nxt.tag;
+      ctrl_q[s].err    <= ctrl_nxt.err;
+      ctrl_q[s].xts256 <= ctrl_nxt.xts256;
+      ctrl_q[s].bypass <= ctrl_nxt.bypass;
+      data_q[s]        <= data_nxt;
+      tweak_q[s]       <= tweak_q[s-1];
+      key_q[s]         <= key_nxt;
+    end
+  end
+
+  // OUTPUT AND EARLY TAP
+  assign take_early = ctrl_q[TAP_STAGE].valid && !ctrl_q[TAP_STAGE].xts256 && !ctrl_q[STAGES].valid;
+
+  always_comb begin
+    o_valid = ctrl_q[STAGES].valid || take_early;
+    if (take_early) begin
+      o_tag  = ctrl_q[TAP_STAGE].tag;
+      o_err  = ctrl_q[TAP_STAGE].err;
+      o_data = ctrl_q[TAP_STAGE].err ? '0 : data_q[TAP_STAGE];
+    end else begin
+      o_tag  = ctrl_q[STAGES].tag;
+      o_err  = ctrl_q[STAGES].err;
+      o_data = ctrl_q[STAGES].err ? '0 : data_q[STAGES];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_cipher_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_cipher inside {CIPH_BYPASS, CIPH_XTS128, CIPH_XTS256});
+
+  a_tap_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_early && ctrl_q[STAGES].valid));
+
+  a_tap_not_xts256 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_early |-> !ctrl_q[TAP_STAGE].xts256);
+
+  for (genvar s = 1; s < STAGES; s++) begin : g_no_loss
+    if (s == TAP_STAGE) begin : g_tap
+      a_rides_on :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (ctrl_q[s].valid && !take_early) |=> ctrl_q[s+1].valid);
+    end else begin : g_plain
+      a_moves_on :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ctrl_q[s].valid |=> ctrl_q[s+1].valid);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,280 @@
+// Two AES encrypt pipes that turn line indexes into XTS tweaks, read side and write side.
+module ime_tweak_engine
+  import ime_pkg::*;
+  import ime_aes_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // READ ADMISSION (admission cycle, failed ops excluded)
+    input logic      i_rd_valid,
+    input rd_tag_t   i_rd_tag,
+    input kid_t      i_rd_kid,
+    input logic      i_rd_epoch,
+    input cipher_e   i_rd_cipher,
+    input line_idx_t i_rd_line,
+
+    // WRITE ADMISSION (admission cycle, failed and empty lines excluded)
+    input logic      i_wr_valid,
+    input wr_tag_t   i_wr_tag,
+    input kid_t      i_wr_kid,
+    input logic      i_wr_epoch,
+    input cipher_e   i_wr_cipher,
+    input line_idx_t i_wr_line,
+
+    // K2 LOOKUPS (R-K2 and W-K2 banks, result two cycles later)
+    output logic o_rk2_req,
+    output kid_t o_rk2_kid,
+    output logic o_rk2_epoch,
+    input  logic i_rk2_valid,
+    input  key_t i_rk2_key,
+    input  logic i_rk2_ue,
+    output logic o_wk2_req,
+    output kid_t o_wk2_kid,
+    output logic o_wk2_epoch,
+    input  logic i_wk2_valid,
+    input  key_t i_wk2_key,
+    input  logic i_wk2_ue,
+
+    // READ TWEAKS
+    output logic    o_rt_start,      // tweak entered the pipe with a good key, downstream AR may go
+    output rd_tag_t o_rt_start_tag,
+    output logic    o_rt_valid,
+    output rd_tag_t o_rt_tag,
+    output block_t  o_rt_t0,
+    output logic    o_rt_ue,
+
+    // WRITE TWEAKS
+    output logic o_wt_soon,  // o_wt_valid without ue follows for this tag in exactly two cycles
+    output wr_tag_t o_wt_soon_tag,
+    output logic o_wt_valid,
+    output wr_tag_t o_wt_tag,
+    output line_data_t o_wt_tweak,  // T0 to T3, T0 on bits [127:0]
+    output logic o_wt_ue
+);
+
+  localparam int LOOKUP_CYCLES = 2;
+
+  typedef struct packed {
+    rd_tag_t   tag;
+    cipher_e   cipher;
+    line_idx_t line;
+  } rd_op_t;
+
+  typedef struct packed {
+    wr_tag_t   tag;
+    cipher_e   cipher;
+    line_idx_t line;
+  } wr_op_t;
+
+  typedef struct packed {
+    rd_tag_t tag;
+    logic    ue;
+  } rd_side_t;
+
+  typedef struct packed {
+    wr_tag_t tag;
+    logic    ue;
+  } wr_side_t;
+
+  // LOOKUP WAIT
+  logic       [LOOKUP_CYCLES-1:0] rd_wait_valid_r;
+  rd_op_t     [LOOKUP_CYCLES-1:0] rd_wait_r;
+  logic       [LOOKUP_CYCLES-1:0] wr_wait_valid_r;
+  wr_op_t     [LOOKUP_CYCLES-1:0] wr_wait_r;
+
+  // PIPE ENTRY
+  logic                           rd_enter;
+  rd_op_t                         rd_op;
+  block_t                         rd_whitened;
+  rd_side_t                       rd_entry_side;
+  logic                           wr_enter;
+  wr_op_t                         wr_op;
+  block_t                         wr_whitened;
+  wr_side_t                       wr_entry_side;
+
+  // PIPE EXIT
+  logic                           rd_exit_valid;
+  logic                           rd_exit_bypass;
+  block_t                         rd_exit_state;
+  rd_side_t                       rd_exit_side;
+  logic                           rd_soon_valid;
+  rd_side_t                       rd_soon_side;
+  logic                           wr_exit_valid;
+  logic                           wr_exit_bypass;
+  block_t                         wr_exit_state;
+  wr_side_t                       wr_exit_side;
+  logic                           wr_soon_valid;
+  wr_side_t                       wr_soon_side;
+  block_t     [       BLOCKS-1:0] wr_tweaks;
+
+  // OUTPUT REGISTERS
+  logic                           rt_valid_r;
+  rd_tag_t                        rt_tag_r;
+  block_t                         rt_t0_r;
+  logic                           rt_ue_r;
+  logic                           wt_valid_r;
+  wr_tag_t                        wt_tag_r;
+  line_data_t                     wt_tweak_r;
+  logic                           wt_ue_r;
+
+  // K2 LOOKUPS
+  assign o_rk2_req   = i_rd_valid;
+  assign o_rk2_kid   = i_rd_kid;
+  assign o_rk2_epoch = i_rd_epoch;
+  assign o_wk2_req   = i_wr_valid;
+  assign o_wk2_kid   = i_wr_kid;
+  assign o_wk2_epoch = i_wr_epoch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_wait_valid_r <= '0;
+      wr_wait_valid_r <= '0;
+    end else begin
+      rd_wait_valid_r <= {rd_wait_valid_r[0], i_rd_valid};
+      wr_wait_valid_r <= {wr_wait_valid_r[0], i_wr_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_wait_r <= {rd_wait_r[0], rd_op_t'{tag: i_rd_tag, cipher: i_rd_cipher, line: i_rd_line}};
+    wr_wait_r <= {wr_wait_r[0], wr_op_t'{tag: i_wr_tag, cipher: i_wr_cipher, line: i_wr_line}};
+  end
+
+  // WHITENING
+  // The key comes straight from the key store register, so round key 0 is added in front of
+  // round 1. Only the low index bits pass an extra gate, the rest of the state is the key.
+  assign rd_enter = rd_wait_valid_r[LOOKUP_CYCLES-1];
+  assign rd_op = rd_wait_r[LOOKUP_CYCLES-1];
+  assign rd_whitened = i_rk2_key[BLOCK_W-1:0] ^ BLOCK_W'(rd_op.line);
+  assign rd_entry_side = '{tag: rd_op.tag, ue: i_rk2_ue};
+
+  assign wr_enter = wr_wait_valid_r[LOOKUP_CYCLES-1];
+  assign wr_op = wr_wait_r[LOOKUP_CYCLES-1];
+  assign wr_whitened = i_wk2_key[BLOCK_W-1:0] ^ BLOCK_W'(wr_op.line);
+  assign wr_entry_side = '{tag: wr_op.tag, ue: i_wk2_ue};
+
+  // READ PIPE
+  ime_aes_enc_pipe #(
+      .LANES (1),
+      .SIDE_W($bits(rd_side_t))
+  ) u_rd_pipe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rd_enter),
+      .i_xts256(rd_op.cipher == CIPH_XTS256),
+      .i_bypass(rd_op.cipher == CIPH_BYPASS),
+      .i_state(rd_whitened),
+      .i_key(i_rk2_key),
+      .i_side(rd_entry_side),
+      .o_soon_valid(rd_soon_valid),
+      .o_soon_side(rd_soon_side),
+      .o_exit_valid(rd_exit_valid),
+      .o_exit_bypass(rd_exit_bypass),
+      .o_exit_state(rd_exit_state),
+      .o_exit_side(rd_exit_side)
+  );
+
+  assign o_rt_start     = rd_enter && !i_rk2_ue;
+  assign o_rt_start_tag = rd_op.tag;
+
+  // WRITE PIPE
+  ime_aes_enc_pipe #(
+      .LANES (1),
+      .SIDE_W($bits(wr_side_t))
+  ) u_wr_pipe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wr_enter),
+      .i_xts256(wr_op.cipher == CIPH_XTS256),
+      .i_bypass(wr_op.cipher == CIPH_BYPASS),
+      .i_state(wr_whitened),
+      .i_key(i_wk2_key),
+      .i_side(wr_entry_side),
+      .o_soon_valid(wr_soon_valid),
+      .o_soon_side(wr_soon_side),
+      .o_exit_valid(wr_exit_valid),
+      .o_exit_bypass(wr_exit_bypass),
+      .o_exit_state(wr_exit_state),
+      .o_exit_side(wr_exit_side)
+  );
+
+  // DOUBLING
+  // A bypass line gets zero tweaks.
+  assign wr_tweaks[0] = wr_exit_bypass ? '0 : wr_exit_state;
+  for (genvar j = 1; j < BLOCKS; j++) begin : g_double
+    assign wr_tweaks[j] = xts_double(wr_tweaks[j-1]);
+  end
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rt_valid_r <= 1'b0;
+      wt_valid_r <= 1'b0;
+    end else begin
+      rt_valid_r <= rd_exit_valid;
+      wt_valid_r <= wr_exit_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rt_tag_r   <= rd_exit_side.tag;
+    rt_t0_r    <= rd_exit_bypass ? '0 : rd_exit_state;
+    rt_ue_r    <= rd_exit_side.ue;
+    wt_tag_r   <= wr_exit_side.tag;
+    wt_tweak_r <= wr_tweaks;
+    wt_ue_r    <= wr_exit_side.ue;
+  end
+
+  assign o_rt_valid    = rt_valid_r;
+  assign o_rt_tag      = rt_tag_r;
+  assign o_rt_t0       = rt_t0_r;
+  assign o_rt_ue       = rt_ue_r;
+
+  assign o_wt_soon     = wr_soon_valid && !wr_soon_side.ue;
+  assign o_wt_soon_tag = wr_soon_side.tag;
+  assign o_wt_valid    = wt_valid_r;
+  assign o_wt_tag      = wt_tag_r;
+  assign o_wt_tweak    = wt_tweak_r;
+  assign o_wt_ue       = wt_ue_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic     [1:0] rd_soon_valid_r;
+  rd_side_t [1:0] rd_soon_side_r;
+  logic     [1:0] wt_soon_r;
+  wr_tag_t  [1:0] wt_soon_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_soon_valid_r <= '0;
+      wt_soon_r <= '0;
+    end else begin
+      rd_soon_valid_r <= {rd_soon_valid_r[0], rd_soon_valid};
+      wt_soon_r <= {wt_soon_r[0], o_wt_soon};
+    end
+    rd_soon_side_r <= {rd_soon_side_r[0], rd_soon_side};
+    wt_soon_tag_r  <= {wt_soon_tag_r[0], o_wt_soon_tag};
+  end
+
+  a_rk2_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rk2_valid == rd_enter);
+
+  a_wk2_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wk2_valid == wr_enter);
+
+  a_rt_two_after_soon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_soon_valid_r[1] |-> o_rt_valid && (o_rt_tag == rd_soon_side_r[1].tag)
+                             && (o_rt_ue == rd_soon_side_r[1].ue));
+
+  a_wt_soon_two_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wt_soon_r[1] |-> o_wt_valid && !o_wt_ue && (o_wt_tag == wt_soon_tag_r[1]));
+
+  a_wt_valid_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wt_valid && !o_wt_ue |-> wt_soon_r[1] && (o_wt_tag == wt_soon_tag_r[1]));
+`endif
+
+endmodule
