@@ -1,0 +1,1 @@
+dv/bench/csr/tb_csr.sv

@@ -1,0 +1,1 @@
+dv/bench/intake/tb_intake.sv

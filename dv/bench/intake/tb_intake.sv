@@ -1,0 +1,1078 @@
+// Unit testbench of both upstream port intakes against a stand-in for admission, lanes and tracker.
+module tb_intake;
+  import ime_pkg::*;
+
+  localparam int PORTS = 2;
+  localparam int NUM_IDS = 1 << UP_ID_W;
+  localparam int SCRUB_CYCLES = 20;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int STALL_CYCLES = 5000;
+
+  // EXPECTATION RECORDS
+  typedef struct {
+    logic [AXI_RESP_W-1:0] resp;
+    logic                  last;
+    line_data_t            data;
+  } r_exp_t;
+
+  typedef struct {
+    wr_line_t   op;
+    line_data_t data;
+    line_mask_t mask;
+    bit         check_payload;
+    int         burst;
+  } w_exp_t;
+
+  typedef struct {
+    int   lines;
+    int   completed;
+    int   bslot;
+    logic resp_err;
+  } burst_t;
+
+  typedef struct {
+    up_id_t                 id;
+    addr_t                  addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+    kid_t                   kid;
+  } req_t;
+
+  typedef struct {
+    line_data_t data;
+    line_mask_t strb;
+    logic       last;
+  } w_beat_t;
+
+  typedef struct {
+    int         due;
+    rd_tag_t    tag;
+    logic       err;
+    line_data_t data;
+  } rd_done_t;
+
+  typedef struct {
+    int     due;
+    logic   port;
+    bslot_t bslot;
+    logic   err;
+  } wr_done_t;
+
+  // TEST KNOBS
+  string test_name;
+  int seed;
+  int n_reqs;
+  int num_ids;
+  int bad_pct;
+  bit ds_errors;
+  int ready_pct;
+  int grant_pct;
+  int issue_pct;
+  int done_min;
+  int done_max;
+  int switch_permille;
+  bit idle;
+  bit throughput;
+  logic [PORTS-1:0] port_mask;
+  kid_t [PORTS-1:0] kid_lo;
+  kid_t [PORTS-1:0] kid_hi;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+  int cycle;
+
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  up_id_t awid[PORTS];
+  addr_t awaddr[PORTS];
+  logic [AXI_LEN_W-1:0] awlen[PORTS];
+  logic [AXI_SIZE_W-1:0] awsize[PORTS];
+  logic [AXI_BURST_W-1:0] awburst[PORTS];
+  logic [UP_USER_W-1:0] awuser[PORTS];
+  logic awvalid[PORTS];
+  logic awready[PORTS];
+  line_data_t wdata[PORTS];
+  line_mask_t wstrb[PORTS];
+  logic wlast[PORTS];
+  logic wvalid[PORTS];
+  logic wready[PORTS];
+  up_id_t bid[PORTS];
+  logic [AXI_RESP_W-1:0] bresp[PORTS];
+  logic bvalid[PORTS];
+  logic bready[PORTS];
+  up_id_t arid[PORTS];
+  addr_t araddr[PORTS];
+  logic [AXI_LEN_W-1:0] arlen[PORTS];
+  logic [AXI_SIZE_W-1:0] arsize[PORTS];
+  logic [AXI_BURST_W-1:0] arburst[PORTS];
+  logic [UP_USER_W-1:0] aruser[PORTS];
+  logic arvalid[PORTS];
+  logic arready[PORTS];
+  up_id_t rid[PORTS];
+  line_data_t rdata[PORTS];
+  logic [AXI_RESP_W-1:0] rresp[PORTS];
+  logic rlast[PORTS];
+  logic rvalid[PORTS];
+  logic rready[PORTS];
+
+  logic scrub_done;
+  logic hs_block;
+  logic epoch;
+  kid_t ar_kid[PORTS];
+  kid_t aw_kid[PORTS];
+  logic ar_kid_valid[PORTS];
+  logic ar_kid_xts256[PORTS];
+  logic aw_kid_valid[PORTS];
+  logic aw_kid_xts256[PORTS];
+  logic [BURST_CNT_W-1:0] rd_open[PORTS];
+  logic [BURST_CNT_W-1:0] wr_open[PORTS];
+
+  logic rd_valid[PORTS];
+  rd_line_t rd_line[PORTS];
+  logic rd_grant[PORTS];
+  rd_tag_t rd_tag;
+  logic wr_valid[PORTS];
+  wr_line_t wr_line[PORTS];
+  line_data_t wr_data[PORTS];
+  line_mask_t wr_mask[PORTS];
+  logic wr_grant[PORTS];
+
+  logic [1:0] rd_done_valid;
+  rd_tag_t [1:0] rd_done_tag;
+  logic [1:0] rd_done_err;
+  line_data_t rd_done_data;
+  logic rdb_req[PORTS];
+  rd_tag_t rdb_tag[PORTS];
+  logic rdb_gnt[PORTS];
+  line_data_t rdb_data;
+  logic rd_free_valid[PORTS];
+  rd_tag_t rd_free_tag[PORTS];
+  logic [1:0] wr_done_valid;
+  logic [1:0] wr_done_port;
+  bslot_t [1:0] wr_done_bslot;
+  logic [1:0] wr_done_err;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    ime_intake #(
+        .IO_PORT(p == PORT_IO)
+    ) u_dut (
+        .i_clk(clk),
+        .i_rst_n(rst_n),
+        .i_awid(awid[p]),
+        .i_awaddr(awaddr[p]),
+        .i_awlen(awlen[p]),
+        .i_awsize(awsize[p]),
+        .i_awburst(awburst[p]),
+        .i_awuser(awuser[p]),
+        .i_awvalid(awvalid[p]),
+        .o_awready(awready[p]),
+        .i_wdata(wdata[p]),
+        .i_wstrb(wstrb[p]),
+        .i_wlast(wlast[p]),
+        .i_wvalid(wvalid[p]),
+        .o_wready(wready[p]),
+        .o_bid(bid[p]),
+        .o_bresp(bresp[p]),
+        .o_bvalid(bvalid[p]),
+        .i_bready(bready[p]),
+        .i_arid(arid[p]),
+        .i_araddr(araddr[p]),
+        .i_arlen(arlen[p]),
+        .i_arsize(arsize[p]),
+        .i_arburst(arburst[p]),
+        .i_aruser(aruser[p]),
+        .i_arvalid(arvalid[p]),
+        .o_arready(arready[p]),
+        .o_rid(rid[p]),
+        .o_rdata(rdata[p]),
+        .o_rresp(rresp[p]),
+        .o_rlast(rlast[p]),
+        .o_rvalid(rvalid[p]),
+        .i_rready(rready[p]),
+        .i_scrub_done(scrub_done),
+        .i_hs_block(hs_block),
+        .i_kid_lo(kid_lo[p]),
+        .i_kid_hi(kid_hi[p]),
+        .o_ar_kid(ar_kid[p]),
+        .i_ar_kid_valid(ar_kid_valid[p]),
+        .i_ar_kid_xts256(ar_kid_xts256[p]),
+        .o_aw_kid(aw_kid[p]),
+        .i_aw_kid_valid(aw_kid_valid[p]),
+        .i_aw_kid_xts256(aw_kid_xts256[p]),
+        .i_epoch(epoch),
+        .o_rd_open(rd_open[p]),
+        .o_wr_open(wr_open[p]),
+        .o_rd_valid(rd_valid[p]),
+        .o_rd_line(rd_line[p]),
+        .i_rd_grant(rd_grant[p]),
+        .i_rd_tag(rd_tag),
+        .o_wr_valid(wr_valid[p]),
+        .o_wr_line(wr_line[p]),
+        .o_wr_data(wr_data[p]),
+        .o_wr_mask(wr_mask[p]),
+        .i_wr_grant(wr_grant[p]),
+        .i_rd_done_valid(rd_done_valid),
+        .i_rd_done_tag(rd_done_tag),
+        .i_rd_done_err(rd_done_err),
+        .i_rd_done_data(rd_done_data),
+        .o_rdb_req(rdb_req[p]),
+        .o_rdb_tag(rdb_tag[p]),
+        .i_rdb_gnt(rdb_gnt[p]),
+        .i_rdb_data(rdb_data),
+        .o_rd_free_valid(rd_free_valid[p]),
+        .o_rd_free_tag(rd_free_tag[p]),
+        .i_wr_done_valid(wr_done_valid),
+        .i_wr_done_port(wr_done_port),
+        .i_wr_done_bslot(wr_done_bslot),
+        .i_wr_done_err(wr_done_err)
+    );
+  end
+
+  // REFERENCE RULES
+  function automatic bit key_valid(kid_t kid);
+    return (kid == '0) || ((kid % 5) != 2);
+  endfunction
+
+  function automatic bit key_xts256(kid_t kid);
+    return kid[0];
+  endfunction
+
+  function automatic cipher_e exp_cipher(kid_t kid);
+    if (kid == '0) return CIPH_BYPASS;
+    return key_xts256(kid) ? CIPH_XTS256 : CIPH_XTS128;
+  endfunction
+
+  function automatic err_cause_e exp_error(int p, req_t r);
+    int beats;
+    int first;
+    bit ok;
+    beats = int'(r.len) + 1;
+    first = int'(r.addr[11:6]);
+    if (p == PORT_COH) begin
+      ok = (beats == 1) && (r.size == 3'd6) && (r.addr[5:0] == 6'd0);
+    end else begin
+      ok = (r.burst == 2'd1) && (r.size == 3'd6) && (beats <= ((r.addr[5:0] != 6'd0) ? 5 : 4))
+          && (first + beats <= 64);
+    end
+    if (!ok) return ERR_UNSUPPORTED;
+    if ((r.kid < kid_lo[p]) || (r.kid > kid_hi[p])) return ERR_KID_RANGE;
+    if (!key_valid(r.kid)) return ERR_KID_INVALID;
+    return ERR_NONE;
+  endfunction
+
+  function automatic line_data_t pattern(line_idx_t line, kid_t kid);
+    line_data_t d;
+    for (int i = 0; i < 8; i++) d[64*i+:64] = {line[29:0], kid, 3'(i), 22'h2A5C3};
+    return d;
+  endfunction
+
+  function automatic bit rd_fault(line_idx_t line, kid_t kid);
+    return ds_errors && (((line[15:0] * 7 + kid) % 11) == 3);
+  endfunction
+
+  function automatic bit wr_fault(line_idx_t line, kid_t kid);
+    return ds_errors && (((line[15:0] * 5 + kid) % 13) == 4);
+  endfunction
+
+  // BENCH STATE
+  req_t ar_gen[PORTS][$];
+  req_t aw_gen[PORTS][$];
+  w_beat_t w_gen[PORTS][$];
+  w_beat_t aw_beats[PORTS][$];
+  r_exp_t r_exp[PORTS][NUM_IDS][$];
+  rd_line_t rd_op_exp[PORTS][$];
+  w_exp_t w_op_exp[PORTS][$];
+  int b_exp[PORTS][NUM_IDS][$];
+  burst_t bursts[PORTS][$];
+  int slot_burst[PORTS][BSLOTS];
+  int ar_to_gen[PORTS];
+  int aw_to_gen[PORTS];
+  int r_exp_count[PORTS];
+
+  int tag_free[$];
+  int tag_port[RD_TAGS];
+  rd_line_t tag_op[RD_TAGS];
+  line_data_t rdb[RD_TAGS];
+  rd_done_t lane_pending[$];
+  rd_done_t trk_pending[$];
+  wr_done_t wr_pending[$];
+
+  logic tags_avail;
+  logic [PORTS-1:0] rd_willing;
+  logic [PORTS-1:0] wr_willing;
+  logic rd_rr;
+  logic wr_rr;
+  logic rdb_rr;
+  int switch_left;
+  int lane_seen[PORTS];
+  longint grants_rd[PORTS];
+  longint grants_wr[PORTS];
+  longint r_beats[PORTS];
+  int measure_start;
+  int last_progress;
+  int scrub_at;
+  int reset_cycle;
+  int ar_count;
+  int aw_count;
+  int b_count;
+  int r_count;
+
+  // Drops every request in flight, as a reset of the engine and its masters does.
+  task automatic clear_bench();
+    scrub_at = cycle + SCRUB_CYCLES;
+    last_progress = cycle;
+    ar_count = 0;
+    aw_count = 0;
+    b_count = 0;
+    r_count = 0;
+    scrub_done = 1'b0;
+    hs_block = 1'b0;
+    epoch = 1'b0;
+    switch_left = 0;
+    tags_avail = 1'b0;
+    rd_tag = '0;
+    rd_rr = 1'b0;
+    wr_rr = 1'b0;
+    rdb_rr = 1'b0;
+    rd_done_valid = '0;
+    wr_done_valid = '0;
+    lane_pending.delete();
+    trk_pending.delete();
+    wr_pending.delete();
+    tag_free.delete();
+    for (int t = 0; t < RD_TAGS; t++) begin
+      tag_free.insert($urandom_range(t, 0), t);
+      tag_port[t] = -1;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      arvalid[p] = 1'b0;
+      awvalid[p] = 1'b0;
+      wvalid[p] = 1'b0;
+      rready[p] = 1'b0;
+      bready[p] = 1'b0;
+      rd_willing[p] = 1'b0;
+      wr_willing[p] = 1'b0;
+      ar_gen[p].delete();
+      aw_gen[p].delete();
+      w_gen[p].delete();
+      aw_beats[p].delete();
+      rd_op_exp[p].delete();
+      w_op_exp[p].delete();
+      bursts[p].delete();
+      for (int i = 0; i < NUM_IDS; i++) begin
+        r_exp[p][i].delete();
+        b_exp[p][i].delete();
+      end
+      ar_to_gen[p] = port_mask[p] ? n_reqs : 0;
+      aw_to_gen[p] = port_mask[p] ? n_reqs : 0;
+      r_exp_count[p] = 0;
+      lane_seen[p] = 0;
+      grants_rd[p] = 0;
+      grants_wr[p] = 0;
+      r_beats[p] = 0;
+      for (int s = 0; s < BSLOTS; s++) slot_burst[p][s] = -1;
+    end
+  endtask
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "TEST FAILED");
+  endtask
+
+  // KEY FLAGS
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      ar_kid_valid[p]  = key_valid(ar_kid[p]) && (ar_kid[p] != '0);
+      ar_kid_xts256[p] = key_xts256(ar_kid[p]);
+      aw_kid_valid[p]  = key_valid(aw_kid[p]) && (aw_kid[p] != '0);
+      aw_kid_xts256[p] = key_xts256(aw_kid[p]);
+    end
+  end
+
+  // ADMISSION STAND-IN
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rd_grant[p] = 1'b0;
+      wr_grant[p] = 1'b0;
+    end
+    if (!hs_block && tags_avail) begin
+      if (rd_valid[rd_rr] && rd_willing[rd_rr]) rd_grant[rd_rr] = 1'b1;
+      else if (rd_valid[!rd_rr] && rd_willing[!rd_rr]) rd_grant[!rd_rr] = 1'b1;
+    end
+    if (!hs_block) begin
+      if (wr_valid[wr_rr] && wr_willing[wr_rr]) wr_grant[wr_rr] = 1'b1;
+      else if (wr_valid[!wr_rr] && wr_willing[!wr_rr]) wr_grant[!wr_rr] = 1'b1;
+    end
+  end
+
+  // READ DATA BUFFER ARBITER
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) rdb_gnt[p] = 1'b0;
+    if (rdb_req[rdb_rr]) rdb_gnt[rdb_rr] = 1'b1;
+    else if (rdb_req[!rdb_rr]) rdb_gnt[!rdb_rr] = 1'b1;
+  end
+
+  // REQUEST GENERATION
+  function automatic kid_t pick_kid(int p, bit bad);
+    kid_t kid;
+    if (bad && ($urandom_range(1, 0) == 0)) begin
+      return kid_t'($urandom_range(NUM_KIDS - 1, 0));
+    end
+    do begin
+      kid = kid_t'($urandom_range(int'(kid_hi[p]), int'(kid_lo[p])));
+      if ($urandom_range(9, 0) == 0) kid = kid_lo[p];
+    end while (!key_valid(
+        kid
+    ));
+    return kid;
+  endfunction
+
+  function automatic req_t gen_req(int p);
+    req_t r;
+    bit   bad;
+    int   beats;
+    int   offset;
+    int   bad_kind;
+    bad = ($urandom_range(99, 0) < bad_pct);
+    r.id = up_id_t'($urandom_range(num_ids - 1, 0));
+    r.kid = pick_kid(p, bad);
+    r.size = 3'd6;
+    r.burst = 2'd1;
+    r.addr = addr_t'({$urandom(), $urandom()});
+    r.addr[5:0] = 6'd0;
+    r.len = '0;
+    if ((p == PORT_IO) && !idle) begin
+      offset = ($urandom_range(1, 0) == 0) ? 0 : int'($urandom_range(63, 1));
+      beats = int'($urandom_range((offset != 0) ? 5 : 4, 1));
+      r.addr[5:0] = 6'(offset);
+      r.len = AXI_LEN_W'(beats - 1);
+      if (int'(r.addr[11:6]) + beats > 64) r.addr[11:6] = 6'(64 - beats);
+    end
+    if (bad && ($urandom_range(2, 0) == 0)) begin
+      bad_kind = int'($urandom_range(4, 0));
+      case (bad_kind)
+        0: r.size = 3'd5;
+        1: r.len = AXI_LEN_W'($urandom_range(15, 1));
+        2: begin
+          r.burst = ($urandom_range(1, 0) == 0) ? 2'd0 : 2'd2;
+          if (p == PORT_COH) r.addr[5:0] = 6'h20;
+        end
+        3: r.addr[11:0] = {6'h3F, 6'h10} - 12'(p);
+        default: r.len = AXI_LEN_W'($urandom_range(9, 5));
+      endcase
+    end
+    return r;
+  endfunction
+
+  task automatic gen_write(int p);
+    req_t r;
+    w_beat_t b;
+    int kind;
+    r = gen_req(p);
+    for (int i = 0; i <= int'(r.len); i++) begin
+      for (int w = 0; w < LINE_W / 32; w++) b.data[32*w+:32] = $urandom();
+      b.strb = '1;
+      kind   = int'($urandom_range(99, 0));
+      if (p == PORT_IO) begin
+        if (kind < 8) b.strb = {$urandom(), $urandom()};
+        else if (kind < 16) b.strb = '0;
+      end else if (kind < 3) begin
+        b.strb = {$urandom(), $urandom()};
+      end else if (kind < 5) begin
+        b.strb = '0;
+      end
+      b.last = (i == int'(r.len));
+      w_gen[p].push_back(b);
+      aw_beats[p].push_back(b);
+    end
+    aw_gen[p].push_back(r);
+  endtask
+
+  // EXPECTATIONS AT HANDSHAKES
+  task automatic expect_read(int p, req_t r);
+    err_cause_e err;
+    rd_line_t op;
+    r_exp_t beat;
+    line_idx_t line;
+    err = exp_error(p, r);
+    if (int'(rd_open[p]) != ((err == ERR_NONE) ? int'(r.len) + 1 : 0)) begin
+      fail($sformatf("port %0d AR open count %0d", p, rd_open[p]));
+    end
+    op.kid = r.kid;
+    op.cipher = exp_cipher(r.kid);
+    op.epoch = epoch;
+    op.err = err;
+    line = r.addr[ADDR_W-1:LINE_OFS_W];
+    if (err != ERR_NONE) begin
+      op.line = line;
+      rd_op_exp[p].push_back(op);
+      for (int i = 0; i <= int'(r.len); i++) begin
+        beat.resp = AXI_RESP_SLVERR;
+        beat.last = (i == int'(r.len));
+        beat.data = '0;
+        r_exp[p][r.id].push_back(beat);
+        r_exp_count[p]++;
+      end
+    end else begin
+      for (int i = 0; i <= int'(r.len); i++) begin
+        op.line = line + line_idx_t'(i);
+        rd_op_exp[p].push_back(op);
+        beat.last = (i == int'(r.len));
+        if (rd_fault(op.line, r.kid)) begin
+          beat.resp = AXI_RESP_SLVERR;
+          beat.data = '0;
+        end else begin
+          beat.resp = AXI_RESP_OKAY;
+          beat.data = pattern(op.line, r.kid);
+        end
+        r_exp[p][r.id].push_back(beat);
+        r_exp_count[p]++;
+      end
+    end
+  endtask
+
+  task automatic expect_write(int p, req_t r);
+    err_cause_e err;
+    w_exp_t e;
+    burst_t b;
+    line_idx_t line;
+    bit full;
+    bit empty;
+    w_beat_t beats[$];
+    for (int i = 0; i <= int'(r.len); i++) beats.push_back(aw_beats[p].pop_front());
+    err = exp_error(p, r);
+    if (int'(wr_open[p]) != ((err == ERR_NONE) ? int'(r.len) + 1 : 0)) begin
+      fail($sformatf("port %0d AW open count %0d", p, wr_open[p]));
+    end
+    line = r.addr[ADDR_W-1:LINE_OFS_W];
+    b.completed = 0;
+    b.bslot = -1;
+    b.resp_err = (err != ERR_NONE);
+    e.op = '0;
+    e.op.kid = r.kid;
+    e.op.cipher = exp_cipher(r.kid);
+    e.op.epoch = epoch;
+    e.burst = bursts[p].size();
+    if (err != ERR_NONE) begin
+      b.lines = 1;
+      e.op.line = line;
+      e.op.err = err;
+      e.check_payload = 1'b0;
+      w_op_exp[p].push_back(e);
+    end else begin
+      b.lines = int'(r.len) + 1;
+      for (int i = 0; i <= int'(r.len); i++) begin
+        full = (beats[i].strb == '1);
+        empty = (beats[i].strb == '0);
+        e.op.line = line + line_idx_t'(i);
+        e.op.counted = 1'b1;
+        e.op.noop = (p == PORT_IO) && empty;
+        e.op.err = (full || e.op.noop) ? ERR_NONE : ERR_UNSUPPORTED;
+        e.data = beats[i].data;
+        e.mask = beats[i].strb;
+        e.check_payload = (e.op.err == ERR_NONE);
+        if (e.op.err != ERR_NONE) b.resp_err = 1'b1;
+        if (full && wr_fault(e.op.line, r.kid)) b.resp_err = 1'b1;
+        w_op_exp[p].push_back(e);
+      end
+    end
+    b_exp[p][r.id].push_back(bursts[p].size());
+    bursts[p].push_back(b);
+  endtask
+
+  // CHECKS AT ADMISSION
+  task automatic admit_read(int p);
+    rd_line_t e;
+    if (rd_op_exp[p].size() == 0) fail($sformatf("port %0d read line op with no request", p));
+    e = rd_op_exp[p].pop_front();
+    if (rd_line[p] !== e) begin
+      fail($sformatf(
+           "port %0d read op line %h kid %0d cipher %0d epoch %0b err %0d, expected %h %0d %0d %0b %0d",
+           p,
+           rd_line[p].line,
+           rd_line[p].kid,
+           rd_line[p].cipher,
+           rd_line[p].epoch,
+           rd_line[p].err,
+           e.line,
+           e.kid,
+           e.cipher,
+           e.epoch,
+           e.err
+           ));
+    end
+    if (tag_free.size() == 0 || int'(rd_tag) != tag_free[0]) fail("tag pool mismatch");
+    void'(tag_free.pop_front());
+    tag_port[rd_tag] = p;
+    tag_op[rd_tag]   = rd_line[p];
+  endtask
+
+  task automatic admit_write(int p);
+    w_exp_t   e;
+    wr_line_t got;
+    if (w_op_exp[p].size() == 0) fail($sformatf("port %0d write line op with no request", p));
+    e   = w_op_exp[p].pop_front();
+    got = wr_line[p];
+    if ((got.line !== e.op.line) || (got.kid !== e.op.kid) || (got.cipher !== e.op.cipher)
+        || (got.epoch !== e.op.epoch) || (got.err !== e.op.err) || (got.counted !== e.op.counted)
+        || (got.rmw !== e.op.rmw) || (got.noop !== e.op.noop)) begin
+      fail($sformatf(
+           {
+             "port %0d write op line %h kid %0d err %0d counted %0b noop %0b,",
+             " expected %h %0d %0d %0b %0b"
+           },
+           p,
+           got.line,
+           got.kid,
+           got.err,
+           got.counted,
+           got.noop,
+           e.op.line,
+           e.op.kid,
+           e.op.err,
+           e.op.counted,
+           e.op.noop
+           ));
+    end
+    if (e.check_payload && ((wr_data[p] !== e.data) || (wr_mask[p] !== e.mask))) begin
+      fail($sformatf("port %0d write data or mask differs on line %h", p, got.line));
+    end
+    if (bursts[p][e.burst].bslot < 0) begin
+      if (slot_burst[p][got.bslot] >= 0)
+        fail($sformatf("port %0d B slot %0d in use", p, got.bslot));
+      bursts[p][e.burst].bslot = int'(got.bslot);
+      slot_burst[p][got.bslot] = e.burst;
+    end else if (bursts[p][e.burst].bslot != int'(got.bslot)) begin
+      fail($sformatf("port %0d burst changed B slot", p));
+    end
+  endtask
+
+  // RESPONSE CHECKS
+  task automatic check_r(int p);
+    r_exp_t e;
+    if (r_exp[p][rid[p]].size() == 0) fail($sformatf("port %0d R beat for idle ID %0d", p, rid[p]));
+    e = r_exp[p][rid[p]].pop_front();
+    r_exp_count[p]--;
+    if ((rresp[p] !== e.resp) || (rlast[p] !== e.last) || (rdata[p] !== e.data)) begin
+      fail($sformatf(
+           "port %0d ID %0d R beat resp %0d last %0b, expected resp %0d last %0b%s",
+           p,
+           rid[p],
+           rresp[p],
+           rlast[p],
+           e.resp,
+           e.last,
+           (rdata[p] !== e.data) ? ", data differs" : ""
+           ));
+    end
+    r_beats[p]++;
+    r_count++;
+  endtask
+
+  task automatic check_b(int p);
+    int n;
+    if (b_exp[p][bid[p]].size() == 0) fail($sformatf("port %0d B for idle ID %0d", p, bid[p]));
+    n = b_exp[p][bid[p]].pop_front();
+    if (bursts[p][n].completed != bursts[p][n].lines) begin
+      fail($sformatf("port %0d B before its lines completed", p));
+    end
+    if (bresp[p] !== (bursts[p][n].resp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY)) begin
+      fail($sformatf("port %0d ID %0d BRESP %0d", p, bid[p], bresp[p]));
+    end
+    b_count++;
+  endtask
+
+  function automatic bit all_drained();
+    if (lane_pending.size() != 0 || trk_pending.size() != 0 || wr_pending.size() != 0) return 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (ar_to_gen[p] != 0 || aw_to_gen[p] != 0 || ar_gen[p].size() != 0 || aw_gen[p].size() != 0)
+        return 0;
+      if (w_gen[p].size() != 0 || rd_op_exp[p].size() != 0 || w_op_exp[p].size() != 0) return 0;
+      if (arvalid[p] || awvalid[p] || wvalid[p] || rvalid[p] || bvalid[p]) return 0;
+      for (int i = 0; i < num_ids; i++) begin
+        if (r_exp[p][i].size() != 0 || b_exp[p][i].size() != 0) return 0;
+      end
+    end
+    return tag_free.size() == RD_TAGS;
+  endfunction
+
+  // STAND-IN AND MASTERS
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (!scrub_done && (arready[0] || arready[1] || awready[0] || awready[1] || wready[0]
+                          || wready[1])) begin
+        fail("ready during scrub");
+      end
+      if (hs_block && (arready[0] || arready[1] || awready[0] || awready[1])) begin
+        fail("address ready during key switch");
+      end
+
+      if (rd_grant[0] || rd_grant[1] || wr_grant[0] || wr_grant[1] || (rvalid[0] && rready[0])
+          || (rvalid[1] && rready[1]) || (bvalid[0] && bready[0]) || (bvalid[1] && bready[1])) begin
+        last_progress = cycle;
+      end
+
+      // Admission of this cycle
+      for (int p = 0; p < PORTS; p++) begin
+        if (rd_grant[p]) begin
+          admit_read(p);
+          grants_rd[p]++;
+          if (rd_line[p].err != ERR_NONE) begin
+            trk_pending.push_back('{due: cycle + $urandom_range(done_max, 1), tag: rd_tag,
+                                  err: 1'b1, data: '0});
+          end else begin
+            lane_pending.push_back('{due: cycle + $urandom_range(done_max, done_min), tag: rd_tag,
+                                   err: rd_fault(rd_line[p].line, rd_line[p].kid), data: '0});
+          end
+        end
+        if (wr_grant[p]) begin
+          admit_write(p);
+          grants_wr[p]++;
+          wr_pending.push_back('{due: cycle + $urandom_range(done_max, 1), port: 1'(p),
+                               bslot: wr_line[p].bslot,
+                               err:
+                               (
+                               wr_line[p].err != ERR_NONE
+                               ) || (
+                               !wr_line[p].noop && wr_fault(wr_line[p].line, wr_line[p].kid)
+                               )
+                               });
+        end
+      end
+
+      // Completions of this cycle
+      for (int k = 0; k < 2; k++) begin
+        if (wr_done_valid[k]) begin
+          int n;
+          n = slot_burst[wr_done_port[k]][wr_done_bslot[k]];
+          if (n < 0) fail("write completion for a slot with no burst");
+          bursts[wr_done_port[k]][n].completed++;
+          if (bursts[wr_done_port[k]][n].completed == bursts[wr_done_port[k]][n].lines) begin
+            slot_burst[wr_done_port[k]][wr_done_bslot[k]] = -1;
+          end
+        end
+      end
+      if (rd_done_valid[0]) lane_seen[tag_port[rd_done_tag[0]]] = cycle;
+      for (int p = 0; p < PORTS; p++) begin
+        if (idle && (lane_seen[p] == cycle - 1) && !rvalid[p]) begin
+          fail($sformatf("port %0d idle read missed the one-cycle bypass", p));
+        end
+      end
+
+      // RDB read
+      for (int p = 0; p < PORTS; p++) begin
+        if (rdb_gnt[p]) begin
+          if (tag_port[rdb_tag[p]] != p) fail("RDB read of a tag of the other port");
+          rdb_data <= rdb[rdb_tag[p]];
+          rdb_rr   <= !1'(p);
+        end
+      end
+
+      // Tag release
+      for (int p = 0; p < PORTS; p++) begin
+        if (rd_free_valid[p]) begin
+          if (tag_port[rd_free_tag[p]] != p) fail("tag freed by the wrong port");
+          tag_port[rd_free_tag[p]] = -1;
+          tag_free.insert($urandom_range(tag_free.size(), 0), int'(rd_free_tag[p]));
+        end
+      end
+
+      // Upstream handshakes
+      for (int p = 0; p < PORTS; p++) begin
+        if (arvalid[p] && arready[p]) begin
+          expect_read(p, ar_gen[p].pop_front());
+          ar_count++;
+        end
+        if (awvalid[p] && awready[p]) begin
+          expect_write(p, aw_gen[p].pop_front());
+          aw_count++;
+        end
+        if (wvalid[p] && wready[p]) void'(w_gen[p].pop_front());
+        if (rvalid[p] && rready[p]) check_r(p);
+        if (bvalid[p] && bready[p]) check_b(p);
+      end
+
+      // Next cycle: completions
+      begin
+        int pick;
+        rd_done_valid <= '0;
+        pick = -1;
+        foreach (lane_pending[i]) begin
+          if (lane_pending[i].due <= cycle) begin
+            pick = i;
+            break;
+          end
+        end
+        if (pick >= 0) begin
+          rd_done_t d;
+          d = lane_pending[pick];
+          lane_pending.delete(pick);
+          d.data = d.err ? '0 : pattern(tag_op[d.tag].line, tag_op[d.tag].kid);
+          rdb[d.tag] = d.data;
+          rd_done_valid[0] <= 1'b1;
+          rd_done_tag[0] <= d.tag;
+          rd_done_err[0] <= d.err;
+          rd_done_data <= d.data;
+        end else begin
+          rd_done_data <= {16{$urandom()}};
+        end
+        pick = -1;
+        foreach (trk_pending[i]) begin
+          if (trk_pending[i].due <= cycle) begin
+            pick = i;
+            break;
+          end
+        end
+        if (pick >= 0) begin
+          rd_done_valid[1] <= 1'b1;
+          rd_done_tag[1]   <= trk_pending[pick].tag;
+          rd_done_err[1]   <= 1'b1;
+          trk_pending.delete(pick);
+        end
+        wr_done_valid <= '0;
+        for (int k = 0; k < 2; k++) begin
+          pick = -1;
+          foreach (wr_pending[i]) begin
+            if (wr_pending[i].due <= cycle) begin
+              pick = i;
+              break;
+            end
+          end
+          if (pick >= 0) begin
+            wr_done_valid[k] <= 1'b1;
+            wr_done_port[k]  <= wr_pending[pick].port;
+            wr_done_bslot[k] <= wr_pending[pick].bslot;
+            wr_done_err[k]   <= wr_pending[pick].err;
+            wr_pending.delete(pick);
+          end
+        end
+      end
+
+      // Next cycle: admission and key switch
+      tags_avail <= (tag_free.size() != 0);
+      rd_tag <= rd_tag_t'(tag_free.size() != 0 ? tag_free[0] : 0);
+      for (int p = 0; p < PORTS; p++) begin
+        rd_willing[p] <= ($urandom_range(99, 0) < grant_pct);
+        wr_willing[p] <= ($urandom_range(99, 0) < grant_pct);
+      end
+      if (rd_grant[0] || rd_grant[1]) rd_rr <= !rd_rr;
+      if (wr_grant[0] || wr_grant[1]) wr_rr <= !wr_rr;
+      if (switch_left > 0) begin
+        switch_left <= switch_left - 1;
+        if (switch_left == 1) begin
+          hs_block <= 1'b0;
+        end else begin
+          epoch <= !epoch;
+        end
+      end else if (scrub_done && ($urandom_range(999, 0) < switch_permille)) begin
+        hs_block <= 1'b1;
+        switch_left <= 2;
+      end
+      if (cycle == scrub_at) scrub_done <= 1'b1;
+
+      // Next cycle: masters
+      for (int p = 0; p < PORTS; p++) begin
+        req_t r;
+        if (!arvalid[p] || arready[p]) begin
+          arvalid[p] <= 1'b0;
+          if ((ar_gen[p].size() == 0) && (ar_to_gen[p] > 0) && ($urandom_range(
+                  99, 0
+              ) < issue_pct) && (!idle || ((r_exp_count[p] == 0) && !arvalid[p]))) begin
+            ar_gen[p].push_back(gen_req(p));
+            ar_to_gen[p]--;
+          end
+          if (ar_gen[p].size() != 0) begin
+            r = ar_gen[p][0];
+            arvalid[p] <= 1'b1;
+            arid[p] <= r.id;
+            araddr[p] <= r.addr;
+            arlen[p] <= r.len;
+            arsize[p] <= r.size;
+            arburst[p] <= r.burst;
+            aruser[p] <= UP_USER_W'(r.kid);
+          end
+        end
+        if (!awvalid[p] || awready[p]) begin
+          awvalid[p] <= 1'b0;
+          if ((aw_gen[p].size() == 0) && (aw_to_gen[p] > 0) && ($urandom_range(
+                  99, 0
+              ) < issue_pct)) begin
+            gen_write(p);
+            aw_to_gen[p]--;
+          end
+          if (aw_gen[p].size() != 0) begin
+            r = aw_gen[p][0];
+            awvalid[p] <= 1'b1;
+            awid[p] <= r.id;
+            awaddr[p] <= r.addr;
+            awlen[p] <= r.len;
+            awsize[p] <= r.size;
+            awburst[p] <= r.burst;
+            awuser[p] <= UP_USER_W'(r.kid);
+          end
+        end
+        if (!wvalid[p] || wready[p]) begin
+          wvalid[p] <= 1'b0;
+          if ((w_gen[p].size() != 0) && ($urandom_range(99, 0) < issue_pct)) begin
+            wvalid[p] <= 1'b1;
+            wdata[p]  <= w_gen[p][0].data;
+            wstrb[p]  <= w_gen[p][0].strb;
+            wlast[p]  <= w_gen[p][0].last;
+          end
+        end
+        rready[p] <= ($urandom_range(99, 0) < ready_pct);
+        bready[p] <= ($urandom_range(99, 0) < ready_pct);
+      end
+    end
+  end
+
+  // TEST SEQUENCE
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "intake_smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    n_reqs = 200;
+    num_ids = 8;
+    bad_pct = 10;
+    ds_errors = 1'b0;
+    ready_pct = 100;
+    grant_pct = 100;
+    issue_pct = 100;
+    done_min = 1;
+    done_max = 40;
+    switch_permille = 0;
+    idle = 1'b0;
+    throughput = 1'b0;
+    port_mask = '1;
+    reset_cycle = 0;
+    kid_lo = {kid_t'(5), kid_t'(0)};
+    kid_hi = {kid_t'(511), kid_t'(400)};
+
+    case (test_name)
+      "intake_smoke": begin
+        n_reqs  = 60;
+        bad_pct = 0;
+      end
+      "intake_random": begin
+        n_reqs = 1500;
+        bad_pct = 15;
+        ds_errors = 1'b1;
+        ready_pct = 70;
+        grant_pct = 70;
+        issue_pct = 70;
+        switch_permille = 10;
+      end
+      "intake_same_id": begin
+        n_reqs = 1500;
+        num_ids = 2;
+        bad_pct = 10;
+        ds_errors = 1'b1;
+        ready_pct = 60;
+        grant_pct = 80;
+        done_max = 80;
+      end
+      "intake_errors": begin
+        n_reqs = 800;
+        bad_pct = 60;
+        ds_errors = 1'b1;
+        ready_pct = 80;
+        switch_permille = 20;
+      end
+      "intake_reset": begin
+        n_reqs = 600;
+        bad_pct = 15;
+        ds_errors = 1'b1;
+        ready_pct = 50;
+        grant_pct = 70;
+        switch_permille = 10;
+        reset_cycle = 300 + int'($urandom_range(400, 0));
+      end
+      "intake_idle_latency": begin
+        n_reqs = 100;
+        bad_pct = 0;
+        done_min = 20;
+        done_max = 30;
+        idle = 1'b1;
+      end
+      "intake_throughput_coh", "intake_throughput_io": begin
+        n_reqs = 3000;
+        bad_pct = 0;
+        done_min = 20;
+        done_max = 40;
+        num_ids = 16;
+        throughput = 1'b1;
+        port_mask = (test_name == "intake_throughput_coh") ? 2'b01 : 2'b10;
+      end
+      default: begin
+        $display("TEST FAILED: unknown test %s", test_name);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
+
+    // Reset
+    cycle = 0;
+    rst_n = 1'b0;
+    clear_bench();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset in the middle of traffic
+    if (reset_cycle > 0) begin
+      repeat (reset_cycle) @(posedge clk);
+      if (tag_free.size() == RD_TAGS && wr_pending.size() == 0) fail("nothing in flight at reset");
+      rst_n <= 1'b0;
+      @(posedge clk);
+      clear_bench();
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+
+    // Throughput window
+    if (throughput) begin
+      repeat (SCRUB_CYCLES + 200) @(posedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        grants_rd[p] = 0;
+        grants_wr[p] = 0;
+        r_beats[p]   = 0;
+      end
+      measure_start = cycle;
+      repeat (2000) @(posedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        real window;
+        if (!port_mask[p]) continue;
+        window = real'(cycle - measure_start);
+        $display("port %0d: read lines %0.3f, write lines %0.3f, R beats %0.3f per cycle", p,
+                 real'(grants_rd[p]) / window, real'(grants_wr[p]) / window,
+                 real'(r_beats[p]) / window);
+        if (real'(grants_rd[p]) / window < 0.95) fail($sformatf("port %0d read line rate", p));
+        if (real'(grants_wr[p]) / window < 0.95) fail($sformatf("port %0d write line rate", p));
+        if (real'(r_beats[p]) / window < 0.95) fail($sformatf("port %0d R beat rate", p));
+      end
+    end
+
+    // Drain
+    while (!all_drained()) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) fail("watchdog: traffic did not drain");
+      if (cycle - last_progress > STALL_CYCLES) fail("watchdog: no progress");
+    end
+    repeat (20) @(posedge clk);
+    if (!all_drained()) fail("activity after drain");
+    if ((ar_count != n_reqs * $countones(
+            port_mask
+        )) || (aw_count != ar_count) || (b_count != aw_count) || (r_count < ar_count)) begin
+      fail($sformatf(
+           "only %0d AR, %0d AW, %0d R and %0d B seen", ar_count, aw_count, r_count, b_count));
+    end
+    $display("%0d cycles, %0d AR, %0d AW, %0d R beats, %0d B checked", cycle, ar_count, aw_count,
+             r_count, b_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

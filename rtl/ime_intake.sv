@@ -1,0 +1,515 @@
+// Upstream AXI4 slave port: request checks, line split, W join and per-ID responses.
+module ime_intake
+  import ime_pkg::*;
+#(
+    parameter bit IO_PORT = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI4 SLAVE
+    input  up_id_t                       i_awid,
+    input  addr_t                        i_awaddr,
+    input  logic       [  AXI_LEN_W-1:0] i_awlen,
+    input  logic       [ AXI_SIZE_W-1:0] i_awsize,
+    input  logic       [AXI_BURST_W-1:0] i_awburst,
+    input  logic       [  UP_USER_W-1:0] i_awuser,
+    input  logic                         i_awvalid,
+    output logic                         o_awready,
+    input  line_data_t                   i_wdata,
+    input  line_mask_t                   i_wstrb,
+    input  logic                         i_wlast,
+    input  logic                         i_wvalid,
+    output logic                         o_wready,
+    output up_id_t                       o_bid,
+    output logic       [ AXI_RESP_W-1:0] o_bresp,
+    output logic                         o_bvalid,
+    input  logic                         i_bready,
+    input  up_id_t                       i_arid,
+    input  addr_t                        i_araddr,
+    input  logic       [  AXI_LEN_W-1:0] i_arlen,
+    input  logic       [ AXI_SIZE_W-1:0] i_arsize,
+    input  logic       [AXI_BURST_W-1:0] i_arburst,
+    input  logic       [  UP_USER_W-1:0] i_aruser,
+    input  logic                         i_arvalid,
+    output logic                         o_arready,
+    output up_id_t                       o_rid,
+    output line_data_t                   o_rdata,
+    output logic       [ AXI_RESP_W-1:0] o_rresp,
+    output logic                         o_rlast,
+    output logic                         o_rvalid,
+    input  logic                         i_rready,
+
+    // ACCEPT CONTROL
+    input logic i_scrub_done,  // low: every ready low
+    input logic i_hs_block,    // key switch: AWREADY and ARREADY low
+    input kid_t i_kid_lo,
+    input kid_t i_kid_hi,
+
+    // KEY FLAGS AT HANDSHAKE
+    output kid_t                   o_ar_kid,
+    input  logic                   i_ar_kid_valid,
+    input  logic                   i_ar_kid_xts256,
+    output kid_t                   o_aw_kid,
+    input  logic                   i_aw_kid_valid,
+    input  logic                   i_aw_kid_xts256,
+    input  logic                   i_epoch,
+    output logic [BURST_CNT_W-1:0] o_rd_open,        // lines counted at AR handshake
+    output logic [BURST_CNT_W-1:0] o_wr_open,        // lines counted at AW handshake
+
+    // READ LINES TO ADMISSION
+    output logic     o_rd_valid,
+    output rd_line_t o_rd_line,
+    input  logic     i_rd_grant,
+    input  rd_tag_t  i_rd_tag,    // tag taken by the granted line
+
+    // WRITE LINES TO ADMISSION
+    output logic       o_wr_valid,
+    output wr_line_t   o_wr_line,
+    output line_data_t o_wr_data,
+    output line_mask_t o_wr_mask,
+    input  logic       i_wr_grant,
+
+    // READ COMPLETIONS (0 read lanes, 1 tracker)
+    input logic [1:0] i_rd_done_valid,
+    input rd_tag_t [1:0] i_rd_done_tag,
+    input logic [1:0] i_rd_done_err,
+    input line_data_t i_rd_done_data,  // lane result beside completion 0, for the idle bypass
+
+    // READ DATA BUFFER
+    output logic       o_rdb_req,
+    output rd_tag_t    o_rdb_tag,
+    input  logic       i_rdb_gnt,
+    input  line_data_t i_rdb_data, // cycle after the grant
+
+    // READ TAG RELEASE
+    output logic    o_rd_free_valid,
+    output rd_tag_t o_rd_free_tag,
+
+    // WRITE COMPLETIONS
+    input logic   [1:0] i_wr_done_valid,
+    input logic   [1:0] i_wr_done_port,
+    input bslot_t [1:0] i_wr_done_bslot,
+    input logic   [1:0] i_wr_done_err
+);
+
+  localparam int PAGE_OFS_W = 12;  // bursts stay inside one 4 KB page
+  localparam int PAGE_LINE_W = PAGE_OFS_W - LINE_OFS_W;
+  localparam int ALIGNED_MAX_BEATS = 4;
+  localparam int AR_Q_DEPTH = 2;
+  localparam int AW_Q_DEPTH = 4;
+  localparam int W_Q_DEPTH = 2;
+  localparam int AR_PTR_W = $clog2(AR_Q_DEPTH);
+  localparam int AW_PTR_W = $clog2(AW_Q_DEPTH);
+  localparam int W_PTR_W = $clog2(W_Q_DEPTH);
+  localparam logic [AXI_LEN_W-1:0] ALIGNED_MAX_LEN = AXI_LEN_W'(ALIGNED_MAX_BEATS - 1);
+  localparam logic [AR_PTR_W:0] AR_Q_FULL = (AR_PTR_W + 1)'(AR_Q_DEPTH);
+  localparam logic [AW_PTR_W:0] AW_Q_FULL = (AW_PTR_W + 1)'(AW_Q_DEPTH);
+  localparam logic [W_PTR_W:0] W_Q_FULL = (W_PTR_W + 1)'(W_Q_DEPTH);
+  localparam logic [BURST_CNT_W-1:0] MAX_LINES = BURST_CNT_W'(MAX_BURST_LINES);
+
+  typedef struct packed {
+    up_id_t               id;
+    line_idx_t            line;
+    logic [AXI_LEN_W-1:0] len;
+    kid_t                 kid;
+    cipher_e              cipher;
+    logic                 epoch;
+    err_cause_e           err;
+  } req_t;
+
+  typedef struct packed {
+    req_t   req;
+    bslot_t bslot;
+  } aw_req_t;
+
+  typedef struct packed {
+    wr_line_t   op;
+    line_data_t data;
+    line_mask_t mask;
+  } w_op_t;
+
+  // REQUEST CHECKS
+  function automatic logic supported(logic [PAGE_OFS_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                     logic [AXI_SIZE_W-1:0] size, logic [AXI_BURST_W-1:0] burst);
+    logic unaligned;
+    logic [PAGE_LINE_W:0] last_line;
+    unaligned = |addr[LINE_OFS_W-1:0];
+    last_line = {1'b0, addr[PAGE_OFS_W-1:LINE_OFS_W]} + (PAGE_LINE_W + 1)'(len[BURST_CNT_W-1:0]);
+    if (!IO_PORT) return (len == '0) && (size == AXI_SIZE_LINE) && !unaligned;
+    return (burst == AXI_BURST_INCR) && (size == AXI_SIZE_LINE)
+        && (len <= ALIGNED_MAX_LEN + AXI_LEN_W'(unaligned))
+        && !last_line[PAGE_LINE_W];
+  endfunction
+
+  function automatic err_cause_e request_error(logic ok, kid_t kid, logic kid_valid, kid_t lo,
+                                               kid_t hi);
+    if (!ok) return ERR_UNSUPPORTED;
+    if ((kid < lo) || (kid > hi)) return ERR_KID_RANGE;
+    if ((kid != '0) && !kid_valid) return ERR_KID_INVALID;
+    return ERR_NONE;
+  endfunction
+
+  function automatic cipher_e cipher_of(kid_t kid, logic xts256);
+    if (kid == '0) return CIPH_BYPASS;
+    return xts256 ? CIPH_XTS256 : CIPH_XTS128;
+  endfunction
+
+  // AR HANDSHAKE
+  logic ar_hs;
+  err_cause_e ar_err;
+  req_t ar_req;
+  logic ar_space_r;
+
+  // AR QUEUE AND LINE SPLIT
+  req_t [AR_Q_DEPTH-1:0] arq_r;
+  logic [AR_PTR_W-1:0] arq_rd_r;
+  logic [AR_PTR_W-1:0] arq_wr_r;
+  logic [AR_PTR_W:0] arq_count_r;
+  logic [AR_PTR_W:0] arq_count_nxt;
+  logic arq_push;
+  logic load_queued;
+  logic load_direct;
+  logic cur_take;
+  logic cur_valid_r;
+  logic cur_valid_nxt;
+  req_t cur_r;
+  req_t cur_nxt;
+  logic [BURST_CNT_W-1:0] cur_left_r;
+  logic [BURST_CNT_W-1:0] cur_left_nxt;
+  logic cur_last;
+
+  // AW HANDSHAKE
+  logic aw_hs;
+  err_cause_e aw_err;
+  aw_req_t aw_req;
+  logic aw_space_r;
+  logic slot_avail;
+  bslot_t slot;
+
+  // AW QUEUE AND W JOIN
+  aw_req_t [AW_Q_DEPTH-1:0] awq_r;
+  logic [AW_PTR_W-1:0] awq_rd_r;
+  logic [AW_PTR_W-1:0] awq_wr_r;
+  logic [AW_PTR_W:0] awq_count_r;
+  logic [AW_PTR_W:0] awq_count_nxt;
+  aw_req_t w_head;
+  logic w_hs;
+  logic w_final;
+  logic [AXI_LEN_W-1:0] wbeat_r;
+  logic w_ready_r;
+  w_op_t w_op;
+
+  // WRITE LINE QUEUE
+  w_op_t [W_Q_DEPTH-1:0] wq_r;
+  logic [W_PTR_W-1:0] wq_rd_r;
+  logic [W_PTR_W-1:0] wq_wr_r;
+  logic [W_PTR_W:0] wq_count_r;
+  logic [W_PTR_W:0] wq_count_nxt;
+  logic wq_push;
+
+  // AR HANDSHAKE CHECKS
+  assign o_ar_kid = i_aruser[KID_W-1:0];
+  assign o_arready = ar_space_r && i_scrub_done && !i_hs_block;
+  assign ar_hs = i_arvalid && o_arready;
+  assign ar_err = request_error(
+      supported(
+          i_araddr[PAGE_OFS_W-1:0], i_arlen, i_arsize, i_arburst
+      ),
+      o_ar_kid,
+      i_ar_kid_valid,
+      i_kid_lo,
+      i_kid_hi
+  );
+  assign ar_req = '{
+          id: i_arid,
+          line: i_araddr[ADDR_W-1:LINE_OFS_W],
+          len: i_arlen,
+          kid: o_ar_kid,
+          cipher: cipher_of(o_ar_kid, i_ar_kid_xts256),
+          epoch: i_epoch,
+          err: ar_err
+      };
+  assign o_rd_open = (ar_hs && (ar_err == ERR_NONE)) ? BURST_CNT_W'(i_arlen) + 1'b1 : '0;
+
+  // LINE SPLIT
+  assign cur_last = (cur_left_r == '0);
+  assign cur_take = !cur_valid_r || (i_rd_grant && cur_last);
+  assign load_queued = cur_take && (arq_count_r != '0);
+  assign load_direct = cur_take && (arq_count_r == '0) && ar_hs;
+  assign arq_push = ar_hs && !load_direct;
+  assign arq_count_nxt = arq_count_r + (AR_PTR_W + 1)'(arq_push) - (AR_PTR_W + 1)'(load_queued);
+
+  always_comb begin
+    cur_valid_nxt = cur_valid_r;
+    cur_nxt = cur_r;
+    cur_left_nxt = cur_left_r;
+    if (cur_take) begin
+      cur_valid_nxt = load_queued || load_direct;
+      cur_nxt = load_queued ? arq_r[arq_rd_r] : ar_req;
+      cur_left_nxt = (cur_nxt.err == ERR_NONE) ? cur_nxt.len[BURST_CNT_W-1:0] : '0;
+    end else if (i_rd_grant) begin
+      cur_nxt.line = cur_r.line + 1'b1;
+      cur_left_nxt = cur_left_r - 1'b1;
+    end
+  end
+
+  assign o_rd_valid = cur_valid_r;
+  assign o_rd_line = '{
+          line: cur_r.line,
+          kid: cur_r.kid,
+          cipher: cur_r.cipher,
+          epoch: cur_r.epoch,
+          err: cur_r.err
+      };
+
+  // AW HANDSHAKE CHECKS
+  assign o_aw_kid = i_awuser[KID_W-1:0];
+  assign o_awready = aw_space_r && slot_avail && i_scrub_done && !i_hs_block;
+  assign aw_hs = i_awvalid && o_awready;
+  assign aw_err = request_error(
+      supported(
+          i_awaddr[PAGE_OFS_W-1:0], i_awlen, i_awsize, i_awburst
+      ),
+      o_aw_kid,
+      i_aw_kid_valid,
+      i_kid_lo,
+      i_kid_hi
+  );
+  assign aw_req = '{
+          req: '{
+              id: i_awid,
+              line: i_awaddr[ADDR_W-1:LINE_OFS_W],
+              len: i_awlen,
+              kid: o_aw_kid,
+              cipher: cipher_of(o_aw_kid, i_aw_kid_xts256),
+              epoch: i_epoch,
+              err: aw_err
+          },
+          bslot: slot
+      };
+  assign o_wr_open = (aw_hs && (aw_err == ERR_NONE)) ? BURST_CNT_W'(i_awlen) + 1'b1 : '0;
+
+  // W JOIN
+  assign w_head = awq_r[awq_rd_r];
+  assign o_wready = w_ready_r && i_scrub_done;
+  assign w_hs = i_wvalid && o_wready;
+  assign w_final = (wbeat_r == w_head.req.len);
+
+  // A request that failed at its handshake sends one line op with its last W beat, so its B
+  // can never leave before the data phase has ended.
+  assign wq_push = w_hs && ((w_head.req.err == ERR_NONE) || w_final);
+  assign awq_count_nxt = awq_count_r + (AW_PTR_W + 1)'(aw_hs) - (AW_PTR_W + 1)'(w_hs && w_final);
+  assign wq_count_nxt = wq_count_r + (W_PTR_W + 1)'(wq_push) - (W_PTR_W + 1)'(i_wr_grant);
+
+  always_comb begin
+    w_op.op.line = w_head.req.line;
+    w_op.op.kid = w_head.req.kid;
+    w_op.op.cipher = w_head.req.cipher;
+    w_op.op.epoch = w_head.req.epoch;
+    w_op.op.err = w_head.req.err;
+    w_op.op.counted = 1'b0;
+    w_op.op.rmw = 1'b0;
+    w_op.op.noop = 1'b0;
+    w_op.op.bslot = w_head.bslot;
+    w_op.data = i_wdata;
+    w_op.mask = i_wstrb;
+    if (w_head.req.err == ERR_NONE) begin
+      w_op.op.line = w_head.req.line + line_idx_t'(wbeat_r);
+      w_op.op.counted = 1'b1;
+      // A partial strobe fails as unsupported until the RMW engine is built in.
+      if (IO_PORT && (i_wstrb == '0)) w_op.op.noop = 1'b1;
+      else if (i_wstrb != '1) w_op.op.err = ERR_UNSUPPORTED;
+    end
+  end
+
+  assign o_wr_valid = (wq_count_r != '0);
+  assign o_wr_line  = wq_r[wq_rd_r].op;
+  assign o_wr_data  = wq_r[wq_rd_r].data;
+  assign o_wr_mask  = wq_r[wq_rd_r].mask;
+
+  // RESPONSES
+  ime_intake_rresp u_rresp (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_grant(i_rd_grant),
+      .i_grant_tag(i_rd_tag),
+      .i_grant_id(cur_r.id),
+      .i_grant_last(cur_last),
+      .i_grant_beats((cur_r.err == ERR_NONE) ? '0 : cur_r.len),
+      .i_done_valid(i_rd_done_valid),
+      .i_done_tag(i_rd_done_tag),
+      .i_done_err(i_rd_done_err),
+      .i_done_data(i_rd_done_data),
+      .o_rdb_req(o_rdb_req),
+      .o_rdb_tag(o_rdb_tag),
+      .i_rdb_gnt(i_rdb_gnt),
+      .i_rdb_data(i_rdb_data),
+      .o_rid(o_rid),
+      .o_rdata(o_rdata),
+      .o_rresp(o_rresp),
+      .o_rlast(o_rlast),
+      .o_rvalid(o_rvalid),
+      .i_rready(i_rready),
+      .o_free_valid(o_rd_free_valid),
+      .o_free_tag(o_rd_free_tag)
+  );
+
+  ime_intake_bresp #(
+      .PORT(IO_PORT)
+  ) u_bresp (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_slot_avail(slot_avail),
+      .o_slot(slot),
+      .i_take(aw_hs),
+      .i_take_id(i_awid),
+      .i_take_lines((aw_err == ERR_NONE) ? BURST_CNT_W'(i_awlen) + 1'b1 : BURST_CNT_W'(1)),
+      .i_take_err(aw_err != ERR_NONE),
+      .i_wr_done_valid(i_wr_done_valid),
+      .i_wr_done_port(i_wr_done_port),
+      .i_wr_done_bslot(i_wr_done_bslot),
+      .i_wr_done_err(i_wr_done_err),
+      .o_bid(o_bid),
+      .o_bresp(o_bresp),
+      .o_bvalid(o_bvalid),
+      .i_bready(i_bready)
+  );
+
+  // CONTROL REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_space_r <= 1'b0;
+      arq_rd_r <= '0;
+      arq_wr_r <= '0;
+      arq_count_r <= '0;
+      cur_valid_r <= 1'b0;
+      aw_space_r <= 1'b0;
+      awq_rd_r <= '0;
+      awq_wr_r <= '0;
+      awq_count_r <= '0;
+      wbeat_r <= '0;
+      w_ready_r <= 1'b0;
+      wq_rd_r <= '0;
+      wq_wr_r <= '0;
+      wq_count_r <= '0;
+    end else begin
+      ar_space_r <= (arq_count_nxt != AR_Q_FULL);
+      if (arq_push) arq_wr_r <= arq_wr_r + 1'b1;
+      if (load_queued) arq_rd_r <= arq_rd_r + 1'b1;
+      arq_count_r <= arq_count_nxt;
+      cur_valid_r <= cur_valid_nxt;
+
+      aw_space_r  <= (awq_count_nxt != AW_Q_FULL);
+      if (aw_hs) awq_wr_r <= awq_wr_r + 1'b1;
+      if (w_hs && w_final) awq_rd_r <= awq_rd_r + 1'b1;
+      awq_count_r <= awq_count_nxt;
+      if (w_hs) wbeat_r <= w_final ? '0 : wbeat_r + 1'b1;
+
+      w_ready_r <= (awq_count_nxt != '0) && (wq_count_nxt != W_Q_FULL);
+      if (wq_push) wq_wr_r <= wq_wr_r + 1'b1;
+      if (i_wr_grant) wq_rd_r <= wq_rd_r + 1'b1;
+      wq_count_r <= wq_count_nxt;
+    end
+  end
+
+  // DATA REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (arq_push) arq_r[arq_wr_r] <= ar_req;
+    cur_r <= cur_nxt;
+    cur_left_r <= cur_left_nxt;
+    if (aw_hs) awq_r[awq_wr_r] <= aw_req;
+    if (wq_push) wq_r[wq_wr_r] <= w_op;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_arvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_arvalid && !o_arready) |=> i_arvalid && $stable(
+      i_arid
+  ) && $stable(
+      i_araddr
+  ) && $stable(
+      i_arlen
+  ) && $stable(
+      i_arsize
+  ) && $stable(
+      i_arburst
+  ) && $stable(
+      i_aruser
+  ));
+
+  a_awvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_awvalid && !o_awready) |=> i_awvalid && $stable(
+      i_awid
+  ) && $stable(
+      i_awaddr
+  ) && $stable(
+      i_awlen
+  ) && $stable(
+      i_awsize
+  ) && $stable(
+      i_awburst
+  ) && $stable(
+      i_awuser
+  ));
+
+  a_wvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wvalid && !o_wready) |=> i_wvalid && $stable(
+      i_wdata
+  ) && $stable(
+      i_wstrb
+  ) && $stable(
+      i_wlast
+  ));
+
+  a_wlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> (i_wlast == w_final));
+
+  a_rd_op_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_valid && !i_rd_grant) |=> o_rd_valid && $stable(
+      o_rd_line
+  ));
+
+  a_wr_op_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_wr_valid && !i_wr_grant) |=> o_wr_valid && $stable(
+      o_wr_line
+  ) && $stable(
+      o_wr_data
+  ) && $stable(
+      o_wr_mask
+  ));
+
+  a_rd_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_valid);
+
+  a_wr_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |-> o_wr_valid);
+
+  a_arq_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arq_push |-> (arq_count_r != AR_Q_FULL));
+
+  a_awq_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_hs |-> (awq_count_r != AW_Q_FULL));
+
+  a_wq_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_push |-> (wq_count_r != W_Q_FULL));
+
+  a_w_needs_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> (awq_count_r != '0));
+
+  a_open_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_open <= MAX_LINES) && (o_wr_open <= MAX_LINES));
+
+  a_no_handshake_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_hs_block || !i_scrub_done) |-> !o_arready && !o_awready);
+`endif
+
+endmodule

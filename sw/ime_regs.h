@@ -1,0 +1,224 @@
+#ifndef IME_REGS_H
+#define IME_REGS_H
+
+#include <stdint.h>
+
+/* REGISTER OFFSETS */
+#define IME_VERSION_OFS          0x000u
+#define IME_STATUS_OFS           0x004u
+#define IME_IRQ_STATUS_OFS       0x008u
+#define IME_IRQ_ENABLE_OFS       0x00Cu
+#define IME_KEY_CMD_OFS          0x010u
+#define IME_KEY_STS_OFS          0x014u
+#define IME_KEY_DATA_OFS(w)      (0x040u + 4u * (uint32_t)(w))
+#define IME_PORT_ALLOW_OFS(p)    (0x080u + 8u * (uint32_t)(p))
+#define IME_PORT_SHARE_OFS(p)    (0x084u + 8u * (uint32_t)(p))
+#define IME_ERR_STATUS_OFS       0x0C0u
+#define IME_ERR_ADDR_LO_OFS      0x0C4u
+#define IME_ERR_ADDR_HI_OFS      0x0C8u
+#define IME_ERR_INFO_OFS         0x0CCu
+#define IME_ERR_POP_OFS          0x0D0u
+#define IME_ECC_CE_COUNT_OFS     0x100u
+#define IME_ECC_UE_COUNT_OFS     0x104u
+#define IME_PORT_RD_LINES_OFS(p)  (0x140u + 0x10u * (uint32_t)(p))
+#define IME_PORT_WR_LINES_OFS(p)  (0x144u + 0x10u * (uint32_t)(p))
+#define IME_PORT_ERR_LINES_OFS(p) (0x148u + 0x10u * (uint32_t)(p))
+
+#define IME_VERSION_VALUE 0x00010000u
+#define IME_KEY_DATA_WORDS 16u
+#define IME_NUM_PORTS 2u
+#define IME_ERR_LOG_DEPTH 16u
+
+/* STATUS */
+#define IME_STATUS_SCRUB_DONE (1u << 0)
+#define IME_STATUS_KEY_BUSY   (1u << 1)
+
+/* IRQ_STATUS AND IRQ_ENABLE */
+#define IME_IRQ_ERR_LOG  (1u << 0)
+#define IME_IRQ_KEY_DONE (1u << 1)
+#define IME_IRQ_ECC_CE   (1u << 2)
+#define IME_IRQ_ECC_UE   (1u << 3)
+#define IME_IRQ_ERR_OVF  (1u << 4)
+#define IME_IRQ_ALL      0x1Fu
+
+/* KEY_CMD */
+#define IME_KEY_CMD_OP_SHIFT   0
+#define IME_KEY_CMD_OP_MASK    (0x3u << IME_KEY_CMD_OP_SHIFT)
+#define IME_KEY_CMD_MODE_SHIFT 4
+#define IME_KEY_CMD_MODE_MASK  (0x1u << IME_KEY_CMD_MODE_SHIFT)
+#define IME_KEY_CMD_KID_SHIFT  16
+#define IME_KEY_CMD_KID_MASK   (0x1FFu << IME_KEY_CMD_KID_SHIFT)
+
+#define IME_KEY_OP_NONE    0u
+#define IME_KEY_OP_PROGRAM 1u
+#define IME_KEY_OP_RANDOM  2u
+#define IME_KEY_OP_ZEROIZE 3u
+
+#define IME_MODE_XTS128 0u
+#define IME_MODE_XTS256 1u
+
+/* KEY_STS */
+#define IME_KEY_STS_BUSY       (1u << 0)
+#define IME_KEY_STS_SWITCHED   (1u << 1)
+#define IME_KEY_STS_DONE       (1u << 2)
+#define IME_KEY_STS_ERROR      (1u << 3)
+#define IME_KEY_STS_CODE_SHIFT 4
+#define IME_KEY_STS_CODE_MASK  (0xFu << IME_KEY_STS_CODE_SHIFT)
+#define IME_KEY_STS_KID_SHIFT  16
+#define IME_KEY_STS_KID_MASK   (0x1FFu << IME_KEY_STS_KID_SHIFT)
+
+#define IME_KEY_ERR_NONE          0u
+#define IME_KEY_ERR_K1_EQ_K2      1u
+#define IME_KEY_ERR_WORDS_MISSING 2u
+#define IME_KEY_ERR_CANCELLED     3u
+
+/* PORTn_ALLOW */
+#define IME_ALLOW_KID_LO_SHIFT 0
+#define IME_ALLOW_KID_LO_MASK  (0x1FFu << IME_ALLOW_KID_LO_SHIFT)
+#define IME_ALLOW_KID_HI_SHIFT 16
+#define IME_ALLOW_KID_HI_MASK  (0x1FFu << IME_ALLOW_KID_HI_SHIFT)
+
+/* PORTn_SHARE */
+#define IME_SHARE_WEIGHT_SHIFT 0
+#define IME_SHARE_WEIGHT_MASK  (0xFu << IME_SHARE_WEIGHT_SHIFT)
+#define IME_SHARE_CAP_SHIFT    16
+#define IME_SHARE_CAP_MASK     (0x1FFFu << IME_SHARE_CAP_SHIFT)
+#define IME_SHARE_CAP_NONE     4096u
+
+/* ERR_STATUS */
+#define IME_ERR_STATUS_COUNT_SHIFT 0
+#define IME_ERR_STATUS_COUNT_MASK  (0x1Fu << IME_ERR_STATUS_COUNT_SHIFT)
+#define IME_ERR_STATUS_OVF_SHIFT   8
+#define IME_ERR_STATUS_OVF_MASK    (0xFFu << IME_ERR_STATUS_OVF_SHIFT)
+
+/* ERR_ADDR_HI */
+#define IME_ERR_ADDR_HI_MASK 0xFFu
+
+/* ERR_INFO */
+#define IME_ERR_INFO_KID_SHIFT   0
+#define IME_ERR_INFO_KID_MASK    (0x1FFu << IME_ERR_INFO_KID_SHIFT)
+#define IME_ERR_INFO_PORT        (1u << 12)
+#define IME_ERR_INFO_WRITE       (1u << 13)
+#define IME_ERR_INFO_CAUSE_SHIFT 16
+#define IME_ERR_INFO_CAUSE_MASK  (0xFu << IME_ERR_INFO_CAUSE_SHIFT)
+#define IME_ERR_INFO_VALID       (1u << 31)
+
+#define IME_CAUSE_NONE        0u
+#define IME_CAUSE_KID_INVALID 1u
+#define IME_CAUSE_KID_RANGE   2u
+#define IME_CAUSE_KEY_UE      3u
+#define IME_CAUSE_DS_RD       4u
+#define IME_CAUSE_DS_WR       5u
+#define IME_CAUSE_RMW_FETCH   6u
+#define IME_CAUSE_UNSUPPORTED 7u
+#define IME_CAUSE_STRAY       8u
+
+/* ACCESS HOOKS */
+/* A testbench or driver may define both hooks before including this header. */
+#ifndef IME_READ32
+#define IME_READ32(base, ofs) \
+  (*(volatile uint32_t *)((volatile uint8_t *)(base) + (ofs)))
+#endif
+
+#ifndef IME_WRITE32
+#define IME_WRITE32(base, ofs, value) \
+  (*(volatile uint32_t *)((volatile uint8_t *)(base) + (ofs)) = (uint32_t)(value))
+#endif
+
+/* ERROR LOG ENTRY */
+struct ime_err {
+  uint64_t addr;
+  uint32_t kid;
+  uint32_t port;
+  uint32_t write;
+  uint32_t cause;
+};
+
+/* FIRMWARE SEQUENCES */
+static inline uint32_t ime_key_wait(volatile void *base)
+{
+  uint32_t sts;
+
+  do {
+    sts = IME_READ32(base, IME_KEY_STS_OFS);
+  } while ((sts & IME_KEY_STS_BUSY) != 0u);
+
+  if ((sts & IME_KEY_STS_ERROR) == 0u) {
+    return IME_KEY_ERR_NONE;
+  }
+  return (sts & IME_KEY_STS_CODE_MASK) >> IME_KEY_STS_CODE_SHIFT;
+}
+
+static inline uint32_t ime_key_cmd_word(uint32_t op, uint32_t kid, uint32_t mode)
+{
+  return ((op << IME_KEY_CMD_OP_SHIFT) & IME_KEY_CMD_OP_MASK)
+      | ((mode << IME_KEY_CMD_MODE_SHIFT) & IME_KEY_CMD_MODE_MASK)
+      | ((kid << IME_KEY_CMD_KID_SHIFT) & IME_KEY_CMD_KID_MASK);
+}
+
+/* k1 and k2 hold 4 words for XTS-128 or 8 for XTS-256, key byte 4w on bits [7:0] of word w. */
+static inline uint32_t ime_key_program(volatile void *base, uint32_t kid, uint32_t mode,
+                                       const uint32_t *k1, const uint32_t *k2)
+{
+  uint32_t words = (mode == IME_MODE_XTS256) ? 8u : 4u;
+  uint32_t w;
+
+  for (w = 0u; w < words; w++) {
+    IME_WRITE32(base, IME_KEY_DATA_OFS(w), k1[w]);
+    IME_WRITE32(base, IME_KEY_DATA_OFS(8u + w), k2[w]);
+  }
+  IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_PROGRAM, kid, mode));
+  return ime_key_wait(base);
+}
+
+static inline uint32_t ime_key_random(volatile void *base, uint32_t kid, uint32_t mode)
+{
+  IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_RANDOM, kid, mode));
+  return ime_key_wait(base);
+}
+
+static inline uint32_t ime_key_zeroize(volatile void *base, uint32_t kid)
+{
+  IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_ZEROIZE, kid, 0u));
+  return ime_key_wait(base);
+}
+
+static inline void ime_port_allow(volatile void *base, uint32_t port, uint32_t kid_lo,
+                                  uint32_t kid_hi)
+{
+  IME_WRITE32(base, IME_PORT_ALLOW_OFS(port),
+              ((kid_lo << IME_ALLOW_KID_LO_SHIFT) & IME_ALLOW_KID_LO_MASK)
+                  | ((kid_hi << IME_ALLOW_KID_HI_SHIFT) & IME_ALLOW_KID_HI_MASK));
+}
+
+/* A weight of 0 is stored as 1, and a cap above 4096 as 4096 (no cap). */
+static inline void ime_port_share(volatile void *base, uint32_t port, uint32_t weight,
+                                  uint32_t cap_lines_per_4k)
+{
+  IME_WRITE32(base, IME_PORT_SHARE_OFS(port),
+              ((weight << IME_SHARE_WEIGHT_SHIFT) & IME_SHARE_WEIGHT_MASK)
+                  | ((cap_lines_per_4k << IME_SHARE_CAP_SHIFT) & IME_SHARE_CAP_MASK));
+}
+
+/* Returns 1 and fills *err when the log held an entry, 0 when it was empty. */
+static inline int ime_err_pop(volatile void *base, struct ime_err *err)
+{
+  uint32_t info = IME_READ32(base, IME_ERR_INFO_OFS);
+  uint32_t lo;
+  uint32_t hi;
+
+  if ((info & IME_ERR_INFO_VALID) == 0u) {
+    return 0;
+  }
+  lo = IME_READ32(base, IME_ERR_ADDR_LO_OFS);
+  hi = IME_READ32(base, IME_ERR_ADDR_HI_OFS);
+  err->addr = ((uint64_t)(hi & IME_ERR_ADDR_HI_MASK) << 32) | lo;
+  err->kid = (info & IME_ERR_INFO_KID_MASK) >> IME_ERR_INFO_KID_SHIFT;
+  err->port = ((info & IME_ERR_INFO_PORT) != 0u) ? 1u : 0u;
+  err->write = ((info & IME_ERR_INFO_WRITE) != 0u) ? 1u : 0u;
+  err->cause = (info & IME_ERR_INFO_CAUSE_MASK) >> IME_ERR_INFO_CAUSE_SHIFT;
+  IME_WRITE32(base, IME_ERR_POP_OFS, 1u);
+  return 1;
+}
+
+#endif
