@@ -1,0 +1,1 @@
+dv/bench/hazard_cam/tb_hazard_cam.sv

@@ -1,0 +1,1258 @@
+// Unit testbench of the tracker and the downstream port with models of their neighbours.
+module tb_tracker;
+  import ime_pkg::*;
+
+  localparam int MAX_OPS = 1 << 17;
+  localparam int MAX_LINES = 256;
+  localparam int WT_TAGS = WR_TAGS + RMW_TAGS;
+  localparam int TWEAK_EARLY = 12;  // admission to T0 for XTS-128
+  localparam int TWEAK_LATE = 16;  // admission to T0 for XTS-256
+  localparam int START_AT = 2;  // admission to tweak start
+  localparam int LANE_WRITE = 12;  // write lane entry to output
+  localparam int LANE_READ = 24;  // R beat to read completion
+
+  typedef enum int {
+    KIND_READ,
+    KIND_WRITE
+  } kind_e;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              rd_adm_valid;
+  logic                              rd_adm_port;
+  rd_line_t                          rd_adm_line;
+  rd_tag_t                           rd_adm_tag;
+  logic                              wr_adm_valid;
+  logic                              wr_adm_port;
+  wr_line_t                          wr_adm_line;
+  wr_tag_t                           wr_adm_tag;
+  logic                              rt_start;
+  rd_tag_t                           rt_start_tag;
+  logic                              rt_valid;
+  rd_tag_t                           rt_tag;
+  logic                              rt_ue;
+  logic                              wt_valid;
+  wr_tag_t                           wt_tag;
+  logic                              wt_ue;
+  logic       [    RD_TAGS-1:0]      rd_tweak_done;
+  logic       [            1:0]      go_valid;
+  wr_tag_t    [            1:0]      go_tag;
+  logic                              wk1_ue_valid;
+  wr_tag_t                           wk1_ue_tag;
+  logic                              ar_valid;
+  ds_id_t                            ar_id;
+  addr_t                             ar_addr;
+  logic                              ar_ready;
+  logic                              r_valid;
+  ds_id_t                            r_id;
+  line_data_t                        r_data;
+  logic                              r_err;
+  logic                              b_valid;
+  ds_id_t                            b_id;
+  logic                              b_err;
+  logic                              rd_done_valid;
+  rd_tag_t                           rd_done_tag;
+  logic                              rd_done_err;
+  logic       [            1:0]      wr_done_valid;
+  logic       [            1:0]      wr_done_port;
+  bslot_t     [            1:0]      wr_done_bslot;
+  logic       [            1:0]      wr_done_err;
+  logic       [  NUM_PORTS-1:0]      rd_free_valid;
+  rd_tag_t    [  NUM_PORTS-1:0]      rd_free_tag;
+  logic       [  NUM_PORTS-1:0][1:0] wr_rel_cnt;
+  logic       [  NUM_PORTS-1:0][1:0] rmw_rel_cnt;
+  logic       [            1:0]      close_valid;
+  logic       [            1:0]      close_epoch;
+  logic       [            1:0]      trk_err_valid;
+  err_entry_t [            1:0]      trk_err;
+  logic                              w_valid;
+  wr_tag_t                           w_tag;
+  line_idx_t                         w_line;
+  line_data_t                        w_data;
+  logic                              w_ready;
+  logic                              bank_stall_early;
+  logic                              ds_err_valid;
+  err_entry_t                        ds_err;
+
+  ds_id_t                            m_awid;
+  addr_t                             m_awaddr;
+  logic       [  AXI_LEN_W-1:0]      m_awlen;
+  logic       [ AXI_SIZE_W-1:0]      m_awsize;
+  logic       [AXI_BURST_W-1:0]      m_awburst;
+  logic                              m_awvalid;
+  logic                              m_awready;
+  line_data_t                        m_wdata;
+  line_mask_t                        m_wstrb;
+  logic                              m_wlast;
+  logic                              m_wvalid;
+  logic                              m_wready;
+  ds_id_t                            m_bid;
+  logic       [ AXI_RESP_W-1:0]      m_bresp;
+  logic                              m_bvalid;
+  logic                              m_bready;
+  ds_id_t                            m_arid;
+  addr_t                             m_araddr;
+  logic       [  AXI_LEN_W-1:0]      m_arlen;
+  logic       [ AXI_SIZE_W-1:0]      m_arsize;
+  logic       [AXI_BURST_W-1:0]      m_arburst;
+  logic                              m_arvalid;
+  logic                              m_arready;
+  ds_id_t                            m_rid;
+  line_data_t                        m_rdata;
+  logic       [ AXI_RESP_W-1:0]      m_rresp;
+  logic                              m_rlast;
+  logic                              m_rvalid;
+  logic                              m_rready;
+
+  ime_tracker u_tracker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_rd_adm_valid(rd_adm_valid),
+      .i_rd_adm_port(rd_adm_port),
+      .i_rd_adm_line(rd_adm_line),
+      .o_rd_adm_tag(rd_adm_tag),
+      .i_wr_adm_valid(wr_adm_valid),
+      .i_wr_adm_port(wr_adm_port),
+      .i_wr_adm_line(wr_adm_line),
+      .o_wr_adm_tag(wr_adm_tag),
+      .i_rt_start(rt_start),
+      .i_rt_start_tag(rt_start_tag),
+      .i_rt_valid(rt_valid),
+      .i_rt_tag(rt_tag),
+      .i_rt_ue(rt_ue),
+      .i_wt_valid(wt_valid),
+      .i_wt_tag(wt_tag),
+      .i_wt_ue(wt_ue),
+      .o_rd_tweak_done(rd_tweak_done),
+      .o_go_valid(go_valid),
+      .o_go_tag(go_tag),
+      .i_wk1_ue_valid(wk1_ue_valid),
+      .i_wk1_ue_tag(wk1_ue_tag),
+      .o_ar_valid(ar_valid),
+      .o_ar_id(ar_id),
+      .o_ar_addr(ar_addr),
+      .i_ar_ready(ar_ready),
+      .i_r_valid(r_valid),
+      .i_r_id(r_id),
+      .i_r_err(r_err),
+      .i_b_valid(b_valid),
+      .i_b_id(b_id),
+      .i_b_err(b_err),
+      .o_rd_done_valid(rd_done_valid),
+      .o_rd_done_tag(rd_done_tag),
+      .o_rd_done_err(rd_done_err),
+      .o_wr_done_valid(wr_done_valid),
+      .o_wr_done_port(wr_done_port),
+      .o_wr_done_bslot(wr_done_bslot),
+      .o_wr_done_err(wr_done_err),
+      .i_rd_free_valid(rd_free_valid),
+      .i_rd_free_tag(rd_free_tag),
+      .o_wr_rel_cnt(wr_rel_cnt),
+      .o_rmw_rel_cnt(rmw_rel_cnt),
+      .o_close_valid(close_valid),
+      .o_close_epoch(close_epoch),
+      .o_err_valid(trk_err_valid),
+      .o_err(trk_err)
+  );
+
+  ime_ds_port u_ds_port (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ar_valid(ar_valid),
+      .i_ar_id(ar_id),
+      .i_ar_addr(ar_addr),
+      .o_ar_ready(ar_ready),
+      .i_w_valid(w_valid),
+      .i_w_tag(w_tag),
+      .i_w_line(w_line),
+      .i_w_data(w_data),
+      .o_w_ready(w_ready),
+      .o_m_awid(m_awid),
+      .o_m_awaddr(m_awaddr),
+      .o_m_awlen(m_awlen),
+      .o_m_awsize(m_awsize),
+      .o_m_awburst(m_awburst),
+      .o_m_awvalid(m_awvalid),
+      .i_m_awready(m_awready),
+      .o_m_wdata(m_wdata),
+      .o_m_wstrb(m_wstrb),
+      .o_m_wlast(m_wlast),
+      .o_m_wvalid(m_wvalid),
+      .i_m_wready(m_wready),
+      .i_m_bid(m_bid),
+      .i_m_bresp(m_bresp),
+      .i_m_bvalid(m_bvalid),
+      .o_m_bready(m_bready),
+      .o_m_arid(m_arid),
+      .o_m_araddr(m_araddr),
+      .o_m_arlen(m_arlen),
+      .o_m_arsize(m_arsize),
+      .o_m_arburst(m_arburst),
+      .o_m_arvalid(m_arvalid),
+      .i_m_arready(m_arready),
+      .i_m_rid(m_rid),
+      .i_m_rdata(m_rdata),
+      .i_m_rresp(m_rresp),
+      .i_m_rlast(m_rlast),
+      .i_m_rvalid(m_rvalid),
+      .o_m_rready(m_rready),
+      .i_rd_tweak_done(rd_tweak_done),
+      .i_bank_stall_early(bank_stall_early),
+      .o_r_valid(r_valid),
+      .o_r_id(r_id),
+      .o_r_data(r_data),
+      .o_r_err(r_err),
+      .o_b_valid(b_valid),
+      .o_b_id(b_id),
+      .o_b_err(b_err),
+      .o_err_valid(ds_err_valid),
+      .o_err(ds_err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // SETTINGS
+  // ---------------------------------------------------------------------------
+
+  string test_name;
+  int seed;
+  int num_ops;
+  int num_lines;
+  int pct_read;
+  int pct_write;
+  int pct_adm_err;  // failed at the handshake
+  int pct_noop;
+  int pct_rmw;
+  int pct_k2_ue;
+  int pct_k1_ue;
+  int pct_ds_err;
+  int pct_stray;  // per thousand cycles
+  int pct_stall;  // per thousand cycles
+  int pct_ready;  // controller ready
+  int pct_hold;  // controller holds back a due response
+  int ctl_min;
+  int ctl_max;
+  int free_delay;
+  int max_cycles;
+  int cycle;
+  bit admit_on;
+  bit trace;
+  bit sequential_lines;
+
+  // ---------------------------------------------------------------------------
+  // OPS
+  // ---------------------------------------------------------------------------
+
+  // One record per line op, indexed by an op number in admission order (write first in a cycle)
+  kind_e op_kind[MAX_OPS];
+  int op_port[MAX_OPS];
+  int op_line[MAX_OPS];
+  kid_t op_kid[MAX_OPS];
+  bit op_epoch[MAX_OPS];
+  err_cause_e op_adm_err[MAX_OPS];
+  bit op_noop[MAX_OPS];
+  bit op_rmw[MAX_OPS];
+  bit op_counted[MAX_OPS];
+  int op_tag[MAX_OPS];
+  int op_bslot[MAX_OPS];
+  int op_admit[MAX_OPS];
+  bit op_k2_ue[MAX_OPS];
+  bit op_k1_ue[MAX_OPS];
+  bit op_issued[MAX_OPS];
+  bit op_ds_err[MAX_OPS];
+  int op_issue_at[MAX_OPS];
+  int op_done_at[MAX_OPS];
+  bit op_finished[MAX_OPS];  // no longer holds its line at the controller
+  bit op_done[MAX_OPS];  // completion seen by the intake model
+  int num_ops_made;
+
+  int rd_tag_op[RD_TAGS];  // op holding each tag, -1 when free
+  int wt_tag_op[WT_TAGS];
+  int bslot_op[NUM_PORTS][BSLOTS];
+  int line_ops[MAX_LINES][$];  // unfinished ops in admission order
+  int last_ar_op[MAX_LINES][NUM_PORTS];
+
+  // Regulator view of the pools
+  int held_rd;
+  int held_wr;
+  int held_rmw;
+
+  // Expected completions and log entries
+  err_entry_t log_expect[$];
+  int close_expect[2];
+  int close_seen[2];
+  int errors_logged;
+  int stray_sent;
+
+  // Coverage
+  int cov_reads_together;
+  int cov_r_held;
+  int cov_stray_r;
+  int cov_stray_b;
+  int cov_two_wr_done;
+  int cov_ar_stall;
+  int cov_rel_two;
+  int reads_done;
+  int dropped_by_reset;
+  int writes_done;
+
+  function automatic void fail_test(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endfunction
+
+  function automatic addr_t line_addr(int line);
+    return {line_idx_t'(line) ^ line_idx_t'(34'h2_0000_0000), LINE_OFS_W'(0)};
+  endfunction
+
+  function automatic line_idx_t line_index(int line);
+    return line_idx_t'(line) ^ line_idx_t'(34'h2_0000_0000);
+  endfunction
+
+  function automatic int line_of_addr(addr_t addr);
+    return int'(addr[ADDR_W-1:LINE_OFS_W] ^ line_idx_t'(34'h2_0000_0000));
+  endfunction
+
+  function automatic line_data_t op_data(int op);
+    return {16{32'(op)}};
+  endfunction
+
+  function automatic void expect_log(int op, err_cause_e cause);
+    err_entry_t entry;
+    entry.addr  = line_addr(op_line[op]);
+    entry.kid   = op_kid[op];
+    entry.port  = op_port[op][0];
+    entry.write = (op_kind[op] == KIND_WRITE);
+    entry.cause = cause;
+    log_expect.push_back(entry);
+  endfunction
+
+  function automatic void see_log(err_entry_t entry);
+    foreach (log_expect[i]) begin
+      if (log_expect[i] == entry) begin
+        log_expect.delete(i);
+        errors_logged++;
+        return;
+      end
+    end
+    fail_test($sformatf(
+              "unexpected log entry addr %h kid %0d port %0d write %0d cause %s",
+              entry.addr,
+              entry.kid,
+              entry.port,
+              entry.write,
+              entry.cause.name()
+              ));
+  endfunction
+
+  // Op leaves its line for ordering purposes
+  function automatic void finish(int op);
+    int line;
+    if (op_finished[op]) return;
+    op_finished[op] = 1'b1;
+    line = op_line[op];
+    foreach (line_ops[line][i]) begin
+      if (line_ops[line][i] == op) begin
+        line_ops[line].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ORDER AT THE CONTROLLER
+  // ---------------------------------------------------------------------------
+
+  // A write reaches the controller only with nothing older on its line, a read only with no older
+  // write. Reads of one line and port leave in admission order.
+  function automatic void check_issue(int op);
+    int line;
+    int reads;
+    line  = op_line[op];
+    reads = 0;
+    foreach (line_ops[line][i]) begin
+      int other;
+      other = line_ops[line][i];
+      if (other == op) break;
+      if (op_kind[op] == KIND_WRITE || op_kind[other] == KIND_WRITE) begin
+        fail_test($sformatf(
+                  "op %0d issued to line %0d while older op %0d is in flight", op, line, other));
+      end
+      if (op_issued[other]) reads++;
+    end
+    if (reads > 0) cov_reads_together++;
+    if (op_kind[op] == KIND_READ) begin
+      if (last_ar_op[line][op_port[op]] > op) begin
+        fail_test($sformatf(
+                  "read op %0d issued after younger op %0d of its line and port",
+                  op,
+                  last_ar_op[line][op_port[op]]
+                  ));
+      end
+      last_ar_op[line][op_port[op]] = op;
+    end
+    op_issued[op]   = 1'b1;
+    op_issue_at[op] = cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ADMISSION MODEL
+  // ---------------------------------------------------------------------------
+
+  int tweak_rd_at  [int];  // cycle -> op with a read tweak result
+  int tweak_wr_at  [int];
+  int start_at     [int];
+  bit tweak_busy_rd[int];
+  bit tweak_busy_wr[int];
+  int bslot_free   [NUM_PORTS]                                    [$];
+
+  function automatic int tweak_exit(bit write, bit xts256);
+    int early;
+    int late;
+    early = cycle + TWEAK_EARLY;
+    late  = cycle + TWEAK_LATE;
+    if (write) begin
+      if (!xts256 && !tweak_busy_wr.exists(early)) begin
+        tweak_busy_wr[early] = 1'b1;
+        return early;
+      end
+      tweak_busy_wr[late] = 1'b1;
+      return late;
+    end
+    if (!xts256 && !tweak_busy_rd.exists(early)) begin
+      tweak_busy_rd[early] = 1'b1;
+      return early;
+    end
+    tweak_busy_rd[late] = 1'b1;
+    return late;
+  endfunction
+
+  function automatic err_cause_e random_adm_err();
+    case ($urandom % 3)
+      0: return ERR_KID_INVALID;
+      1: return ERR_KID_RANGE;
+      default: return ERR_UNSUPPORTED;
+    endcase
+  endfunction
+
+  function automatic int new_op(kind_e kind);
+    int op;
+    op = num_ops_made++;
+    op_kind[op] = kind;
+    op_port[op] = $urandom % NUM_PORTS;
+    op_line[op] = sequential_lines ? op % num_lines : $urandom % num_lines;
+    op_kid[op] = kid_t'($urandom);
+    op_epoch[op] = 1'($urandom);
+    op_adm_err[op] = (($urandom % 100) < pct_adm_err) ? random_adm_err() : ERR_NONE;
+    op_noop[op] = 1'b0;
+    op_rmw[op] = 1'b0;
+    op_counted[op] = 1'b1;
+    op_admit[op] = cycle;
+    op_k2_ue[op] = 1'b0;
+    op_k1_ue[op] = 1'b0;
+    op_issued[op] = 1'b0;
+    op_ds_err[op] = 1'b0;
+    op_finished[op] = 1'b0;
+    op_done[op] = 1'b0;
+    op_tag[op] = -1;
+    op_bslot[op] = -1;
+    return op;
+  endfunction
+
+  // Write admission, driven before the read of the same cycle
+  function automatic void admit_write();
+    int op;
+    bit xts256;
+    op = new_op(KIND_WRITE);
+    if (bslot_free[op_port[op]].size() == 0) begin
+      num_ops_made--;
+      return;
+    end
+    if (op_adm_err[op] == ERR_NONE) begin
+      op_noop[op] = ($urandom % 100) < pct_noop;
+      op_rmw[op]  = !op_noop[op] && (($urandom % 100) < pct_rmw);
+    end
+    if (op_adm_err[op] != ERR_NONE || op_noop[op]) op_counted[op] = 1'($urandom);
+    if (op_adm_err[op] == ERR_NONE && !op_noop[op]) begin
+      if (op_rmw[op] ? held_rmw >= RMW_TAGS : held_wr >= WR_TAGS) begin
+        num_ops_made--;
+        return;
+      end
+    end
+    op_bslot[op] = bslot_free[op_port[op]].pop_front();
+    bslot_op[op_port[op]][op_bslot[op]] = op;
+
+    wr_adm_valid = 1'b1;
+    wr_adm_port = op_port[op][0];
+    wr_adm_line = '0;
+    wr_adm_line.line = line_index(op_line[op]);
+    wr_adm_line.kid = op_kid[op];
+    wr_adm_line.cipher = CIPH_XTS128;
+    wr_adm_line.epoch = op_epoch[op];
+    wr_adm_line.err = op_adm_err[op];
+    wr_adm_line.counted = op_counted[op];
+    wr_adm_line.rmw = op_rmw[op];
+    wr_adm_line.noop = op_noop[op];
+    wr_adm_line.bslot = bslot_t'(op_bslot[op]);
+
+    // Expected outcome
+    if (op_adm_err[op] != ERR_NONE) begin
+      expect_log(op, op_adm_err[op]);
+      if (op_counted[op]) close_expect[op_epoch[op]]++;
+    end else if (op_noop[op]) begin
+      if (op_counted[op]) close_expect[op_epoch[op]]++;
+    end else if (op_rmw[op]) begin
+      held_rmw++;
+      expect_log(op, ERR_UNSUPPORTED);
+      close_expect[op_epoch[op]]++;
+    end else begin
+      held_wr++;
+      line_ops[op_line[op]].push_back(op);
+      op_k2_ue[op] = ($urandom % 100) < pct_k2_ue;
+      op_k1_ue[op] = !op_k2_ue[op] && (($urandom % 100) < pct_k1_ue);
+      xts256 = 1'($urandom);
+      tweak_wr_at[tweak_exit(1'b1, xts256)] = op;
+      if (op_k2_ue[op] || op_k1_ue[op]) expect_log(op, ERR_KEY_UE);
+      if (op_k2_ue[op]) close_expect[op_epoch[op]]++;
+    end
+  endfunction
+
+  function automatic void admit_read();
+    int op;
+    bit xts256;
+    if (held_rd >= RD_TAGS) return;
+    op = new_op(KIND_READ);
+    held_rd++;
+    rd_adm_valid = 1'b1;
+    rd_adm_port = op_port[op][0];
+    rd_adm_line = '0;
+    rd_adm_line.line = line_index(op_line[op]);
+    rd_adm_line.kid = op_kid[op];
+    rd_adm_line.cipher = CIPH_XTS256;
+    rd_adm_line.epoch = op_epoch[op];
+    rd_adm_line.err = op_adm_err[op];
+    if (op_adm_err[op] != ERR_NONE) begin
+      expect_log(op, op_adm_err[op]);
+    end else begin
+      line_ops[op_line[op]].push_back(op);
+      op_k2_ue[op] = ($urandom % 100) < pct_k2_ue;
+      xts256 = 1'($urandom);
+      tweak_rd_at[tweak_exit(1'b0, xts256)] = op;
+      if (!op_k2_ue[op]) start_at[cycle+START_AT] = op;
+      if (op_k2_ue[op]) begin
+        expect_log(op, ERR_KEY_UE);
+        close_expect[op_epoch[op]]++;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // WRITE LANE MODEL
+  // ---------------------------------------------------------------------------
+
+  bit wl_go      [WR_TAGS];
+  bit wl_tweak_ok[WR_TAGS];
+  int wl_exit_at [int];  // cycle -> write tag leaving the lanes
+  int wl_out     [      $];
+  int wl_ue      [      $];
+  bit wl_entered [WR_TAGS];
+
+  function automatic void lanes_write();
+    // Go and tweak
+    for (int i = 0; i < 2; i++) begin
+      if (go_valid[i]) begin
+        int op;
+        op = wt_tag_op[go_tag[i]];
+        if (op < 0 || op_kind[op] != KIND_WRITE)
+          fail_test($sformatf("go for idle tag %0d", go_tag[i]));
+        if (wl_go[go_tag[i]]) fail_test($sformatf("second go for tag %0d", go_tag[i]));
+        wl_go[go_tag[i]] = 1'b1;
+      end
+    end
+    if (go_valid == 2'b11) cov_two_wr_done++;
+
+    // One lane entry per cycle
+    for (int t = 0; t < WR_TAGS; t++) begin
+      if (wl_go[t] && wl_tweak_ok[t] && !wl_entered[t]) begin
+        wl_entered[t] = 1'b1;
+        wl_exit_at[cycle+LANE_WRITE] = t;
+        break;
+      end
+    end
+    if (wl_exit_at.exists(cycle)) begin
+      int t;
+      t = wl_exit_at[cycle];
+      if (op_k1_ue[wt_tag_op[t]]) wl_ue.push_back(t);
+      else wl_out.push_back(t);
+      wl_exit_at.delete(cycle);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CONTROLLER MODEL
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    ds_id_t                id;
+    int                    at;
+    logic [AXI_RESP_W-1:0] resp;
+    int                    op;
+  } response_t;
+
+  response_t  ctl_r       [$];
+  response_t  ctl_b       [$];
+  int         ctl_aw      [$];  // ops whose AW was taken, waiting for W
+  line_data_t ctl_w       [$];
+  int         ctl_aw_seen;
+  int         ctl_w_seen;
+
+  function automatic int latency();
+    return ctl_min + ($urandom % (ctl_max - ctl_min + 1));
+  endfunction
+
+  function automatic logic [AXI_RESP_W-1:0] response();
+    return (($urandom % 100) < pct_ds_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // INTAKE MODEL
+  // ---------------------------------------------------------------------------
+
+  int read_done_at[int];  // cycle -> read tag completed by the lane model
+  int free_queue  [NUM_PORTS]                                             [$];
+  int free_at     [  RD_TAGS];
+
+  function automatic void read_completed(int tag, bit err, bit by_tracker);
+    int op;
+    op = rd_tag_op[tag];
+    if (op < 0) fail_test($sformatf("read completion for idle tag %0d", tag));
+    if (op_done[op]) fail_test($sformatf("read op %0d completed twice", op));
+    op_done[op] = 1'b1;
+    reads_done++;
+    if (by_tracker) begin
+      if (op_adm_err[op] == ERR_NONE && !op_k2_ue[op]) begin
+        fail_test($sformatf("tracker completed read op %0d, which did not fail", op));
+      end
+      if (!err) fail_test("tracker read completion without error");
+      finish(op);
+    end
+    free_at[tag] = cycle + 1 + ($urandom % (free_delay + 1));
+    free_queue[op_port[op]].push_back(tag);
+  endfunction
+
+  function automatic void write_completed(int port, int bslot, bit err);
+    int op;
+    bit want_err;
+    op = bslot_op[port][bslot];
+    if (op < 0) fail_test($sformatf("write completion for idle slot %0d of port %0d", bslot, port));
+    if (op_done[op]) fail_test($sformatf("write op %0d completed twice", op));
+    want_err = op_adm_err[op] != ERR_NONE || op_rmw[op] || op_k1_ue[op] || op_k2_ue[op] ||
+        op_ds_err[op];
+    if (!want_err && !op_noop[op] && !op_issued[op]) begin
+      fail_test($sformatf("write op %0d completed before it was written", op));
+    end
+    if (op_issued[op] && !op_finished[op])
+      fail_test($sformatf("write op %0d completed before its B", op));
+    if (err != want_err) begin
+      fail_test($sformatf("write op %0d completed with err %0d", op, err));
+    end
+    op_done[op] = 1'b1;
+    op_done_at[op] = cycle;
+    writes_done++;
+    finish(op);
+    bslot_op[port][bslot] = -1;
+    bslot_free[port].push_back(bslot);
+    if (op_tag[op] >= 0) wt_tag_op[op_rmw[op]?WR_TAGS+op_tag[op] : op_tag[op]] = -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CYCLE
+  // ---------------------------------------------------------------------------
+
+  int stall_left;
+  int stall_gap;
+
+  function automatic void step();
+    // Registered outputs of this cycle
+    lanes_write();
+    if (rd_done_valid) read_completed(rd_done_tag, rd_done_err, 1'b1);
+    for (int i = 0; i < 2; i++) begin
+      if (wr_done_valid[i]) write_completed(wr_done_port[i], wr_done_bslot[i], wr_done_err[i]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (trk_err_valid[i]) begin
+        if (trk_err[i].write != (i == 1)) fail_test("log entry on the wrong port");
+        see_log(trk_err[i]);
+      end
+      if (close_valid[i]) close_seen[close_epoch[i]]++;
+    end
+    if (ds_err_valid) see_log(ds_err);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      held_wr -= int'(wr_rel_cnt[p]);
+      held_rmw -= int'(rmw_rel_cnt[p]);
+      if (wr_rel_cnt[p] > 1) cov_rel_two++;
+    end
+    if (held_wr < 0 || held_rmw < 0) fail_test("more tags released than held");
+
+    // Tracker and downstream port to the read lanes
+    if (r_valid) begin
+      int tag;
+      tag = int'(r_id[RD_TAG_W-1:0]);
+      if (!rd_tweak_done[tag]) fail_test("R beat passed on before its tweak");
+      if (rd_tag_op[tag] < 0 || r_data != op_data(rd_tag_op[tag])) fail_test("R data is wrong");
+      if (r_err != op_ds_err[rd_tag_op[tag]]) fail_test("R error flag is wrong");
+      read_done_at[cycle+LANE_READ] = tag;
+    end
+    if (read_done_at.exists(cycle)) begin
+      read_completed(read_done_at[cycle], 1'b0, 1'b0);
+      read_done_at.delete(cycle);
+    end
+  endfunction
+
+  // Inputs of this cycle. Valids accepted at the end of the last cycle drop first.
+  bit w_taken;
+  bit r_taken;
+  bit b_taken;
+
+  function automatic void drive();
+    if (w_taken) w_valid = 1'b0;
+    if (r_taken) m_rvalid = 1'b0;
+    if (b_taken) m_bvalid = 1'b0;
+    w_taken = 1'b0;
+    r_taken = 1'b0;
+    b_taken = 1'b0;
+
+    // Tweak events
+    rt_start = 1'b0;
+    rt_valid = 1'b0;
+    rt_ue = 1'b0;
+    wt_valid = 1'b0;
+    wt_ue = 1'b0;
+    if (start_at.exists(cycle)) begin
+      rt_start = 1'b1;
+      rt_start_tag = rd_tag_t'(op_tag[start_at[cycle]]);
+      start_at.delete(cycle);
+    end
+    if (tweak_rd_at.exists(cycle)) begin
+      int op;
+      op = tweak_rd_at[cycle];
+      rt_valid = 1'b1;
+      rt_tag = rd_tag_t'(op_tag[op]);
+      rt_ue = op_k2_ue[op];
+      if (op_k2_ue[op]) finish(op);
+      tweak_rd_at.delete(cycle);
+    end
+    if (tweak_wr_at.exists(cycle)) begin
+      int op;
+      op = tweak_wr_at[cycle];
+      wt_valid = 1'b1;
+      wt_tag = wr_tag_t'(op_tag[op]);
+      wt_ue = op_k2_ue[op];
+      wl_tweak_ok[op_tag[op]] = !op_k2_ue[op];
+      if (op_k2_ue[op]) finish(op);
+      tweak_wr_at.delete(cycle);
+    end
+
+    // Lane key errors
+    wk1_ue_valid = 1'b0;
+    if (wl_ue.size() != 0) begin
+      wk1_ue_valid = 1'b1;
+      wk1_ue_tag   = wr_tag_t'(wl_ue.pop_front());
+      finish(wt_tag_op[wk1_ue_tag]);
+    end
+
+    // Write output stream
+    if (!w_valid && wl_out.size() != 0) begin
+      int t;
+      t = wl_out.pop_front();
+      w_valid = 1'b1;
+      w_tag = wr_tag_t'(t);
+      w_line = line_index(op_line[wt_tag_op[t]]);
+      w_data = op_data(wt_tag_op[t]);
+    end
+
+    // Bank stall, early copy high for two cycles with a gap after it
+    if (stall_left == 0 && stall_gap == 0 && ($urandom % 1000) < pct_stall) stall_left = 2;
+    bank_stall_early = (stall_left > 0);
+    if (stall_left > 0) begin
+      stall_left--;
+      if (stall_left == 0) stall_gap = 4;
+    end else if (stall_gap > 0) begin
+      stall_gap--;
+    end
+
+    // Controller readies and responses
+    m_arready = ($urandom % 100) < pct_ready;
+    m_awready = ($urandom % 100) < pct_ready;
+    m_wready  = ($urandom % 100) < pct_ready;
+    if (!m_rvalid) begin
+      if (($urandom % 1000) < pct_stray) begin
+        m_rvalid = 1'b1;
+        m_rid = {DS_KIND_WRITE, 7'($urandom)};
+        m_rresp = AXI_RESP_OKAY;
+        m_rdata = '0;
+        stray_sent++;
+        cov_stray_r++;
+        log_expect.push_back('{addr: '0, kid: '0, port: 1'b0, write: 1'b0, cause: ERR_STRAY});
+      end else begin
+        foreach (ctl_r[i]) begin
+          if (cycle >= ctl_r[i].at && ($urandom % 100) >= pct_hold) begin
+            m_rvalid = 1'b1;
+            m_rid = ctl_r[i].id;
+            m_rresp = ctl_r[i].resp;
+            m_rdata = op_data(ctl_r[i].op);
+            ctl_r.delete(i);
+            break;
+          end
+        end
+      end
+    end
+    if (!m_bvalid) begin
+      if (($urandom % 1000) < pct_stray) begin
+        m_bvalid = 1'b1;
+        m_bid = {DS_KIND_READ, 7'($urandom)};
+        m_bresp = AXI_RESP_OKAY;
+        stray_sent++;
+        cov_stray_b++;
+        log_expect.push_back('{addr: '0, kid: '0, port: 1'b0, write: 1'b1, cause: ERR_STRAY});
+      end else begin
+        foreach (ctl_b[i]) begin
+          if (cycle >= ctl_b[i].at && ($urandom % 100) >= pct_hold) begin
+            m_bvalid = 1'b1;
+            m_bid = ctl_b[i].id;
+            m_bresp = ctl_b[i].resp;
+            ctl_b.delete(i);
+            break;
+          end
+        end
+      end
+    end
+
+    // Admissions, the write first
+    rd_adm_valid = 1'b0;
+    wr_adm_valid = 1'b0;
+    if (admit_on && num_ops_made < num_ops) begin
+      if (($urandom % 100) < pct_write) admit_write();
+      if (($urandom % 100) < pct_read) admit_read();
+    end
+
+    // Tag releases by the intakes, usable for admission from the next cycle
+    rd_free_valid = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (free_queue[p].size() != 0 && cycle >= free_at[free_queue[p][0]]) begin
+        int tag;
+        tag = free_queue[p].pop_front();
+        rd_free_valid[p] = 1'b1;
+        rd_free_tag[p] = rd_tag_t'(tag);
+        rd_tag_op[tag] = -1;
+        held_rd--;
+      end
+    end
+  endfunction
+
+  // Handshakes at the end of this cycle, once the combinational readies have settled
+  function automatic void handshake();
+    if (rd_adm_valid) begin
+      int op;
+      op = num_ops_made - 1;
+      if (rd_tag_op[rd_adm_tag] >= 0)
+        fail_test($sformatf("read tag %0d handed out twice", rd_adm_tag));
+      rd_tag_op[rd_adm_tag] = op;
+      op_tag[op] = int'(rd_adm_tag);
+    end
+    if (wr_adm_valid && wr_adm_line.err == ERR_NONE && !wr_adm_line.noop) begin
+      int op;
+      int index;
+      op = bslot_op[wr_adm_port][wr_adm_line.bslot];
+      index = wr_adm_line.rmw ? WR_TAGS + int'(wr_adm_tag) : int'(wr_adm_tag);
+      if (wt_tag_op[index] >= 0) fail_test($sformatf("write tag %0d handed out twice", index));
+      wt_tag_op[index] = op;
+      op_tag[op] = int'(wr_adm_tag);
+      if (!wr_adm_line.rmw) begin
+        wl_go[wr_adm_tag] = 1'b0;
+        wl_tweak_ok[wr_adm_tag] = 1'b0;
+        wl_entered[wr_adm_tag] = 1'b0;
+      end
+    end
+
+    // Write output stream
+    w_taken = w_valid && w_ready;
+
+    // Controller
+    if (m_arvalid && m_arready) begin
+      int tag;
+      int op;
+      response_t rsp;
+      tag = int'(m_arid[RD_TAG_W-1:0]);
+      op  = rd_tag_op[tag];
+      if (m_arid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_READ || op < 0) fail_test("AR for an idle tag");
+      if (line_of_addr(m_araddr) != op_line[op]) fail_test("AR address is not the op's line");
+      if (m_arlen != 0 || m_arsize != AXI_SIZE_LINE || m_arburst != AXI_BURST_INCR) begin
+        fail_test("AR is not one line");
+      end
+      check_issue(op);
+      rsp.id = m_arid;
+      rsp.at = cycle + latency();
+      rsp.resp = response();
+      rsp.op = op;
+      op_ds_err[op] = (rsp.resp != AXI_RESP_OKAY);
+      ctl_r.push_back(rsp);
+    end
+    if (m_awvalid && m_awready) begin
+      int tag;
+      int op;
+      tag = int'(m_awid[WR_TAG_W-1:0]);
+      op  = wt_tag_op[tag];
+      if (m_awid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_WRITE || op < 0) fail_test("AW for an idle tag");
+      if (line_of_addr(m_awaddr) != op_line[op]) fail_test("AW address is not the op's line");
+      if (m_awlen != 0 || m_awsize != AXI_SIZE_LINE || m_awburst != AXI_BURST_INCR) begin
+        fail_test("AW is not one line");
+      end
+      check_issue(op);
+      ctl_aw.push_back(op);
+    end
+    // The W beat is presented with or after its AW and may be taken first
+    if (m_wvalid && ctl_aw_seen + (m_awvalid ? 1 : 0) <= ctl_w_seen) fail_test("W before its AW");
+    if (m_awvalid && m_awready) ctl_aw_seen++;
+    if (m_wvalid && m_wready) begin
+      if (m_wstrb != '1 || !m_wlast) fail_test("W is not one full beat");
+      ctl_w.push_back(m_wdata);
+      ctl_w_seen++;
+    end
+    while (ctl_aw.size() != 0 && ctl_w.size() != 0) begin
+      int op;
+      response_t rsp;
+      op = ctl_aw.pop_front();
+      if (ctl_w.pop_front() != op_data(op)) fail_test($sformatf("W data of op %0d is wrong", op));
+      rsp.id = {DS_KIND_WRITE, 7'(op_tag[op])};
+      rsp.at = cycle + latency();
+      rsp.resp = response();
+      rsp.op = op;
+      op_ds_err[op] = (rsp.resp != AXI_RESP_OKAY);
+      if (rsp.resp != AXI_RESP_OKAY) expect_log(op, ERR_DS_WR);
+      ctl_b.push_back(rsp);
+    end
+    if (m_rvalid && m_rready) begin
+      if (m_rid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_READ) begin
+        int op;
+        op = rd_tag_op[int'(m_rid[RD_TAG_W-1:0])];
+        finish(op);
+      end
+      r_taken = 1'b1;
+    end
+    if (m_rvalid && !m_rready) cov_r_held++;
+    if (m_rvalid && bank_stall_early) cov_ar_stall++;
+    if (m_bvalid) begin
+      if (!m_bready) fail_test("B not accepted");
+      if (m_bid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_WRITE) begin
+        finish(wt_tag_op[int'(m_bid[WR_TAG_W-1:0])]);
+      end
+      b_taken = 1'b1;
+    end
+  endfunction
+
+  bit   running;
+  event cycle_done;
+
+  always @(negedge clk) begin
+    if (running) begin
+      cycle++;
+      if (cycle > max_cycles) begin
+        $display(
+            "made %0d reads %0d writes %0d held %0d/%0d/%0d ctl_r %0d ctl_b %0d aw %0d wl_out %0d",
+            num_ops_made, reads_done, writes_done, held_rd, held_wr, held_rmw, ctl_r.size(),
+            ctl_b.size(), ctl_aw.size(), wl_out.size());
+        for (int o = 0; o < num_ops_made; o++) begin
+          if (!op_done[o]) begin
+            $display(
+                "op %0d kind %s tag %0d line %0d admit %0d err %s noop %0d rmw %0d k2 %0d k1 %0d issued %0d",
+                o, op_kind[o].name(), op_tag[o], op_line[o], op_admit[o], op_adm_err[o].name(),
+                op_noop[o], op_rmw[o], op_k2_ue[o], op_k1_ue[o], op_issued[o]);
+          end
+        end
+        fail_test("watchdog");
+      end
+      step();
+      drive();
+      #1;
+      if (trace) begin
+        $display(
+            "%0d: free %b %0d %0d adm r%0d/%0d w%0d/%0d start %0d/%0d rt %0d/%0d/%0d wt %0d/%0d/%0d go %b %0d %0d arv %0d %0d arr %0d | m_ar %0d/%0d m_r %0d/%0d rv %0d id %h | w %0d/%0d aw %0d/%0d wv %0d/%0d b %0d",
+            cycle, rd_free_valid, rd_free_tag[0], rd_free_tag[1], rd_adm_valid, rd_adm_tag,
+            wr_adm_valid, wr_adm_tag, rt_start, rt_start_tag, rt_valid, rt_tag, rt_ue, wt_valid,
+            wt_tag, wt_ue, go_valid, go_tag[0], go_tag[1], ar_valid, ar_id, ar_ready, m_arvalid,
+            m_arready, m_rvalid, m_rready, r_valid, r_id, w_valid, w_ready, m_awvalid, m_awready,
+            m_wvalid, m_wready, m_bvalid);
+      end
+      handshake();
+      ->cycle_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RUN
+  // ---------------------------------------------------------------------------
+
+  task automatic drain();
+    int quiet;
+    admit_on = 1'b0;
+    quiet = 0;
+    while (quiet < 100) begin
+      @(cycle_done);
+      if (reads_done + writes_done + dropped_by_reset == num_ops_made) quiet++;
+    end
+    for (int o = 0; o < num_ops_made; o++) begin
+      if (!op_done[o]) fail_test($sformatf("op %0d never completed", o));
+    end
+    if (log_expect.size() != 0) begin
+      fail_test($sformatf(
+                "%0d expected log entries never seen, first cause %s",
+                log_expect.size(),
+                log_expect[0].cause.name()
+                ));
+    end
+    if (close_seen[0] != close_expect[0] || close_seen[1] != close_expect[1]) begin
+      fail_test($sformatf(
+                "closes %0d/%0d, expected %0d/%0d",
+                close_seen[0],
+                close_seen[1],
+                close_expect[0],
+                close_expect[1]
+                ));
+    end
+    if (held_wr != 0 || held_rmw != 0 || held_rd != 0) fail_test("tags still held after the drain");
+  endtask
+
+  // Everything in flight is dropped by a reset, in the models as in the design
+  function automatic void reset_models();
+    for (int o = 0; o < num_ops_made; o++) begin
+      if (!op_done[o]) dropped_by_reset++;
+      op_done[o] = 1'b1;
+    end
+    for (int t = 0; t < RD_TAGS; t++) rd_tag_op[t] = -1;
+    for (int t = 0; t < WT_TAGS; t++) wt_tag_op[t] = -1;
+    for (int t = 0; t < WR_TAGS; t++) begin
+      wl_go[t] = 1'b0;
+      wl_tweak_ok[t] = 1'b0;
+      wl_entered[t] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bslot_free[p].delete();
+      for (int b = 0; b < BSLOTS; b++) begin
+        bslot_op[p][b] = -1;
+        bslot_free[p].push_back(b);
+      end
+      free_queue[p].delete();
+    end
+    for (int l = 0; l < MAX_LINES; l++) begin
+      line_ops[l].delete();
+      for (int p = 0; p < NUM_PORTS; p++) last_ar_op[l][p] = -1;
+    end
+    tweak_rd_at.delete();
+    tweak_wr_at.delete();
+    start_at.delete();
+    tweak_busy_rd.delete();
+    tweak_busy_wr.delete();
+    wl_exit_at.delete();
+    wl_out.delete();
+    wl_ue.delete();
+    ctl_r.delete();
+    ctl_b.delete();
+    ctl_aw.delete();
+    ctl_w.delete();
+    ctl_aw_seen = 0;
+    ctl_w_seen  = 0;
+    read_done_at.delete();
+    log_expect.delete();
+    close_expect = '{0, 0};
+    close_seen = '{0, 0};
+    held_rd = 0;
+    held_wr = 0;
+    held_rmw = 0;
+    stall_left = 0;
+    stall_gap = 0;
+    w_valid = 1'b0;
+    m_rvalid = 1'b0;
+    m_bvalid = 1'b0;
+    w_taken = 1'b0;
+    r_taken = 1'b0;
+    b_taken = 1'b0;
+    rd_adm_valid = 1'b0;
+    wr_adm_valid = 1'b0;
+    rt_start = 1'b0;
+    rt_valid = 1'b0;
+    wt_valid = 1'b0;
+    wk1_ue_valid = 1'b0;
+    rd_free_valid = '0;
+    bank_stall_early = 1'b0;
+  endfunction
+
+  // Reset in mid-traffic, with admissions from the first cycle after it
+  task automatic run_reset();
+    for (int round = 0; round < 3; round++) begin
+      while (num_ops_made < (round + 1) * num_ops / 4) @(cycle_done);
+      repeat ($urandom % 50) @(cycle_done);
+      running = 1'b0;
+      reset_models();
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      @(negedge clk);
+      rst_n   = 1'b1;
+      running = 1'b1;
+    end
+    while (num_ops_made < num_ops) @(cycle_done);
+  endtask
+
+  task automatic run_throughput(bit reads);
+    int start_ops;
+    int start_cycle;
+    int admitted;
+    admit_on = 1'b1;
+    repeat (2000) @(cycle_done);
+    start_ops   = num_ops_made;
+    start_cycle = cycle;
+    repeat (20000) @(cycle_done);
+    admitted = num_ops_made - start_ops;
+    $display("%s throughput %0.3f lines per cycle", reads ? "read" : "write",
+             real'(admitted) / real'(cycle - start_cycle));
+    if (!reads) begin
+      int to_issue;
+      int to_done;
+      int count;
+      to_issue = 0;
+      to_done = 0;
+      count = 0;
+      for (int o = start_ops; o < start_ops + 1000; o++) begin
+        if (op_done[o]) begin
+          to_issue += op_issue_at[o] - op_admit[o];
+          to_done += op_done_at[o] - op_admit[o];
+          count++;
+        end
+      end
+      $display("write admission to AW %0d, to completion %0d cycles on average", to_issue / count,
+               to_done / count);
+    end
+    if (real'(admitted) < 0.95 * real'(cycle - start_cycle)) fail_test("throughput under 0.95");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "trk_mixed";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    trace = $test$plusargs("TRACE");
+    if (!$value$plusargs("OPS=%d", num_ops)) num_ops = 20000;
+    if (!$value$plusargs("LINES=%d", num_lines)) num_lines = 8;
+    if (!$value$plusargs("PCT_READ=%d", pct_read)) pct_read = 50;
+    if (!$value$plusargs("PCT_WRITE=%d", pct_write)) pct_write = 50;
+    if (!$value$plusargs("PCT_ADM_ERR=%d", pct_adm_err)) pct_adm_err = 5;
+    if (!$value$plusargs("PCT_NOOP=%d", pct_noop)) pct_noop = 3;
+    if (!$value$plusargs("PCT_RMW=%d", pct_rmw)) pct_rmw = 2;
+    if (!$value$plusargs("PCT_K2_UE=%d", pct_k2_ue)) pct_k2_ue = 3;
+    if (!$value$plusargs("PCT_K1_UE=%d", pct_k1_ue)) pct_k1_ue = 3;
+    if (!$value$plusargs("PCT_DS_ERR=%d", pct_ds_err)) pct_ds_err = 3;
+    if (!$value$plusargs("PER_MILLE_STRAY=%d", pct_stray)) pct_stray = 5;
+    if (!$value$plusargs("PER_MILLE_STALL=%d", pct_stall)) pct_stall = 10;
+    if (!$value$plusargs("PCT_READY=%d", pct_ready)) pct_ready = 80;
+    if (!$value$plusargs("PCT_HOLD=%d", pct_hold)) pct_hold = 25;
+    if (!$value$plusargs("CTL_MIN=%d", ctl_min)) ctl_min = 5;
+    if (!$value$plusargs("CTL_MAX=%d", ctl_max)) ctl_max = 80;
+    if (!$value$plusargs("FREE_DELAY=%d", free_delay)) free_delay = 6;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 500000;
+    if (num_lines > MAX_LINES) num_lines = MAX_LINES;
+    void'($urandom(seed));
+
+    if (test_name == "trk_read_throughput" || test_name == "trk_write_throughput") begin
+      bit reads;
+      reads = (test_name == "trk_read_throughput");
+      pct_read = reads ? 100 : 0;
+      pct_write = reads ? 0 : 100;
+      pct_adm_err = 0;
+      pct_noop = 0;
+      pct_rmw = 0;
+      pct_k2_ue = 0;
+      pct_k1_ue = 0;
+      pct_ds_err = 0;
+      pct_stray = 0;
+      pct_stall = 0;
+      pct_ready = 100;
+      pct_hold = 0;
+      ctl_min = 60;
+      ctl_max = 60;
+      free_delay = 0;
+      num_lines = MAX_LINES;
+      sequential_lines = 1'b1;
+      num_ops = MAX_OPS;
+    end
+
+    for (int t = 0; t < RD_TAGS; t++) rd_tag_op[t] = -1;
+    for (int t = 0; t < WT_TAGS; t++) wt_tag_op[t] = -1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int b = 0; b < BSLOTS; b++) begin
+        bslot_op[p][b] = -1;
+        bslot_free[p].push_back(b);
+      end
+    end
+    for (int l = 0; l < MAX_LINES; l++) begin
+      for (int p = 0; p < NUM_PORTS; p++) last_ar_op[l][p] = -1;
+    end
+    rd_adm_valid = 1'b0;
+    wr_adm_valid = 1'b0;
+    rt_start = 1'b0;
+    rt_valid = 1'b0;
+    wt_valid = 1'b0;
+    wk1_ue_valid = 1'b0;
+    rd_free_valid = '0;
+    w_valid = 1'b0;
+    bank_stall_early = 1'b0;
+    m_arready = 1'b0;
+    m_awready = 1'b0;
+    m_wready = 1'b0;
+    m_rvalid = 1'b0;
+    m_bvalid = 1'b0;
+    m_rlast = 1'b1;
+    m_rid = '0;
+    m_bid = '0;
+    m_rresp = '0;
+    m_bresp = '0;
+    m_rdata = '0;
+    cycle = 0;
+    admit_on = 1'b1;
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+
+    case (test_name)
+      "trk_read_throughput": run_throughput(1'b1);
+      "trk_write_throughput": run_throughput(1'b0);
+      "trk_reset": run_reset();
+      default: begin
+        if (test_name.substr(0, 3) != "trk_") fail_test({"unknown test ", test_name});
+        while (num_ops_made < num_ops) @(cycle_done);
+      end
+    endcase
+    drain();
+
+    $display("ops %0d reads %0d writes %0d reset %0d logged %0d strays %0d cycles %0d",
+             num_ops_made, reads_done, writes_done, dropped_by_reset, errors_logged, stray_sent,
+             cycle);
+    $display(
+        "coverage reads_together %0d r_held %0d r_in_stall %0d stray_r %0d stray_b %0d two_go %0d rel_two %0d",
+        cov_reads_together, cov_r_held, cov_ar_stall, cov_stray_r, cov_stray_b, cov_two_wr_done,
+        cov_rel_two);
+    if (test_name == "trk_mixed" && (cov_reads_together == 0 || cov_r_held == 0 ||
+                                 errors_logged == 0)) begin
+      fail_test("mixed run missed a case it exists for");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

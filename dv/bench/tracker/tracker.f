@@ -1,0 +1,1 @@
+dv/bench/tracker/tb_tracker.sv
