@@ -1,0 +1,758 @@
+// Top level of the inline memory encryption engine.
+module ime_top
+  import ime_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+
+  // UPSTREAM PORT 0 (coherent)
+  input  up_id_t                 i_s0_awid,
+  input  addr_t                  i_s0_awaddr,
+  input  logic [AXI_LEN_W-1:0]   i_s0_awlen,
+  input  logic [AXI_SIZE_W-1:0]  i_s0_awsize,
+  input  logic [AXI_BURST_W-1:0] i_s0_awburst,
+  input  logic [UP_USER_W-1:0]   i_s0_awuser,
+  input  logic                   i_s0_awvalid,
+  output logic                   o_s0_awready,
+  input  line_data_t             i_s0_wdata,
+  input  line_mask_t             i_s0_wstrb,
+  input  logic                   i_s0_wlast,
+  input  logic                   i_s0_wvalid,
+  output logic                   o_s0_wready,
+  output up_id_t                 o_s0_bid,
+  output logic [AXI_RESP_W-1:0]  o_s0_bresp,
+  output logic                   o_s0_bvalid,
+  input  logic                   i_s0_bready,
+  input  up_id_t                 i_s0_arid,
+  input  addr_t                  i_s0_araddr,
+  input  logic [AXI_LEN_W-1:0]   i_s0_arlen,
+  input  logic [AXI_SIZE_W-1:0]  i_s0_arsize,
+  input  logic [AXI_BURST_W-1:0] i_s0_arburst,
+  input  logic [UP_USER_W-1:0]   i_s0_aruser,
+  input  logic                   i_s0_arvalid,
+  output logic                   o_s0_arready,
+  output up_id_t                 o_s0_rid,
+  output line_data_t             o_s0_rdata,
+  output logic [AXI_RESP_W-1:0]  o_s0_rresp,
+  output logic                   o_s0_rlast,
+  output logic                   o_s0_rvalid,
+  input  logic                   i_s0_rready,
+
+  // UPSTREAM PORT 1 (I/O)
+  input  up_id_t                 i_s1_awid,
+  input  addr_t                  i_s1_awaddr,
+  input  logic [AXI_LEN_W-1:0]   i_s1_awlen,
+  input  logic [AXI_SIZE_W-1:0]  i_s1_awsize,
+  input  logic [AXI_BURST_W-1:0] i_s1_awburst,
+  input  logic [UP_USER_W-1:0]   i_s1_awuser,
+  input  logic                   i_s1_awvalid,
+  output logic                   o_s1_awready,
+  input  line_data_t             i_s1_wdata,
+  input  line_mask_t             i_s1_wstrb,
+  input  logic                   i_s1_wlast,
+  input  logic                   i_s1_wvalid,
+  output logic                   o_s1_wready,
+  output up_id_t                 o_s1_bid,
+  output logic [AXI_RESP_W-1:0]  o_s1_bresp,
+  output logic                   o_s1_bvalid,
+  input  logic                   i_s1_bready,
+  input  up_id_t                 i_s1_arid,
+  input  addr_t                  i_s1_araddr,
+  input  logic [AXI_LEN_W-1:0]   i_s1_arlen,
+  input  logic [AXI_SIZE_W-1:0]  i_s1_arsize,
+  input  logic [AXI_BURST_W-1:0] i_s1_arburst,
+  input  logic [UP_USER_W-1:0]   i_s1_aruser,
+  input  logic                   i_s1_arvalid,
+  output logic                   o_s1_arready,
+  output up_id_t                 o_s1_rid,
+  output line_data_t             o_s1_rdata,
+  output logic [AXI_RESP_W-1:0]  o_s1_rresp,
+  output logic                   o_s1_rlast,
+  output logic                   o_s1_rvalid,
+  input  logic                   i_s1_rready,
+
+  // DOWNSTREAM MASTER
+  output ds_id_t                 o_m_awid,
+  output addr_t                  o_m_awaddr,
+  output logic [AXI_LEN_W-1:0]   o_m_awlen,
+  output logic [AXI_SIZE_W-1:0]  o_m_awsize,
+  output logic [AXI_BURST_W-1:0] o_m_awburst,
+  output logic                   o_m_awvalid,
+  input  logic                   i_m_awready,
+  output line_data_t             o_m_wdata,
+  output line_mask_t             o_m_wstrb,
+  output logic                   o_m_wlast,
+  output logic                   o_m_wvalid,
+  input  logic                   i_m_wready,
+  input  ds_id_t                 i_m_bid,
+  input  logic [AXI_RESP_W-1:0]  i_m_bresp,
+  input  logic                   i_m_bvalid,
+  output logic                   o_m_bready,
+  output ds_id_t                 o_m_arid,
+  output addr_t                  o_m_araddr,
+  output logic [AXI_LEN_W-1:0]   o_m_arlen,
+  output logic [AXI_SIZE_W-1:0]  o_m_arsize,
+  output logic [AXI_BURST_W-1:0] o_m_arburst,
+  output logic                   o_m_arvalid,
+  input  logic                   i_m_arready,
+  input  ds_id_t                 i_m_rid,
+  input  line_data_t             i_m_rdata,
+  input  logic [AXI_RESP_W-1:0]  i_m_rresp,
+  input  logic                   i_m_rlast,
+  input  logic                   i_m_rvalid,
+  output logic                   o_m_rready,
+
+  // APB4 REGISTERS
+  input  logic                   i_psel,
+  input  logic                   i_penable,
+  input  logic                   i_pwrite,
+  input  logic [APB_ADDR_W-1:0]  i_paddr,
+  input  logic [APB_DATA_W-1:0]  i_pwdata,
+  input  logic [APB_DATA_W/8-1:0] i_pstrb,
+  output logic [APB_DATA_W-1:0]  o_prdata,
+  output logic                   o_pready,
+  output logic                   o_pslverr,
+
+  // ENTROPY AND INTERRUPT
+  input  logic                   i_ent_valid,
+  input  logic [ENT_W-1:0]       i_ent_data,
+  output logic                   o_ent_ready,
+  output logic                   o_irq
+);
+
+  // KEY STORE AND FLAGS
+  logic                              scrub_done;
+  logic                              bank_stall;
+  logic                              bank_stall_early;
+  logic                              epoch;
+  kid_t [3:0]                        flag_kid;
+  logic [3:0]                        flag_valid;
+  logic [3:0]                        flag_xts256;
+  logic [3:0][BURST_CNT_W-1:0]       open_cnt;
+  logic [NUM_BANKS-1:0]              lk_req;
+  kid_t [NUM_BANKS-1:0]              lk_kid;
+  logic [NUM_BANKS-1:0]              lk_epoch;
+  logic [NUM_BANKS-1:0]              lk_close;
+  logic [NUM_BANKS-1:0]              lk_valid;
+  key_t [NUM_BANKS-1:0]              lk_key;
+  logic [NUM_BANKS-1:0]              lk_ue;
+  logic [1:0]                        close_valid;
+  logic [1:0]                        close_epoch;
+  logic [NUM_BANKS-1:0]              ecc_ce;
+  logic [NUM_BANKS-1:0]              ecc_ue;
+
+  // KEY COMMANDS
+  logic                              kd_we;
+  logic [3:0]                        kd_idx;
+  logic [31:0]                       kd_wdata;
+  logic                              kd_allowed;
+  logic                              cmd_we;
+  key_op_e                           cmd_op;
+  logic                              cmd_xts256;
+  kid_t                              cmd_kid;
+  logic                              cmd_allowed;
+  key_sts_t                          key_sts;
+  logic                              key_done;
+  logic                              sw_req;
+  kid_t                              sw_kid;
+  logic                              sw_valid;
+  logic                              sw_xts256;
+  key_t                              sw_k1;
+  key_t                              sw_k2;
+  key_t                              sw_k1d;
+  logic                              sw_ack;
+  logic                              drain_done;
+  port_cfg_t [NUM_PORTS-1:0]         port_cfg;
+
+  // ADMISSION
+  logic [NUM_PORTS-1:0]              rd_req_valid;
+  rd_line_t [NUM_PORTS-1:0]          rd_req_line;
+  logic [NUM_PORTS-1:0]              rd_grant;
+  logic                              rd_adm_valid;
+  logic                              rd_adm_port;
+  rd_line_t                          rd_adm_line;
+  rd_tag_t                           rd_adm_tag;
+  logic [NUM_PORTS-1:0]              wr_req_valid;
+  wr_line_t [NUM_PORTS-1:0]          wr_req_line;
+  line_data_t [NUM_PORTS-1:0]        wr_req_data;
+  line_mask_t [NUM_PORTS-1:0]        wr_req_mask;
+  logic [NUM_PORTS-1:0]              wr_grant;
+  logic                              wr_adm_valid;
+  logic                              wr_adm_port;
+  wr_line_t                          wr_adm_line;
+  line_data_t                        wr_adm_data;
+  line_mask_t                        wr_adm_mask;
+  wr_tag_t                           wr_adm_tag;
+  logic                              rd_adm_live;
+  logic                              wr_adm_live;
+
+  // TWEAKS
+  logic                              rt_start;
+  rd_tag_t                           rt_start_tag;
+  logic                              rt_valid;
+  rd_tag_t                           rt_tag;
+  block_t                            rt_t0;
+  logic                              rt_ue;
+  logic                              wt_soon;
+  wr_tag_t                           wt_soon_tag;
+  logic                              wt_valid;
+  wr_tag_t                           wt_tag;
+  line_data_t                        wt_tweak;
+  logic                              wt_ue;
+  logic [RD_TAGS-1:0]                rd_tweak_done;
+
+  // LANES AND DOWNSTREAM
+  logic [1:0]                        go_valid;
+  wr_tag_t [1:0]                     go_tag;
+  logic                              wk1_ue_valid;
+  wr_tag_t                           wk1_ue_tag;
+  logic                              wout_valid;
+  wr_tag_t                           wout_tag;
+  line_idx_t                         wout_line;
+  line_data_t                        wout_data;
+  logic                              wout_ready;
+  logic                              ar_valid;
+  ds_id_t                            ar_id;
+  addr_t                             ar_addr;
+  logic                              ar_ready;
+  logic                              ds_r_valid;
+  ds_id_t                            ds_r_id;
+  line_data_t                        ds_r_data;
+  logic                              ds_r_err;
+  logic                              ds_b_valid;
+  ds_id_t                            ds_b_id;
+  logic                              ds_b_err;
+
+  // COMPLETIONS AND RELEASES
+  logic                              lane_done_valid;
+  rd_tag_t                           lane_done_tag;
+  logic                              lane_done_err;
+  line_data_t                        lane_done_data;
+  logic                              trk_rd_done_valid;
+  rd_tag_t                           trk_rd_done_tag;
+  logic                              trk_rd_done_err;
+  logic [1:0]                        rd_done_valid;
+  rd_tag_t [1:0]                     rd_done_tag;
+  logic [1:0]                        rd_done_err;
+  logic [NUM_PORTS-1:0]              rdb_req;
+  rd_tag_t [NUM_PORTS-1:0]           rdb_tag;
+  logic [NUM_PORTS-1:0]              rdb_gnt;
+  line_data_t                        rdb_data;
+  logic [NUM_PORTS-1:0]              rd_free_valid;
+  rd_tag_t [NUM_PORTS-1:0]           rd_free_tag;
+  logic [1:0]                        wr_done_valid;
+  logic [1:0]                        wr_done_port;
+  bslot_t [1:0]                      wr_done_bslot;
+  logic [1:0]                        wr_done_err;
+  logic [NUM_PORTS-1:0][1:0]         wr_rel_cnt;
+  logic [NUM_PORTS-1:0][1:0]         rmw_rel_cnt;
+
+  // ERROR LOG SOURCES
+  logic [ERR_SRCS-1:0]               err_valid;
+  err_entry_t [ERR_SRCS-1:0]         err;
+  logic [1:0]                        trk_err_valid;
+  err_entry_t [1:0]                  trk_err;
+
+  // GLUE
+  assign rd_adm_live = rd_adm_valid && (rd_adm_line.err == ERR_NONE);
+  assign wr_adm_live = wr_adm_valid && (wr_adm_line.err == ERR_NONE) && !wr_adm_line.noop;
+
+  assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
+  assign rd_done_tag = {trk_rd_done_tag, lane_done_tag};
+  assign rd_done_err = {trk_rd_done_err, lane_done_err};
+
+  assign err_valid[ERR_SRC_TRK_RD] = trk_err_valid[0];
+  assign err[ERR_SRC_TRK_RD] = trk_err[0];
+  assign err_valid[ERR_SRC_TRK_WR] = trk_err_valid[1];
+  assign err[ERR_SRC_TRK_WR] = trk_err[1];
+
+  ime_intake #(
+    .IO_PORT(1'b0)
+  ) u_intake0 (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_awid(i_s0_awid),
+    .i_awaddr(i_s0_awaddr),
+    .i_awlen(i_s0_awlen),
+    .i_awsize(i_s0_awsize),
+    .i_awburst(i_s0_awburst),
+    .i_awuser(i_s0_awuser),
+    .i_awvalid(i_s0_awvalid),
+    .o_awready(o_s0_awready),
+    .i_wdata(i_s0_wdata),
+    .i_wstrb(i_s0_wstrb),
+    .i_wlast(i_s0_wlast),
+    .i_wvalid(i_s0_wvalid),
+    .o_wready(o_s0_wready),
+    .o_bid(o_s0_bid),
+    .o_bresp(o_s0_bresp),
+    .o_bvalid(o_s0_bvalid),
+    .i_bready(i_s0_bready),
+    .i_arid(i_s0_arid),
+    .i_araddr(i_s0_araddr),
+    .i_arlen(i_s0_arlen),
+    .i_arsize(i_s0_arsize),
+    .i_arburst(i_s0_arburst),
+    .i_aruser(i_s0_aruser),
+    .i_arvalid(i_s0_arvalid),
+    .o_arready(o_s0_arready),
+    .o_rid(o_s0_rid),
+    .o_rdata(o_s0_rdata),
+    .o_rresp(o_s0_rresp),
+    .o_rlast(o_s0_rlast),
+    .o_rvalid(o_s0_rvalid),
+    .i_rready(i_s0_rready),
+    .i_scrub_done(scrub_done),
+    .i_hs_block(bank_stall),
+    .i_kid_lo(port_cfg[0].kid_lo),
+    .i_kid_hi(port_cfg[0].kid_hi),
+    .o_ar_kid(flag_kid[0]),
+    .i_ar_kid_valid(flag_valid[0]),
+    .i_ar_kid_xts256(flag_xts256[0]),
+    .o_aw_kid(flag_kid[1]),
+    .i_aw_kid_valid(flag_valid[1]),
+    .i_aw_kid_xts256(flag_xts256[1]),
+    .i_epoch(epoch),
+    .o_rd_open(open_cnt[0]),
+    .o_wr_open(open_cnt[1]),
+    .o_rd_valid(rd_req_valid[0]),
+    .o_rd_line(rd_req_line[0]),
+    .i_rd_grant(rd_grant[0]),
+    .i_rd_tag(rd_adm_tag),
+    .o_wr_valid(wr_req_valid[0]),
+    .o_wr_line(wr_req_line[0]),
+    .o_wr_data(wr_req_data[0]),
+    .o_wr_mask(wr_req_mask[0]),
+    .i_wr_grant(wr_grant[0]),
+    .i_rd_done_valid(rd_done_valid),
+    .i_rd_done_tag(rd_done_tag),
+    .i_rd_done_err(rd_done_err),
+    .i_rd_done_data(lane_done_data),
+    .o_rdb_req(rdb_req[0]),
+    .o_rdb_tag(rdb_tag[0]),
+    .i_rdb_gnt(rdb_gnt[0]),
+    .i_rdb_data(rdb_data),
+    .o_rd_free_valid(rd_free_valid[0]),
+    .o_rd_free_tag(rd_free_tag[0]),
+    .i_wr_done_valid(wr_done_valid),
+    .i_wr_done_port(wr_done_port),
+    .i_wr_done_bslot(wr_done_bslot),
+    .i_wr_done_err(wr_done_err)
+  );
+
+  ime_intake #(
+    .IO_PORT(1'b1)
+  ) u_intake1 (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_awid(i_s1_awid),
+    .i_awaddr(i_s1_awaddr),
+    .i_awlen(i_s1_awlen),
+    .i_awsize(i_s1_awsize),
+    .i_awburst(i_s1_awburst),
+    .i_awuser(i_s1_awuser),
+    .i_awvalid(i_s1_awvalid),
+    .o_awready(o_s1_awready),
+    .i_wdata(i_s1_wdata),
+    .i_wstrb(i_s1_wstrb),
+    .i_wlast(i_s1_wlast),
+    .i_wvalid(i_s1_wvalid),
+    .o_wready(o_s1_wready),
+    .o_bid(o_s1_bid),
+    .o_bresp(o_s1_bresp),
+    .o_bvalid(o_s1_bvalid),
+    .i_bready(i_s1_bready),
+    .i_arid(i_s1_arid),
+    .i_araddr(i_s1_araddr),
+    .i_arlen(i_s1_arlen),
+    .i_arsize(i_s1_arsize),
+    .i_arburst(i_s1_arburst),
+    .i_aruser(i_s1_aruser),
+    .i_arvalid(i_s1_arvalid),
+    .o_arready(o_s1_arready),
+    .o_rid(o_s1_rid),
+    .o_rdata(o_s1_rdata),
+    .o_rresp(o_s1_rresp),
+    .o_rlast(o_s1_rlast),
+    .o_rvalid(o_s1_rvalid),
+    .i_rready(i_s1_rready),
+    .i_scrub_done(scrub_done),
+    .i_hs_block(bank_stall),
+    .i_kid_lo(port_cfg[1].kid_lo),
+    .i_kid_hi(port_cfg[1].kid_hi),
+    .o_ar_kid(flag_kid[2]),
+    .i_ar_kid_valid(flag_valid[2]),
+    .i_ar_kid_xts256(flag_xts256[2]),
+    .o_aw_kid(flag_kid[3]),
+    .i_aw_kid_valid(flag_valid[3]),
+    .i_aw_kid_xts256(flag_xts256[3]),
+    .i_epoch(epoch),
+    .o_rd_open(open_cnt[2]),
+    .o_wr_open(open_cnt[3]),
+    .o_rd_valid(rd_req_valid[1]),
+    .o_rd_line(rd_req_line[1]),
+    .i_rd_grant(rd_grant[1]),
+    .i_rd_tag(rd_adm_tag),
+    .o_wr_valid(wr_req_valid[1]),
+    .o_wr_line(wr_req_line[1]),
+    .o_wr_data(wr_req_data[1]),
+    .o_wr_mask(wr_req_mask[1]),
+    .i_wr_grant(wr_grant[1]),
+    .i_rd_done_valid(rd_done_valid),
+    .i_rd_done_tag(rd_done_tag),
+    .i_rd_done_err(rd_done_err),
+    .i_rd_done_data(lane_done_data),
+    .o_rdb_req(rdb_req[1]),
+    .o_rdb_tag(rdb_tag[1]),
+    .i_rdb_gnt(rdb_gnt[1]),
+    .i_rdb_data(rdb_data),
+    .o_rd_free_valid(rd_free_valid[1]),
+    .o_rd_free_tag(rd_free_tag[1]),
+    .i_wr_done_valid(wr_done_valid),
+    .i_wr_done_port(wr_done_port),
+    .i_wr_done_bslot(wr_done_bslot),
+    .i_wr_done_err(wr_done_err)
+  );
+
+  ime_regulator u_regulator (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cfg(port_cfg),
+    .i_bank_stall(bank_stall),
+    .i_rd_valid(rd_req_valid),
+    .i_rd_line(rd_req_line),
+    .o_rd_grant(rd_grant),
+    .o_rd_adm_valid(rd_adm_valid),
+    .o_rd_adm_port(rd_adm_port),
+    .o_rd_adm_line(rd_adm_line),
+    .i_wr_valid(wr_req_valid),
+    .i_wr_line(wr_req_line),
+    .i_wr_data(wr_req_data),
+    .i_wr_mask(wr_req_mask),
+    .o_wr_grant(wr_grant),
+    .o_wr_adm_valid(wr_adm_valid),
+    .o_wr_adm_port(wr_adm_port),
+    .o_wr_adm_line(wr_adm_line),
+    .o_wr_adm_data(wr_adm_data),
+    .o_wr_adm_mask(wr_adm_mask),
+    .i_rd_rel(rd_free_valid),
+    .i_wr_rel_cnt(wr_rel_cnt),
+    .i_rmw_rel_cnt(rmw_rel_cnt)
+  );
+
+  ime_tracker u_tracker (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_rd_adm_valid(rd_adm_valid),
+    .i_rd_adm_port(rd_adm_port),
+    .i_rd_adm_line(rd_adm_line),
+    .o_rd_adm_tag(rd_adm_tag),
+    .i_wr_adm_valid(wr_adm_valid),
+    .i_wr_adm_port(wr_adm_port),
+    .i_wr_adm_line(wr_adm_line),
+    .o_wr_adm_tag(wr_adm_tag),
+    .i_rt_start(rt_start),
+    .i_rt_start_tag(rt_start_tag),
+    .i_rt_valid(rt_valid),
+    .i_rt_tag(rt_tag),
+    .i_rt_ue(rt_ue),
+    .i_wt_valid(wt_valid),
+    .i_wt_tag(wt_tag),
+    .i_wt_ue(wt_ue),
+    .o_rd_tweak_done(rd_tweak_done),
+    .o_go_valid(go_valid),
+    .o_go_tag(go_tag),
+    .i_wk1_ue_valid(wk1_ue_valid),
+    .i_wk1_ue_tag(wk1_ue_tag),
+    .o_ar_valid(ar_valid),
+    .o_ar_id(ar_id),
+    .o_ar_addr(ar_addr),
+    .i_ar_ready(ar_ready),
+    .i_r_valid(ds_r_valid),
+    .i_r_id(ds_r_id),
+    .i_r_err(ds_r_err),
+    .i_b_valid(ds_b_valid),
+    .i_b_id(ds_b_id),
+    .i_b_err(ds_b_err),
+    .o_rd_done_valid(trk_rd_done_valid),
+    .o_rd_done_tag(trk_rd_done_tag),
+    .o_rd_done_err(trk_rd_done_err),
+    .o_wr_done_valid(wr_done_valid),
+    .o_wr_done_port(wr_done_port),
+    .o_wr_done_bslot(wr_done_bslot),
+    .o_wr_done_err(wr_done_err),
+    .i_rd_free_valid(rd_free_valid),
+    .i_rd_free_tag(rd_free_tag),
+    .o_wr_rel_cnt(wr_rel_cnt),
+    .o_rmw_rel_cnt(rmw_rel_cnt),
+    .o_close_valid(close_valid),
+    .o_close_epoch(close_epoch),
+    .o_err_valid(trk_err_valid),
+    .o_err(trk_err)
+  );
+
+  ime_tweak_engine u_tweak_engine (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_rd_valid(rd_adm_live),
+    .i_rd_tag(rd_adm_tag),
+    .i_rd_kid(rd_adm_line.kid),
+    .i_rd_epoch(rd_adm_line.epoch),
+    .i_rd_cipher(rd_adm_line.cipher),
+    .i_rd_line(rd_adm_line.line),
+    .i_wr_valid(wr_adm_live),
+    .i_wr_tag(wr_adm_tag),
+    .i_wr_kid(wr_adm_line.kid),
+    .i_wr_epoch(wr_adm_line.epoch),
+    .i_wr_cipher(wr_adm_line.cipher),
+    .i_wr_line(wr_adm_line.line),
+    .o_rk2_req(lk_req[BANK_RK2]),
+    .o_rk2_kid(lk_kid[BANK_RK2]),
+    .o_rk2_epoch(lk_epoch[BANK_RK2]),
+    .i_rk2_valid(lk_valid[BANK_RK2]),
+    .i_rk2_key(lk_key[BANK_RK2]),
+    .i_rk2_ue(lk_ue[BANK_RK2]),
+    .o_wk2_req(lk_req[BANK_WK2]),
+    .o_wk2_kid(lk_kid[BANK_WK2]),
+    .o_wk2_epoch(lk_epoch[BANK_WK2]),
+    .i_wk2_valid(lk_valid[BANK_WK2]),
+    .i_wk2_key(lk_key[BANK_WK2]),
+    .i_wk2_ue(lk_ue[BANK_WK2]),
+    .o_rt_start(rt_start),
+    .o_rt_start_tag(rt_start_tag),
+    .o_rt_valid(rt_valid),
+    .o_rt_tag(rt_tag),
+    .o_rt_t0(rt_t0),
+    .o_rt_ue(rt_ue),
+    .o_wt_soon(wt_soon),
+    .o_wt_soon_tag(wt_soon_tag),
+    .o_wt_valid(wt_valid),
+    .o_wt_tag(wt_tag),
+    .o_wt_tweak(wt_tweak),
+    .o_wt_ue(wt_ue)
+  );
+  assign lk_close[BANK_RK2] = 1'b0;
+  assign lk_close[BANK_WK2] = 1'b0;
+
+  ime_write_lanes u_write_lanes (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_adm_valid(wr_adm_live),
+    .i_adm_tag(wr_adm_tag),
+    .i_adm_kid(wr_adm_line.kid),
+    .i_adm_epoch(wr_adm_line.epoch),
+    .i_adm_cipher(wr_adm_line.cipher),
+    .i_adm_line(wr_adm_line.line),
+    .i_adm_data(wr_adm_data),
+    .i_wt_soon(wt_soon),
+    .i_wt_soon_tag(wt_soon_tag),
+    .i_wt_valid(wt_valid),
+    .i_wt_tag(wt_tag),
+    .i_wt_tweak(wt_tweak),
+    .i_wt_ue(wt_ue),
+    .i_go_valid(go_valid),
+    .i_go_tag(go_tag),
+    .i_bank_stall(bank_stall),
+    .o_wk1_req(lk_req[BANK_WK1]),
+    .o_wk1_kid(lk_kid[BANK_WK1]),
+    .o_wk1_epoch(lk_epoch[BANK_WK1]),
+    .i_wk1_valid(lk_valid[BANK_WK1]),
+    .i_wk1_key(lk_key[BANK_WK1]),
+    .i_wk1_ue(lk_ue[BANK_WK1]),
+    .o_ue_valid(wk1_ue_valid),
+    .o_ue_tag(wk1_ue_tag),
+    .o_out_valid(wout_valid),
+    .o_out_tag(wout_tag),
+    .o_out_line(wout_line),
+    .o_out_data(wout_data),
+    .i_out_ready(wout_ready)
+  );
+  assign lk_close[BANK_WK1] = 1'b1;
+
+  ime_read_lanes u_read_lanes (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_adm_valid(rd_adm_valid),
+    .i_adm_tag(rd_adm_tag),
+    .i_adm_port(rd_adm_port),
+    .i_adm_kid(rd_adm_line.kid),
+    .i_adm_epoch(rd_adm_line.epoch),
+    .i_adm_cipher(rd_adm_line.cipher),
+    .i_adm_line(rd_adm_line.line),
+    .i_rt_valid(rt_valid),
+    .i_rt_tag(rt_tag),
+    .i_rt_t0(rt_t0),
+    .i_r_valid(ds_r_valid && (ds_r_id[DS_ID_W-1-:DS_KIND_W] == DS_KIND_READ)),
+    .i_r_tag(ds_r_id[RD_TAG_W-1:0]),
+    .i_r_data(ds_r_data),
+    .i_r_err(ds_r_err),
+    .o_rk1d_req(lk_req[BANK_RK1D]),
+    .o_rk1d_kid(lk_kid[BANK_RK1D]),
+    .o_rk1d_epoch(lk_epoch[BANK_RK1D]),
+    .i_rk1d_valid(lk_valid[BANK_RK1D]),
+    .i_rk1d_key(lk_key[BANK_RK1D]),
+    .i_rk1d_ue(lk_ue[BANK_RK1D]),
+    .o_done_valid(lane_done_valid),
+    .o_done_tag(lane_done_tag),
+    .o_done_err(lane_done_err),
+    .o_done_data(lane_done_data),
+    .i_rdb_req(rdb_req),
+    .i_rdb_tag(rdb_tag),
+    .o_rdb_gnt(rdb_gnt),
+    .o_rdb_data(rdb_data),
+    .o_err_valid(err_valid[ERR_SRC_RD_LANES]),
+    .o_err(err[ERR_SRC_RD_LANES])
+  );
+  assign lk_close[BANK_RK1D] = 1'b1;
+
+  ime_ds_port u_ds_port (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_ar_valid(ar_valid),
+    .i_ar_id(ar_id),
+    .i_ar_addr(ar_addr),
+    .o_ar_ready(ar_ready),
+    .i_w_valid(wout_valid),
+    .i_w_tag(wout_tag),
+    .i_w_line(wout_line),
+    .i_w_data(wout_data),
+    .o_w_ready(wout_ready),
+    .o_m_awid(o_m_awid),
+    .o_m_awaddr(o_m_awaddr),
+    .o_m_awlen(o_m_awlen),
+    .o_m_awsize(o_m_awsize),
+    .o_m_awburst(o_m_awburst),
+    .o_m_awvalid(o_m_awvalid),
+    .i_m_awready(i_m_awready),
+    .o_m_wdata(o_m_wdata),
+    .o_m_wstrb(o_m_wstrb),
+    .o_m_wlast(o_m_wlast),
+    .o_m_wvalid(o_m_wvalid),
+    .i_m_wready(i_m_wready),
+    .i_m_bid(i_m_bid),
+    .i_m_bresp(i_m_bresp),
+    .i_m_bvalid(i_m_bvalid),
+    .o_m_bready(o_m_bready),
+    .o_m_arid(o_m_arid),
+    .o_m_araddr(o_m_araddr),
+    .o_m_arlen(o_m_arlen),
+    .o_m_arsize(o_m_arsize),
+    .o_m_arburst(o_m_arburst),
+    .o_m_arvalid(o_m_arvalid),
+    .i_m_arready(i_m_arready),
+    .i_m_rid(i_m_rid),
+    .i_m_rdata(i_m_rdata),
+    .i_m_rresp(i_m_rresp),
+    .i_m_rlast(i_m_rlast),
+    .i_m_rvalid(i_m_rvalid),
+    .o_m_rready(o_m_rready),
+    .i_rd_tweak_done(rd_tweak_done),
+    .i_bank_stall_early(bank_stall_early),
+    .o_r_valid(ds_r_valid),
+    .o_r_id(ds_r_id),
+    .o_r_data(ds_r_data),
+    .o_r_err(ds_r_err),
+    .o_b_valid(ds_b_valid),
+    .o_b_id(ds_b_id),
+    .o_b_err(ds_b_err),
+    .o_err_valid(err_valid[ERR_SRC_DS]),
+    .o_err(err[ERR_SRC_DS])
+  );
+
+  ime_key_store u_key_store (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .o_scrub_done(scrub_done),
+    .i_flag_kid(flag_kid),
+    .o_flag_valid(flag_valid),
+    .o_flag_xts256(flag_xts256),
+    .o_epoch(epoch),
+    .i_open_cnt(open_cnt),
+    .i_lk_req(lk_req),
+    .i_lk_kid(lk_kid),
+    .i_lk_epoch(lk_epoch),
+    .i_lk_close(lk_close),
+    .o_lk_valid(lk_valid),
+    .o_lk_key(lk_key),
+    .o_lk_ue(lk_ue),
+    .i_close_valid(close_valid),
+    .i_close_epoch(close_epoch),
+    .o_bank_stall(bank_stall),
+    .o_bank_stall_early(bank_stall_early),
+    .i_sw_req(sw_req),
+    .i_sw_kid(sw_kid),
+    .i_sw_valid(sw_valid),
+    .i_sw_xts256(sw_xts256),
+    .i_sw_k1(sw_k1),
+    .i_sw_k2(sw_k2),
+    .i_sw_k1d(sw_k1d),
+    .o_sw_ack(sw_ack),
+    .o_drain_done(drain_done),
+    .o_ecc_ce(ecc_ce),
+    .o_ecc_ue(ecc_ue)
+  );
+
+  ime_key_unit u_key_unit (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_kd_we(kd_we),
+    .i_kd_idx(kd_idx),
+    .i_kd_wdata(kd_wdata),
+    .o_kd_allowed(kd_allowed),
+    .i_cmd_we(cmd_we),
+    .i_cmd_op(cmd_op),
+    .i_cmd_xts256(cmd_xts256),
+    .i_cmd_kid(cmd_kid),
+    .o_cmd_allowed(cmd_allowed),
+    .o_sts(key_sts),
+    .o_done_pulse(key_done),
+    .i_ent_valid(i_ent_valid),
+    .i_ent_data(i_ent_data),
+    .o_ent_ready(o_ent_ready),
+    .i_scrub_done(scrub_done),
+    .o_sw_req(sw_req),
+    .o_sw_kid(sw_kid),
+    .o_sw_valid(sw_valid),
+    .o_sw_xts256(sw_xts256),
+    .o_sw_k1(sw_k1),
+    .o_sw_k2(sw_k2),
+    .o_sw_k1d(sw_k1d),
+    .i_sw_ack(sw_ack),
+    .i_drain_done(drain_done)
+  );
+
+  ime_csr u_csr (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_psel(i_psel),
+    .i_penable(i_penable),
+    .i_pwrite(i_pwrite),
+    .i_paddr(i_paddr),
+    .i_pwdata(i_pwdata),
+    .i_pstrb(i_pstrb),
+    .o_prdata(o_prdata),
+    .o_pready(o_pready),
+    .o_pslverr(o_pslverr),
+    .o_irq(o_irq),
+    .o_kd_we(kd_we),
+    .o_kd_idx(kd_idx),
+    .o_kd_wdata(kd_wdata),
+    .i_kd_allowed(kd_allowed),
+    .o_cmd_we(cmd_we),
+    .o_cmd_op(cmd_op),
+    .o_cmd_xts256(cmd_xts256),
+    .o_cmd_kid(cmd_kid),
+    .i_cmd_allowed(cmd_allowed),
+    .i_key_sts(key_sts),
+    .i_key_done(key_done),
+    .o_port_cfg(port_cfg),
+    .i_scrub_done(scrub_done),
+    .i_err_valid(err_valid),
+    .i_err(err),
+    .i_ecc_ce(ecc_ce),
+    .i_ecc_ue(ecc_ue),
+    .i_rd_line(rd_grant),
+    .i_wr_line(wr_grant)
+  );
+
+endmodule
