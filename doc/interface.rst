@@ -207,7 +207,7 @@ Key commands
 
 A command that is taken sets KEY_STS.BUSY and clears SWITCHED, DONE, ERROR and CODE. Then:
 
-- PROGRAM checks that every KEY_DATA word its mode uses has been written since the last clear (else CODE WORDS_MISSING) and that k1 differs from k2 (else CODE K1_EQ_K2). A refused command ends at once with ERROR set, and nothing changes.
+- PROGRAM checks that every KEY_DATA word its mode uses has been written since the last clear (else CODE WORDS_MISSING) and that k1 differs from k2 (else CODE K1_EQ_K2). A refused command ends a few cycles after the KEY_CMD write, when its check is done, with ERROR set, and nothing changes. BUSY reads 1 until then, as for any command.
 - RANDOM takes two entropy words for XTS-128 (k1, then k2) or four for XTS-256 (k1 bits [127:0], k1 bits [255:128], k2 bits [127:0], k2 bits [255:128]). Each word is taken in a cycle where ``i_ent_valid`` and ``o_ent_ready`` are both high. Bit i of the word is bit i of that key part, so key byte 0 is bits [7:0]. A key with k1 equal to k2 is refused as above. The key bits are never visible in any register.
 - ZEROIZE needs no data. The key ID becomes invalid.
 

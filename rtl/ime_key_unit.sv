@@ -254,9 +254,15 @@ module ime_key_unit
     end
   end
 
+  // The outcome fields read clear until the command has ended
   always_comb begin
     o_sts = sts_r;
     o_sts.busy = sts_r.busy || !i_scrub_done;
+    if (o_sts.busy) begin
+      o_sts.done  = 1'b0;
+      o_sts.error = 1'b0;
+      o_sts.code  = KEY_ERR_NONE;
+    end
   end
   assign o_done_pulse = done_pulse_r;
 

@@ -707,6 +707,8 @@ int model_key_command(int op, int mode, int kid) {
   command.kid = kid;
   command.version = -1;
 
+  /* A refused command stays busy for its check cycles and ends at the first KEY_STS read without BUSY.
+     It is marked committed so that later commands and KEY_DATA writes are not expected to be refused. */
   if (op == OP_PROGRAM) {
     unsigned needed = cipher == CIPHER_XTS256 ? 0xffffu : 0x0f0fu;
     int bytes = key_bytes_for(cipher);
@@ -715,7 +717,7 @@ int model_key_command(int op, int mode, int kid) {
 
     if ((staged_mask & needed) != needed) {
       command.code = CODE_WORDS_MISSING;
-      command.active = 0;
+      command.committed = 1;
     } else {
       index = new_version(1, cipher);
       version = version_at(index);
@@ -726,7 +728,7 @@ int model_key_command(int op, int mode, int kid) {
       if (memcmp(version->k1, version->k2, (size_t)bytes) == 0) {
         version->dead = 1;
         command.code = CODE_K1_EQ_K2;
-        command.active = 0;
+        command.committed = 1;
       } else {
         expand_version(version);
         open_window(index);
@@ -771,7 +773,7 @@ int model_entropy_word(const uint32_t *word) {
       version->dead = 1;
       command.window = 0;
       command.code = CODE_K1_EQ_K2;
-      command.active = 0;
+      command.committed = 1;
     } else {
       expand_version(version);
     }
