@@ -1,0 +1,224 @@
+class ime_apb_txn;
+  bit write;
+  logic [APB_ADDR_W-1:0] addr;
+  bit [31:0] wdata;
+  bit [3:0] strb = 4'hf;
+  bit [31:0] rdata;
+  bit slverr;
+  bit done;
+  bit aborted;
+  longint cycle;
+endclass
+
+class ime_apb;
+  virtual ime_apb_if vif;
+  ime_scoreboard sb;
+  ime_apb_txn queue[$];
+  ime_apb_txn current;
+  bit setup;
+
+  function new(virtual ime_apb_if vif, ime_scoreboard sb);
+    this.vif = vif;
+    this.sb = sb;
+  endfunction
+
+  function void step();
+    if (!vif.rst_n) begin
+      if (current != null) begin
+        current.aborted = 1;
+        current.done = 1;
+      end
+      foreach (queue[i]) begin
+        queue[i].aborted = 1;
+        queue[i].done = 1;
+      end
+      queue.delete();
+      current = null;
+      setup = 0;
+      vif.psel <= 0;
+      vif.penable <= 0;
+      return;
+    end
+
+    // access phase ends when PREADY is seen
+    if (current != null && !setup && vif.pready) begin
+      current.rdata = vif.prdata;
+      current.slverr = vif.pslverr;
+      current.cycle = cycle;
+      complete(current);
+      current.done = 1;
+      current = null;
+    end
+
+    if (current != null && setup) begin
+      setup = 0;
+      vif.penable <= 1;
+    end else if (current == null && queue.size() != 0) begin
+      current = queue.pop_front();
+      setup = 1;
+      vif.psel <= 1;
+      vif.penable <= 0;
+      vif.pwrite <= current.write;
+      vif.paddr <= current.addr;
+      vif.pwdata <= current.write ? current.wdata : $urandom;
+      vif.pstrb <= current.write ? current.strb : 4'h0;
+    end else if (current == null) begin
+      vif.psel <= 0;
+      vif.penable <= 0;
+      vif.paddr <= APB_ADDR_W'($urandom);
+    end
+  endfunction
+
+  // Reported at the completing edge, ahead of the port handshakes of that edge.
+  function void complete(ime_apb_txn txn);
+    if (!txn.write) sb.csr_read(txn.addr, txn.rdata);
+    else if (!txn.slverr) sb.csr_write(txn.addr, txn.wdata);
+  endfunction
+
+  task run(ime_apb_txn txn);
+    queue.push_back(txn);
+    while (!txn.done) @(posedge vif.clk);
+  endtask
+
+  task write(logic [APB_ADDR_W-1:0] addr, bit [31:0] data, output bit slverr, input bit [3:0] strb = 4'hf);
+    ime_apb_txn txn;
+    txn = new();
+    txn.write = 1;
+    txn.addr = addr;
+    txn.wdata = data;
+    txn.strb = strb;
+    run(txn);
+    slverr = txn.slverr;
+  endtask
+
+  task read(logic [APB_ADDR_W-1:0] addr, output bit [31:0] data, output bit slverr);
+    ime_apb_txn txn;
+    txn = new();
+    txn.write = 0;
+    txn.addr = addr;
+    run(txn);
+    data = txn.rdata;
+    slverr = txn.slverr;
+  endtask
+
+  function void drive_initial();
+    vif.psel = 0;
+    vif.penable = 0;
+    vif.pwrite = 0;
+    vif.paddr = 0;
+    vif.pwdata = 0;
+    vif.pstrb = 0;
+  endfunction
+endclass
+
+// FIRMWARE SEQUENCES
+
+class ime_firmware;
+  ime_apb apb;
+  ime_scoreboard sb;
+  int poll_limit = 20000;  // cycles
+
+  function new(ime_apb apb, ime_scoreboard sb);
+    this.apb = apb;
+    this.sb = sb;
+  endfunction
+
+  task write_ok(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
+    bit slverr;
+    apb.write(addr, data, slverr);
+    if (slverr) tb_fail($sformatf("PSLVERR on a write of %h to register %h", data, addr));
+  endtask
+
+  task read_ok(logic [APB_ADDR_W-1:0] addr, output bit [31:0] data);
+    bit slverr;
+    apb.read(addr, data, slverr);
+    if (slverr) tb_fail($sformatf("PSLVERR on a read of register %h", addr));
+  endtask
+
+  task wait_scrub();
+    bit [31:0] status;
+    longint start;
+    start = cycle;
+    do begin
+      read_ok(REG_STATUS, status);
+      if (cycle - start > poll_limit) tb_fail("STATUS.SCRUB_DONE never set");
+    end while (!status[STATUS_SCRUB_DONE]);
+  endtask
+
+  function bit [31:0] key_cmd_word(key_op_e op, kid_t kid, cipher_e mode);
+    return (32'(kid) << KEY_CMD_KID) | (32'(mode == CIPH_XTS256) << KEY_CMD_MODE) | 32'(op);
+  endfunction
+
+  task write_key_data(cipher_e mode, bit [255:0] k1, bit [255:0] k2);
+    for (int w = 0; w < KEY_DATA_WORDS; w++) begin
+      if (mode != CIPH_XTS256 && (w % 8) >= 4) continue;
+      write_ok(REG_KEY_DATA0 + 4 * w, (w < 8) ? k1[32*w+:32] : k2[32*(w-8)+:32]);
+    end
+  endtask
+
+  task start_command(key_op_e op, kid_t kid, cipher_e mode, output bit slverr);
+    apb.write(REG_KEY_CMD, key_cmd_word(op, kid, mode), slverr);
+  endtask
+
+  // Poll KEY_STS until BUSY clears, returns CODE and ERROR.
+  task finish_command(kid_t kid, output int code, output bit error);
+    bit [31:0] status;
+    longint start;
+    start = cycle;
+    forever begin
+      read_ok(REG_KEY_STS, status);
+      if (!status[KEY_STS_BUSY]) break;
+      if (cycle - start > poll_limit) tb_fail($sformatf("key command on kid %0d still busy", kid));
+    end
+    code = status[KEY_STS_CODE+:4];
+    error = status[KEY_STS_ERROR];
+  endtask
+
+  task run_command(key_op_e op, kid_t kid, cipher_e mode, output int code);
+    bit slverr;
+    bit error;
+    start_command(op, kid, mode, slverr);
+    if (slverr) tb_fail($sformatf("PSLVERR on KEY_CMD %s for kid %0d", op.name(), kid));
+    finish_command(kid, code, error);
+  endtask
+
+  task ime_key_program(kid_t kid, cipher_e mode, bit [255:0] k1, bit [255:0] k2, output int code);
+    write_key_data(mode, k1, k2);
+    run_command(KEY_OP_PROGRAM, kid, mode, code);
+  endtask
+
+  task ime_key_random(kid_t kid, cipher_e mode, output int code);
+    run_command(KEY_OP_RANDOM, kid, mode, code);
+  endtask
+
+  task ime_key_zeroize(kid_t kid, output int code);
+    run_command(KEY_OP_ZEROIZE, kid, CIPH_BYPASS, code);
+  endtask
+
+  task ime_port_allow(int port, kid_t kid_lo, kid_t kid_hi);
+    write_ok(port ? REG_PORT1_ALLOW : REG_PORT0_ALLOW, (32'(kid_hi) << ALLOW_HI) | 32'(kid_lo));
+  endtask
+
+  task ime_port_share(int port, int weight, int cap_lines_per_4k);
+    write_ok(port ? REG_PORT1_SHARE : REG_PORT0_SHARE, (32'(cap_lines_per_4k) << SHARE_CAP) | 32'(weight));
+  endtask
+
+  task ime_err_pop(output ime_err_record entry);
+    bit [31:0] info;
+    bit [31:0] addr_lo;
+    bit [31:0] addr_hi;
+    entry = new();
+    read_ok(REG_ERR_INFO, info);
+    entry.valid = info[ERR_INFO_VALID];
+    if (!entry.valid) return;
+    read_ok(REG_ERR_ADDR_LO, addr_lo);
+    read_ok(REG_ERR_ADDR_HI, addr_hi);
+    write_ok(REG_ERR_POP, 0);
+    entry.addr = {addr_hi[7:0], addr_lo};
+    entry.kid = info[KID_W-1:0];
+    entry.port = info[ERR_INFO_PORT];
+    entry.write = info[ERR_INFO_WRITE];
+    entry.cause = err_cause_e'(info[ERR_INFO_CAUSE+:4]);
+    sb.err_entry(entry);
+  endtask
+endclass

@@ -1,0 +1,258 @@
+class ime_ds_job;
+  ds_id_t id;
+  addr_t addr;
+  longint due;
+  bit error;
+endclass
+
+class ime_ds_slave;
+  virtual ime_ds_if vif;
+  ime_scoreboard sb;
+  ime_dram dram;
+
+  // timing knobs
+  bit fixed_mode;  // constant latency, in order, no backpressure
+  int fixed_latency = 60;
+  int latency_min = 8;
+  int latency_max = 80;
+  int ar_ready_rate = 80;
+  int aw_ready_rate = 80;
+  int w_ready_rate = 80;
+  int r_gap = 10;
+  int b_gap = 10;
+
+  // error injection and address checks
+  bit read_error_lines[line_idx_t];
+  bit write_error_lines[line_idx_t];
+  int read_error_rate;
+  int write_error_rate;
+  bit forbidden[line_idx_t];
+  bit hazard_check = 1;
+
+  ime_ds_job read_jobs[$];
+  ime_ds_job b_jobs[$];
+  ime_ds_job aw_waiting[$];  // AW taken, W not yet
+  line_data_t w_early_data[$];  // W taken ahead of its AW
+  int reads_in_flight[line_idx_t];
+  int writes_in_flight[line_idx_t];
+  bit ids_out[ds_id_t];
+  ime_ds_job r_current;
+  ime_ds_job b_current;
+  line_data_t r_data;
+  bit ar_ready;
+  bit aw_ready;
+  bit w_ready;
+  bit r_valid;
+  bit b_valid;
+
+  // timing seen by the latency test
+  longint last_r_cycle = -1;
+  longint w_valid_since = -1;
+  longint last_w_valid_first = -1;
+
+  function new(virtual ime_ds_if vif, ime_scoreboard sb, ime_dram dram);
+    this.vif = vif;
+    this.sb = sb;
+    this.dram = dram;
+  endfunction
+
+  function void set_backpressure(int ready_rate, int gap);
+    ar_ready_rate = ready_rate;
+    aw_ready_rate = ready_rate;
+    w_ready_rate = ready_rate;
+    r_gap = gap;
+    b_gap = gap;
+  endfunction
+
+  function bit idle();
+    return read_jobs.size() == 0 && b_jobs.size() == 0 && aw_waiting.size() == 0 &&
+        w_early_data.size() == 0 && !r_valid && !b_valid;
+  endfunction
+
+  function void forbid_line(line_idx_t line);
+    forbidden[line] = 1;
+  endfunction
+
+  // CYCLE STEP
+
+  function void step();
+    if (!vif.rst_n) begin
+      read_jobs.delete();
+      b_jobs.delete();
+      aw_waiting.delete();
+      w_early_data.delete();
+      reads_in_flight.delete();
+      writes_in_flight.delete();
+      ids_out.delete();
+      r_current = null;
+      b_current = null;
+      ar_ready = 0;
+      aw_ready = 0;
+      w_ready = 0;
+      r_valid = 0;
+      b_valid = 0;
+      w_valid_since = -1;
+      drive();
+      return;
+    end
+    observe();
+    plan();
+    drive();
+  endfunction
+
+  function void check_request(string channel, ds_id_t id, addr_t addr, bit [AXI_LEN_W-1:0] len,
+                              bit [AXI_SIZE_W-1:0] size, bit [AXI_BURST_W-1:0] burst);
+    if (len != 0 || size != AXI_SIZE_LINE || burst != AXI_BURST_INCR || addr[5:0] != 0)
+      tb_fail($sformatf("controller %s ID %h addr %h len %0d size %0d burst %0d is not one aligned line",
+                        channel, id, addr, len, size, burst));
+    if (forbidden.exists(line_of(addr)))
+      tb_fail($sformatf("controller %s ID %h reached forbidden line %h", channel, id, line_of(addr)));
+    if (ids_out.exists(id)) tb_fail($sformatf("controller %s ID %h while that ID is outstanding", channel, id));
+    ids_out[id] = 1;
+  endfunction
+
+  function void observe();
+    if (vif.wvalid && w_valid_since < 0) w_valid_since = cycle;
+
+    if (ar_ready && vif.arvalid) begin
+      ime_ds_job job;
+      line_idx_t line;
+      check_request("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+      line = line_of(vif.araddr);
+      if (hazard_check && writes_in_flight.exists(line) && writes_in_flight[line] != 0)
+        tb_fail($sformatf("controller AR ID %h for line %h while a write of that line is in flight", vif.arid, line));
+      reads_in_flight[line] = reads_in_flight.exists(line) ? reads_in_flight[line] + 1 : 1;
+      job = new();
+      job.id = vif.arid;
+      job.addr = vif.araddr;
+      job.due = cycle + pick_latency() - 1;
+      job.error = read_error_lines.exists(line) || chance(read_error_rate);
+      read_jobs.push_back(job);
+    end
+
+    if (aw_ready && vif.awvalid) begin
+      ime_ds_job job;
+      line_idx_t line;
+      check_request("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+      line = line_of(vif.awaddr);
+      if (hazard_check && ((reads_in_flight.exists(line) && reads_in_flight[line] != 0) ||
+                           (writes_in_flight.exists(line) && writes_in_flight[line] != 0)))
+        tb_fail($sformatf("controller AW ID %h for line %h while an older operation of that line is in flight",
+                          vif.awid, line));
+      writes_in_flight[line] = writes_in_flight.exists(line) ? writes_in_flight[line] + 1 : 1;
+      job = new();
+      job.id = vif.awid;
+      job.addr = vif.awaddr;
+      job.error = write_error_lines.exists(line) || chance(write_error_rate);
+      aw_waiting.push_back(job);
+    end
+
+    if (w_ready && vif.wvalid) begin
+      if (vif.wstrb != '1 || !vif.wlast)
+        tb_fail($sformatf("controller W with WSTRB %h WLAST %0d", vif.wstrb, vif.wlast));
+      if (aw_waiting.size() == 0 && !vif.awvalid) tb_fail("controller W before its AW");
+      w_early_data.push_back(vif.wdata);
+      last_w_valid_first = w_valid_since;
+      w_valid_since = -1;
+    end
+
+    // Pair W beats with their AWs in order.
+    while (aw_waiting.size() != 0 && w_early_data.size() != 0) begin
+      ime_ds_job job;
+      line_data_t data;
+      job = aw_waiting.pop_front();
+      data = w_early_data.pop_front();
+      sb.ds_write(job.id, job.addr, data, job.error);
+      if (!job.error) dram.write(line_of(job.addr), data);
+      job.due = cycle + pick_latency() - 1;
+      b_jobs.push_back(job);
+    end
+
+    if (r_valid && vif.rready) begin
+      line_idx_t line;
+      line = line_of(r_current.addr);
+      sb.ds_read_response(r_current.id, r_current.addr, r_data, r_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+      reads_in_flight[line]--;
+      ids_out.delete(r_current.id);
+      r_valid = 0;
+      r_current = null;
+      last_r_cycle = cycle;
+    end
+
+    if (b_valid && vif.bready) begin
+      line_idx_t line;
+      line = line_of(b_current.addr);
+      sb.ds_write_response(b_current.id);
+      writes_in_flight[line]--;
+      ids_out.delete(b_current.id);
+      b_valid = 0;
+      b_current = null;
+    end
+  endfunction
+
+  function int pick_latency();
+    return fixed_mode ? fixed_latency : $urandom_range(latency_max, latency_min);
+  endfunction
+
+  // Pick a due job, at random unless in fixed mode. The IDs are unique, so any due job may go.
+  function ime_ds_job pick(ref ime_ds_job jobs[$]);
+    int due[$];
+    int choice;
+    ime_ds_job job;
+    foreach (jobs[i]) if (jobs[i].due <= cycle) due.push_back(i);
+    if (due.size() == 0) return null;
+    choice = fixed_mode ? due[0] : due[$urandom_range(due.size() - 1)];
+    job = jobs[choice];
+    jobs.delete(choice);
+    return job;
+  endfunction
+
+  function void plan();
+    ar_ready = fixed_mode || chance(ar_ready_rate);
+    aw_ready = fixed_mode || chance(aw_ready_rate);
+    w_ready = fixed_mode || chance(w_ready_rate);
+    if (!r_valid && (fixed_mode || !chance(r_gap))) begin
+      r_current = pick(read_jobs);
+      if (r_current != null) begin
+        r_valid = 1;
+        r_data = r_current.error ? random_line() : dram.read(line_of(r_current.addr));
+      end
+    end
+    if (!b_valid && (fixed_mode || !chance(b_gap))) begin
+      b_current = pick(b_jobs);
+      if (b_current != null) b_valid = 1;
+    end
+  endfunction
+
+  function void drive();
+    vif.arready <= ar_ready;
+    vif.awready <= aw_ready;
+    vif.wready <= w_ready;
+    vif.rvalid <= r_valid;
+    if (r_valid) begin
+      vif.rid <= r_current.id;
+      vif.rdata <= r_data;
+      vif.rresp <= r_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      vif.rlast <= 1;
+    end
+    vif.bvalid <= b_valid;
+    if (b_valid) begin
+      vif.bid <= b_current.id;
+      vif.bresp <= b_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end
+  endfunction
+
+  function void drive_initial();
+    vif.arready = 0;
+    vif.awready = 0;
+    vif.wready = 0;
+    vif.rvalid = 0;
+    vif.rid = 0;
+    vif.rdata = 0;
+    vif.rresp = 0;
+    vif.rlast = 0;
+    vif.bvalid = 0;
+    vif.bid = 0;
+    vif.bresp = 0;
+  endfunction
+endclass

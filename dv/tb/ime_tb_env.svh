@@ -1,0 +1,108 @@
+class ime_tb_env;
+  virtual ime_ctrl_if ctrl;
+  ime_dram dram;
+  ime_scoreboard sb;
+  ime_up_master up[NUM_PORTS];
+  ime_ds_slave ds;
+  ime_apb apb;
+  ime_firmware fw;
+  ime_entropy ent;
+
+  longint max_cycles = 400000;
+  longint hang_cycles = 20000;
+  bit in_reset;
+  longint reset_release = -1;  // first edge with the reset released
+  int scrub_cycles = 500;  // a little under the 512 of the scrub, the exact edge is checked through STATUS
+
+  function new(virtual ime_ctrl_if ctrl, virtual ime_up_if up0, virtual ime_up_if up1, virtual ime_ds_if ds_if,
+               virtual ime_apb_if apb_if, virtual ime_ent_if ent_if);
+    this.ctrl = ctrl;
+    dram = new();
+    sb = new();
+    up[0] = new(up0, sb, 0);
+    up[1] = new(up1, sb, 1);
+    ds = new(ds_if, sb, dram);
+    apb = new(apb_if, sb);
+    fw = new(apb, sb);
+    ent = new(ent_if, sb);
+    ctrl.rst_n = 0;
+    foreach (up[p]) up[p].drive_initial();
+    ds.drive_initial();
+    apb.drive_initial();
+    ent.drive_initial();
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge ctrl.clk);
+      cycle++;
+      sb.set_cycle(cycle);
+      if (cycle > max_cycles) tb_fail($sformatf("watchdog, test still running after %0d cycles", max_cycles));
+      if (!ctrl.rst_n) begin
+        if (!in_reset) sb.reset_state();
+        in_reset = 1;
+      end else if (in_reset) begin
+        in_reset = 0;
+        reset_release = cycle;
+      end
+      apb.step();
+      ent.step();
+      ds.step();
+      foreach (up[p]) up[p].step();
+      check_progress();
+      check_scrub_guard();
+    end
+  endtask
+
+  // A hang shows as requests outstanding with no response for hang_cycles.
+  function void check_progress();
+    longint last;
+    int busy;
+    last = 0;
+    busy = 0;
+    foreach (up[p]) begin
+      if (up[p].last_progress > last) last = up[p].last_progress;
+      if (up[p].writes_out.size() != 0 || up[p].reads_out.size() != 0 || up[p].aw_valid || up[p].ar_valid)
+        busy = 1;
+    end
+    if (busy && !in_reset && reset_release >= 0 && last < reset_release) last = reset_release;
+    if (busy && cycle - last > hang_cycles)
+      tb_fail($sformatf("hang, no upstream response for %0d cycles with %0d/%0d requests outstanding on ports 0/1",
+                        hang_cycles, up[0].outstanding(), up[1].outstanding()));
+  endfunction
+
+  // The key store scrub takes 512 cycles after reset, and no upstream transfer may happen in them.
+  function void check_scrub_guard();
+    if (reset_release < 0) return;
+    foreach (up[p]) begin
+      if (up[p].first_hs_cycle >= 0 && up[p].first_hs_cycle <= reset_release + scrub_cycles)
+        tb_fail($sformatf("port %0d accepted a request %0d cycles after reset, during the scrub", p,
+                          up[p].first_hs_cycle - reset_release));
+    end
+  endfunction
+
+  task reset(int cycles = 16);
+    @(posedge ctrl.clk);
+    ctrl.rst_n <= 0;
+    repeat (cycles) @(posedge ctrl.clk);
+    ctrl.rst_n <= 1;
+    @(posedge ctrl.clk);
+  endtask
+
+  task wait_cycles(int cycles);
+    repeat (cycles) @(posedge ctrl.clk);
+  endtask
+
+  function bit idle();
+    return up[0].idle() && up[1].idle() && ds.idle();
+  endfunction
+
+  task wait_idle();
+    while (!idle()) @(posedge ctrl.clk);
+    repeat (4) @(posedge ctrl.clk);
+  endtask
+
+  task wait_req(ime_req req);
+    while (!req.done) @(posedge ctrl.clk);
+  endtask
+endclass

@@ -1,0 +1,129 @@
+class ime_scoreboard;
+  bit key_chunks[bit [63:0]];
+  bit [31:0] staged[KEY_DATA_WORDS];
+  bit [KEY_DATA_WORDS-1:0] staged_mask;
+
+  longint requests;
+  longint r_beats;
+  longint ds_writes;
+  longint ds_reads;
+  longint entropy_words;
+
+  // The model orders key switches against handshakes by the order of its calls, so every
+  // event must be passed on at the edge it is seen, registers first.
+  function void check(int faults, string where);
+    if (faults != 0) tb_fail($sformatf("reference model reports %0d fault(s) at %s", faults, where));
+  endfunction
+
+  function void reset_state();
+    model_reset();
+    staged_mask = '0;
+  endfunction
+
+  function void set_cycle(longint value);
+    model_set_cycle(value);
+  endfunction
+
+  // KEY MATERIAL FOR THE BEAT SCAN
+
+  function void add_chunk(bit [63:0] chunk);
+    if (chunk != 0 && chunk != '1) key_chunks[chunk] = 1;
+  endfunction
+
+  // A 64-bit window at every 32-bit step of a beat, so a key placed on a word boundary is found.
+  function void scan_beat(line_data_t value, string where);
+    bit [63:0] window;
+    for (int offset = 0; offset + 64 <= LINE_W; offset += 32) begin
+      window = value[offset+:64];
+      if (key_chunks.exists(window)) tb_fail($sformatf("key bytes %h on %s at bit %0d", window, where, offset));
+    end
+  endfunction
+
+  // REGISTERS
+
+  function void csr_write(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
+    if (addr >= REG_KEY_DATA0 && addr < REG_KEY_DATA0 + 4 * KEY_DATA_WORDS) begin
+      int word;
+      word = (addr - REG_KEY_DATA0) / 4;
+      staged[word] = data;
+      staged_mask[word] = 1;
+      if (staged_mask[word^1]) add_chunk(word % 2 ? {data, staged[word-1]} : {staged[word+1], data});
+      check(model_key_data(word, data), $sformatf("KEY_DATA%0d write", word));
+    end else if (addr == REG_KEY_CMD) begin
+      staged_mask = '0;
+      check(model_key_command(int'(data[1:0]), int'(data[KEY_CMD_MODE]), int'(data[KEY_CMD_KID+:KID_W])),
+            $sformatf("KEY_CMD write %h", data));
+    end else if (addr == REG_PORT0_ALLOW || addr == REG_PORT1_ALLOW) begin
+      model_port_allow(addr == REG_PORT1_ALLOW, int'(data[KID_W-1:0]), int'(data[ALLOW_HI+:KID_W]));
+    end
+  endfunction
+
+  function void csr_read(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
+    check(model_leak_check(data), $sformatf("read of register %h", addr));
+    if (addr == REG_KEY_STS) check(model_key_status(data), $sformatf("KEY_STS read %h", data));
+  endfunction
+
+  function void err_entry(ime_err_record entry);
+    void'(model_err_entry(longint'(entry.addr), int'(entry.kid), int'(entry.port), int'(entry.write),
+                          int'(entry.cause)));
+  endfunction
+
+  function void entropy_word(bit [ENT_W-1:0] word);
+    add_chunk(word[63:0]);
+    add_chunk(word[127:64]);
+    entropy_words++;
+    check(model_entropy_word(word), "entropy handshake");
+  endfunction
+
+  // UPSTREAM PORTS
+
+  function void request_handshake(ime_req req);
+    requests++;
+    req.model_number = model_req_begin(req.port, req.write, int'(req.id), longint'(req.addr), int'(req.len),
+                                       int'(req.size), int'(req.burst), int'(req.kid));
+  endfunction
+
+  function void w_beat(int port, line_data_t data, line_mask_t strb, bit last);
+    check(model_w_beat(port, data, longint'(strb), int'(last)), $sformatf("port %0d W beat", port));
+  endfunction
+
+  function void read_beat(ime_req req, int beat, line_data_t data, bit [AXI_RESP_W-1:0] resp, bit last);
+    r_beats++;
+    scan_beat(data, $sformatf("port %0d R", req.port));
+    check(model_r_check(req.port, int'(req.id), data, int'(resp), int'(last)),
+          $sformatf("R beat %0d of %s", beat, req.describe()));
+  endfunction
+
+  function void write_response(ime_req req, bit [AXI_RESP_W-1:0] resp);
+    check(model_b_check(req.port, int'(req.id), int'(resp)), $sformatf("B of %s", req.describe()));
+  endfunction
+
+  // CONTROLLER
+
+  function void ds_read_response(ds_id_t id, addr_t addr, line_data_t data, bit [AXI_RESP_W-1:0] resp);
+    ds_reads++;
+    check(model_ds_read(int'(id), longint'(addr), data, int'(resp)), $sformatf("controller R, ID %h addr %h", id, addr));
+  endfunction
+
+  function void ds_write(ds_id_t id, addr_t addr, line_data_t data, bit error);
+    ds_writes++;
+    scan_beat(data, "downstream W");
+    check(model_ds_write(int'(id), longint'(addr), data, error ? int'(AXI_RESP_SLVERR) : int'(AXI_RESP_OKAY)),
+          $sformatf("controller W, ID %h addr %h", id, addr));
+  endfunction
+
+  function void ds_write_response(ds_id_t id);
+    check(model_ds_b(int'(id)), $sformatf("controller B, ID %h", id));
+  endfunction
+
+  // END OF TEST
+
+  function int log_outstanding();
+    return model_err_outstanding();
+  endfunction
+
+  function void final_check();
+    check(model_final_check(), "the end of the test");
+    check(model_error_count(), "the end of the test (total)");
+  endfunction
+endclass

@@ -1,0 +1,91 @@
+// ERROR LOG ENTRY
+
+class ime_err_record;
+  bit valid;
+  addr_t addr;
+  kid_t kid;
+  bit port;
+  bit write;
+  err_cause_e cause;
+
+  function new(addr_t addr = 0, kid_t kid = 0, int port = 0, bit write = 0, err_cause_e cause = ERR_NONE);
+    this.valid = 1;
+    this.addr = addr;
+    this.kid = kid;
+    this.port = port[0];
+    this.write = write;
+    this.cause = cause;
+  endfunction
+
+  function string describe();
+    return $sformatf("{addr %h kid %0d port %0d %s cause %s}", addr, kid, port, direction_name(write),
+                     cause.name());
+  endfunction
+
+  function bit agrees_with(ime_err_record seen);
+    return seen.valid && addr == seen.addr && kid == seen.kid && port == seen.port && write == seen.write &&
+        cause == seen.cause;
+  endfunction
+endclass
+
+// UPSTREAM REQUEST
+
+class ime_req;
+  static int next_serial;
+  int serial;
+  int model_number;
+  int port;
+  bit write;
+  up_id_t id;
+  addr_t addr;
+  bit [AXI_LEN_W-1:0] len;
+  bit [AXI_SIZE_W-1:0] size;
+  bit [AXI_BURST_W-1:0] burst;
+  kid_t kid;
+  line_data_t data[$];
+  line_mask_t strb[$];
+
+  bit presented;
+  bit w_early;  // W beats may lead the AW
+  int w_sent;
+  longint hs_cycle = -1;
+  longint last_w_cycle = -1;
+  longint first_r_cycle = -1;
+  longint done_cycle = -1;
+  int r_beats;
+  line_data_t r_data[$];
+  bit [AXI_RESP_W-1:0] r_resp[$];
+  bit [AXI_RESP_W-1:0] b_resp;
+  bit done;
+  bit dropped;  // lost to a reset
+
+  function new();
+    serial = next_serial++;
+  endfunction
+
+  function int beats();
+    return int'(len) + 1;
+  endfunction
+
+  function string describe();
+    return $sformatf("%s #%0d (model %0d) port %0d id %0h addr %h len %0d kid %0d", direction_name(write),
+                     serial, model_number, port, id, addr, len, kid);
+  endfunction
+endclass
+
+// CONTROLLER STORAGE
+
+class ime_dram;
+  line_data_t mem[line_idx_t];
+
+  function line_data_t read(line_idx_t line);
+    bit [511:0] value;
+    if (mem.exists(line)) return mem[line];
+    model_initial_line({line, 6'd0}, value);
+    return value;
+  endfunction
+
+  function void write(line_idx_t line, line_data_t value);
+    mem[line] = value;
+  endfunction
+endclass
