@@ -116,7 +116,7 @@ The CAM holds one entry per line that has ops in the engine. An entry keeps the 
 
 An op that fails after admission (an uncorrectable k2 word found by the tweak pipe) keeps its tag and its place in the list. When its turn comes, the CAM completes it without a request. Its tag is freed only after that and, for a read, after its SLVERR beat has left. If the failure is found after the CAM granted the op but before the request was sent, the failure itself is the op's CAM completion. Freeing the tag any earlier would leave a stale tag in the list, which the next holder of that tag would then receive as its wake-up.
 
-A lookup against 240 entries followed by the entry update does not fit in one 2.35 ns cycle. The CAM therefore has a lookup register, a compare stage and an update stage, and each new lookup is also compared against the two ops in the update stage. Two wake slots pop list heads. The CAM result is needed only at AR issue or lane entry, several cycles later, so no latency budget moves.
+The CAM has 242 entries, one per tag and two spares that are picked a cycle ahead, so allocation never searches. A lookup against all entries followed by the entry update does not fit in one 2.35 ns cycle. The CAM therefore has a lookup register, a compare stage and an update stage, and each new lookup is also compared against the two ops in the update stage. An entry that is emptying is kept when a lookup in the compare stage matches it, because that lookup inserts into it in the next cycle. A grant leaves three cycles after the lookup. Completions and failures arrive through their own registered stage, indexed by tag. Two wake slots pick ready entries a cycle ahead, and a slot follows a chain of waiting reads at one per cycle. The CAM result is needed only at AR issue or lane entry, several cycles later, so no latency budget moves.
 
 Key updates
 -----------

@@ -18,27 +18,27 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - Requests for a key ID were to be parked behind a key command. A write to line L from before the command, still in an intake, is admitted after a parked read of L from after it. The write waits for the read, the read for the command, and the command for the write, so KEY_STS stays busy for ever.
      - high
      - Parking removed. A global epoch bit, two in-flight counters and a retiring-key shadow let old and new requests run side by side.
-     - ``key_switch.m`` (command and requests always complete). Reprogramming kid 17 under same-line traffic on both ports: test not written yet.
+     - ``key_switch.m`` (command and requests always complete), ``key_reprogram_traffic``, ``key_update_traffic``
    * - 2
      - Parked ops used the valid flag and mode seen at admission. After a zeroize a released write was stored under the all-zero key with OKAY, and after an XTS-128 to XTS-256 change a released op ran the new key with 10 rounds.
      - high
      - No parking. Valid flag, mode and epoch are latched at the handshake. Old ops keep their mode and read the old words from the shadow.
-     - ``key_switch.m`` (one key per request), key store testbench ``ks_traffic``. Zeroize and mode change of kid 17 under traffic: test not written yet.
+     - ``key_switch.m`` (one key per request), key store testbench ``ks_traffic``, ``key_zeroize_traffic``, ``key_reprogram_traffic`` (XTS-128 to XTS-256 changes)
    * - 3
      - Parking stalled other key IDs far beyond 4 cycles. Released ops took admission slots, an overflowing parked op blocked its port queue, a shared AXI ID made other key IDs wait behind a parked read, and an entropy stall held the queue.
      - high
      - The only stall is the two switch cycles. Waiting for entropy delays only the command itself.
-     - ``key_data_busy`` (other key IDs flow while RANDOM waits). Isolation measurement of target 4, with kid 17 and kid 5 on one AXI ID: test not written yet.
+     - ``key_data_busy`` (other key IDs flow while RANDOM waits), ``key_isolation`` (kid 17 and kid 5 on one AXI ID included)
    * - 4
      - Reset between an AW and its W. The controller keeps the AW, pairs it with the next W after reset, and every later line lands one off. Late R and B of old tags complete the new holders of those tags.
      - high
      - The controller and both masters are reset with the engine, as the specification states. A stray R or B is dropped and logged as STRAY.
-     - ``reset_mid_traffic``. Stray response: test not written yet.
+     - ``reset_mid_traffic``, ``stray_response``
    * - 5
      - One port fills all 128 read tags while the other is idle, then holds RREADY low. The other port gets no read tag for as long as the stall lasts.
      - medium
      - 8 read tags are reserved per port, and the weighted read quota applies at all times (row 13).
-     - Port 1 holding RREADY low while port 0 reads: test not written yet.
+     - ``rready_stall_share``
    * - 6
      - A read handshaken after a write to its line, on the other channel or port, is admitted first and returns the old data.
      - medium
@@ -68,29 +68,29 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - A four-line I/O write of kid 17 is handshaken, two lines are admitted, and the port runs out of tokens. Kid 17 is reprogrammed, and the last two lines are admitted under the new key. No single key reads the buffer back, and after a zeroize those lines fail instead.
      - high
      - Valid flag, mode and epoch are latched once per request at its handshake and carried by every line, and the lines are counted from the handshake.
-     - ``key_switch.m`` (fails with per-line latching). Top-level test of a burst straddling a key switch: test not written yet.
+     - ``key_switch.m`` (fails with per-line latching), ``key_burst_straddle``
    * - 12
      - A read on a wait list fails on a bad k2 word and frees its tag. The tag goes to a read of another line, which the first line's wake-up then releases past an older write, and the rest of the first list hangs.
      - high
      - A failed op keeps its tag and its place and is completed in the CAM, without a request, when woken. Its tag is freed after that and after its upstream response.
-     - ``line_order.m`` (fails with the old rule), CAM testbench ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``
+     - ``line_order.m`` (fails with the old rule), CAM testbench ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``, ``key_ue_one_kid``
    * - 13
      - With weights 3:1 and the coherent port idle, the I/O port takes 120 read tags and holds RREADY low. The coherent port then gets only its 8 reserved tags, about 0.08 line per cycle.
      - medium
      - The weighted read-tag quota applies at all times. The single-port throughput test sets weights 15:1, and a second test runs both ports.
-     - ``thru_read``, ``thru_read_both``. RREADY stall at 3:1: test not written yet.
+     - ``thru_read``, ``thru_read_both``, ``rready_stall_share``
    * - 14
      - Firmware loads KEY_DATA for the next key while a command drains. The end of the command clears it, and the next PROGRAM installs k1 = 0 without an error.
      - high
      - A KEY_DATA write while busy gets PSLVERR. A PROGRAM is refused with WORDS_MISSING unless every word its mode uses was written since the last clear.
-     - ``key_data_busy``, key store testbench ``ku_refuse``
+     - ``key_data_busy``, ``key_data_while_draining``, key store testbench ``ku_refuse``
    * - 15
      - The entropy source stops while a RANDOM command waits. Every later KEY_CMD is refused, so no key can be zeroized until a reset.
      - high
      - A ZEROIZE cancels a RANDOM that waits for entropy, reports CANCELLED and then runs.
-     - ``key_switch.m`` (deadlocks without the cancel), ``key_data_busy``, key store testbench ``ku_cancel``
+     - ``key_switch.m`` (deadlocks without the cancel), ``key_data_busy``, ``key_random_stalled_zeroize``, key store testbench ``ku_cancel``
    * - 16
      - A device writes 256 bytes at address 0x20 in five 64-byte beats. A limit of 256 bytes on AxLEN and AxSIZE rejects it.
      - medium
      - The limit is in beats. AxLEN + 1 may be 4, or 5 when the start address is not line aligned, and the burst must not cross 4 KB.
-     - ``io_bursts``, ``unsupported``
+     - ``io_bursts``, ``unsupported``, ``io_unaligned_256``
