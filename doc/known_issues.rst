@@ -18,7 +18,7 @@ Weaknesses found by probes
 
 - A rough timing probe (Yosys and ABC on ASAP7 RVT at the slow corner, then OpenSTA, one lane of the encrypt pipe, no placement and no buffering) put the early-tap stage at about -270 ps and the exit path at about -360 ps. Most of it is one unbuffered mode bit that drives 446 loads. The real figure needs ``make synth``.
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.
-- A full CI run takes well over the ten minutes that the requirements aim at. Most of it is the Verilator build of the top-level testbench (about 10 to 15 minutes of compile on 8 cores) and of the write-lane testbench.
+- A full CI run takes well over the ten minutes that the requirements aim at (about 24 minutes on 8 cores, and longer on 2). Most of it is the Verilator build of the top-level testbench (about 10 minutes on 8 cores) and of the write-lane testbench.
 
 Failing tests
 -------------
