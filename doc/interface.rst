@@ -240,15 +240,15 @@ The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned a
 I/O port
 ~~~~~~~~
 
-The I/O port takes INCR bursts with AxSIZE 6 and up to 256 bytes of payload at any alignment. Beat i of a burst covers line ``(addr >> 6) + i``. The burst length is limited in beats: AxLEN + 1 must be at most 4, or 5 when ``addr[5:0]`` is not zero. A burst must not cross a 4 KB boundary. FIXED and WRAP bursts, AxSIZE other than 6, longer bursts and bursts crossing 4 KB fail with cause UNSUPPORTED.
+The I/O port takes INCR bursts of any beat size (AxSIZE 0 to 6) at any start address. Beats follow the AXI4 rules: the first beat covers the start address up to the end of its beat-size container, every later beat covers the next aligned container, and a beat's bytes sit on the byte lanes of their addresses (lane = address modulo 64). The burst limit is 256 bytes of beats. With a beat size of 2^AxSIZE bytes, AxLEN + 1 must be at most 256 / 2^AxSIZE, or one more when the start address is not aligned to the beat size. A burst must not cross a 4 KB boundary. FIXED and WRAP bursts, longer bursts and bursts that cross 4 KB fail with cause UNSUPPORTED. A burst therefore touches at most five lines.
 
-Each write beat is one line operation with its byte mask:
+The engine works on lines. The beats of a burst that fall in one line form one line operation.
 
-- WSTRB all ones writes the line,
-- WSTRB all zeros leaves the line untouched and succeeds,
-- any other WSTRB needs a read-modify-write, which this release does not have, so that line fails with cause UNSUPPORTED and is not written.
+- A write line takes the union of the strobes of its beats. A strobe bit outside the byte lanes of its beat is ignored.
+- When the union is all ones the line is written. When it is empty the line is left untouched and succeeds. Any other union is a read-modify-write: the line is read, decrypted with the request's key, the strobed bytes are replaced, and the line is encrypted with the same key and written back.
+- A read line is read once and serves every beat of the burst that falls in it. Each R beat carries the whole decrypted line, so the bytes on the beat's own lanes are the bytes of its addresses. An unaligned 64-byte head beat therefore also carries the bytes below the start address.
 
-A read beat always carries the whole line, including the bytes of an unaligned head beat below the start address.
+A read-modify-write reads and writes one line. Its fetch and its write reach the controller as a read and a write with kind 2 in the ID. Nothing is written for a read-modify-write that fails before its write is issued, whatever the cause.
 
 Key ID checks
 ~~~~~~~~~~~~~
@@ -268,12 +268,14 @@ KID_RANGE           2     the key ID is outside the port's ALLOW range   no
 KEY_UE              3     a key word of the line had a double-bit error  no, unless the error was found after the read was issued
 DS_RD               4     the controller returned an error for a read    yes
 DS_WR               5     the controller returned an error for a write   yes
-RMW_FETCH           6     reserved for the read-modify-write fetch       
+RMW_FETCH           6     the fetch of a read-modify-write got an error  the fetch only
 UNSUPPORTED         7     see the port rules above                       no
 STRAY               8     a downstream R or B arrived with no request    not applicable
 =================== ===== ============================================== =====================
 
 When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0 and key ID 0. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
+
+A read-modify-write reads its key three times (k2 once for the tweak of both passes, k1 for the fetch decrypt and k1 for the write) and fails with KEY_UE when any of those words has a double-bit error. It fails with RMW_FETCH when its fetch returns an error, and with DS_WR when its write does. In the first two cases nothing is written and the line keeps its old contents. Every failure makes the burst's B SLVERR and pushes one log entry with the line's address, the key ID, port 1 and direction write.
 
 Single-bit errors in key words are corrected and counted in ECC_CE_COUNT. The key store is never written back by hardware.
 
@@ -290,6 +292,15 @@ The following rules apply where requests meet on one line:
 - A read that overlaps writes to its line (handshaken before their B, with its last R beat after their AW handshake) returns exactly one of: the line as it was before those writes, or the line as written by one of them. It never returns a mix of two.
 - A read and a write of one line admitted in the same cycle are ordered write first. Since admission is not visible at the ports, this is a case of the rule above.
 - Several reads of one line may be in flight to the controller together. A write is sent to the controller only when no older operation on its line is in flight.
+
+A read-modify-write counts as a write of its line from its AW handshake until its write's B, and as nothing more. Where it meets other requests on one line:
+
+- All writes and read-modify-writes of one line, on the same port and AXI ID or not, take effect one at a time in admission order, and each read-modify-write merges into the line as the ones admitted before it left it. Two read-modify-writes of one line that are both in flight never lose each other's bytes.
+- A read-modify-write and a write or another read-modify-write of the I/O port with the same AXI ID are admitted in handshake order, so a full-line write that follows a partial one overwrites it, and a partial one that follows a full-line write merges into it.
+- Between the coherent port and the I/O port, and between different AXI IDs, which of two requests to one line goes first is free, as for plain writes. The outcome is always one of the two orders, never a mix.
+- A read of the line returns the line as it was before a read-modify-write or as it is after it, never the fetched line or a partly merged one.
+- The merge uses the read-modify-write's own key for the decrypt and the encrypt. When the line was last written with another key, the bytes it keeps are the decryption of the stored ciphertext under its key.
+- A read-modify-write that fails leaves the line as it was, and the next operation on the line sees that.
 
 Key switch window:
 
