@@ -196,6 +196,8 @@ PORTn_WR_LINES  31:0    COUNT            write lines admitted from the port, wra
 PORTn_ERR_LINES 31:0    COUNT            error log entries of the port, lost ones included and STRAY excluded, wrapping
 =============== ======= ================ ============================================================
 
+The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, and a read-modify-write reads W-K2, R-K1D and W-K1. An op that fails before a key access does not make it, and an op of key ID 0 reads the banks like any other. The switch of a key command reads the four bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
+
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
 
 KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while KEY_STS.BUSY is set returns PSLVERR and is ignored.

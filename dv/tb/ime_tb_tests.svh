@@ -62,12 +62,19 @@ class ime_tb_tests;
       "fair_share": fair_share();
       "stray_response": stray_response();
       "key_ue_one_kid": key_ue_one_kid();
-      default: tb_fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_rmw(name, found);
+        if (!found) run_csr(name, found);
+        if (!found) tb_fail($sformatf("unknown test %s", name));
+      end
     endcase
     finish();
   endtask
 
   `include "ime_tb_tests_review.svh"
+  `include "ime_tb_tests_rmw.svh"
+  `include "ime_tb_tests_csr.svh"
 
   // COMMON STEPS
 
