@@ -196,7 +196,11 @@ PORTn_WR_LINES  31:0    COUNT            write lines admitted from the port, wra
 PORTn_ERR_LINES 31:0    COUNT            error log entries of the port, lost ones included and STRAY excluded, wrapping
 =============== ======= ================ ============================================================
 
-The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, and a read-modify-write reads W-K2, R-K1D and W-K1. An op that fails before a key access does not make it, and an op of key ID 0 reads the banks like any other. The switch of a key command reads the four bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
+The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, and a read-modify-write reads W-K2, R-K1D and W-K1. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. The switch of a key command reads the four bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
+
+Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the four bank words of its key ID, which also removes any bit error in them.
+
+A request that fails at its handshake becomes exactly one line op, whatever its length. It adds 1 to PORTn_RD_LINES or PORTn_WR_LINES and costs one token, like any other line. IRQ_STATUS.ERR_LOG is set only by an entry that enters the log. An entry lost because the log is full sets ERR_OVF alone.
 
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
 
