@@ -95,27 +95,33 @@ module ime_intake
 
   localparam int PAGE_OFS_W = 12;  // bursts stay inside one 4 KB page
   localparam int PAGE_LINE_W = PAGE_OFS_W - LINE_OFS_W;
-  localparam int ALIGNED_MAX_BEATS = 4;
+  localparam int SPAN_W = 16;  // page offset plus the largest AxLEN << AxSIZE
   localparam int AR_Q_DEPTH = 2;
   localparam int AW_Q_DEPTH = 4;
   localparam int W_Q_DEPTH = 2;
   localparam int AR_PTR_W = $clog2(AR_Q_DEPTH);
   localparam int AW_PTR_W = $clog2(AW_Q_DEPTH);
   localparam int W_PTR_W = $clog2(W_Q_DEPTH);
-  localparam logic [AXI_LEN_W-1:0] ALIGNED_MAX_LEN = AXI_LEN_W'(ALIGNED_MAX_BEATS - 1);
   localparam logic [AR_PTR_W:0] AR_Q_FULL = (AR_PTR_W + 1)'(AR_Q_DEPTH);
   localparam logic [AW_PTR_W:0] AW_Q_FULL = (AW_PTR_W + 1)'(AW_Q_DEPTH);
   localparam logic [W_PTR_W:0] W_Q_FULL = (W_PTR_W + 1)'(W_Q_DEPTH);
   localparam logic [BURST_CNT_W-1:0] MAX_LINES = BURST_CNT_W'(MAX_BURST_LINES);
+  localparam logic [AXI_LEN_W-1:0] MAX_LEN_FULL = '1;  // beat limit of a 1-byte beat, minus one
+
+  typedef logic [LINE_OFS_W-1:0] line_ofs_t;
+  typedef logic [AXI_LEN_W-1:0] beat_cnt_t;  // beats minus one
 
   typedef struct packed {
-    up_id_t               id;
-    line_idx_t            line;
-    logic [AXI_LEN_W-1:0] len;
-    kid_t                 kid;
-    cipher_e              cipher;
-    logic                 epoch;
-    err_cause_e           err;
+    up_id_t                 id;
+    line_idx_t              line;
+    line_ofs_t              ofs;     // start address within its line
+    logic [AXI_SIZE_W-1:0]  size;
+    beat_cnt_t              len;
+    logic [BURST_CNT_W-1:0] lines;
+    kid_t                   kid;
+    cipher_e                cipher;
+    logic                   epoch;
+    err_cause_e             err;
   } req_t;
 
   typedef struct packed {
@@ -129,17 +135,49 @@ module ime_intake
     line_mask_t mask;
   } w_op_t;
 
+  typedef struct packed {
+    logic                   ok;
+    logic [BURST_CNT_W-1:0] lines;
+  } span_t;
+
+  typedef struct packed {
+    beat_cnt_t beats;
+    beat_cnt_t rest;   // beats of the burst after this line
+  } line_beats_t;
+
   // REQUEST CHECKS
-  function automatic logic supported(logic [PAGE_OFS_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
-                                     logic [AXI_SIZE_W-1:0] size, logic [AXI_BURST_W-1:0] burst);
+  function automatic line_ofs_t size_mask(logic [AXI_SIZE_W-1:0] size);
+    return ~({LINE_OFS_W{1'b1}} << size);
+  endfunction
+
+  // Beats that fit from the one at ofs to the end of its line, minus one.
+  function automatic beat_cnt_t line_room(line_ofs_t ofs, logic [AXI_SIZE_W-1:0] size);
+    line_ofs_t room;
+    room = ~ofs >> size;
+    return beat_cnt_t'(room);
+  endfunction
+
+  // The last byte of a burst is the start with its beat offset bits set, plus AxLEN beats.
+  function automatic span_t burst_span(logic [PAGE_OFS_W-1:0] addr, beat_cnt_t len,
+                                       logic [AXI_SIZE_W-1:0] size, logic [AXI_BURST_W-1:0] burst);
+    span_t span;
+    line_ofs_t low;
     logic unaligned;
-    logic [PAGE_LINE_W:0] last_line;
-    unaligned = |addr[LINE_OFS_W-1:0];
-    last_line = {1'b0, addr[PAGE_OFS_W-1:LINE_OFS_W]} + (PAGE_LINE_W + 1)'(len[BURST_CNT_W-1:0]);
-    if (!IO_PORT) return (len == '0) && (size == AXI_SIZE_LINE) && !unaligned;
-    return (burst == AXI_BURST_INCR) && (size == AXI_SIZE_LINE)
-        && (len <= ALIGNED_MAX_LEN + AXI_LEN_W'(unaligned))
-        && !last_line[PAGE_LINE_W];
+    logic [AXI_LEN_W:0] max_len;
+    logic [SPAN_W-LINE_OFS_W-1:0] last_line;
+    low = size_mask(size);
+    unaligned = |(addr[LINE_OFS_W-1:0] & low);
+    max_len = {1'b0, MAX_LEN_FULL >> size} + (AXI_LEN_W + 1)'(unaligned);
+    last_line = (SPAN_W - LINE_OFS_W)'((SPAN_W'(addr | PAGE_OFS_W'(low)) + (SPAN_W'(len) << size))
+        >> LINE_OFS_W);
+    span.lines = BURST_CNT_W'(last_line[PAGE_LINE_W-1:0] - addr[PAGE_OFS_W-1:LINE_OFS_W]) + 1'b1;
+    if (!IO_PORT) begin
+      span.ok = (len == '0) && (size == AXI_SIZE_LINE) && (addr[LINE_OFS_W-1:0] == '0);
+    end else begin
+      span.ok = (burst == AXI_BURST_INCR) && (size <= AXI_SIZE_LINE) && ({1'b0, len} <= max_len)
+          && (last_line[SPAN_W-LINE_OFS_W-1:PAGE_LINE_W] == '0);
+    end
+    return span;
   endfunction
 
   function automatic err_cause_e request_error(logic ok, kid_t kid, logic kid_valid, kid_t lo,
@@ -155,8 +193,22 @@ module ime_intake
     return xts256 ? CIPH_XTS256 : CIPH_XTS128;
   endfunction
 
+  // Takes the beats of one line from what is left of a burst, at most room + 1.
+  function automatic line_beats_t take_beats(beat_cnt_t left, beat_cnt_t room);
+    line_beats_t split;
+    if (left <= room) begin
+      split.beats = left;
+      split.rest  = '0;
+    end else begin
+      split.beats = room;
+      split.rest  = left - room;
+    end
+    return split;
+  endfunction
+
   // AR HANDSHAKE
   logic ar_hs;
+  span_t ar_span;
   err_cause_e ar_err;
   req_t ar_req;
   logic ar_space_r;
@@ -175,12 +227,13 @@ module ime_intake
   logic cur_valid_nxt;
   req_t cur_r;
   req_t cur_nxt;
-  logic [BURST_CNT_W-1:0] cur_left_r;
-  logic [BURST_CNT_W-1:0] cur_left_nxt;
+  line_beats_t cur_beats_r;
+  line_beats_t cur_beats_nxt;
   logic cur_last;
 
   // AW HANDSHAKE
   logic aw_hs;
+  span_t aw_span;
   err_cause_e aw_err;
   aw_req_t aw_req;
   logic aw_space_r;
@@ -195,9 +248,20 @@ module ime_intake
   logic [AW_PTR_W:0] awq_count_nxt;
   aw_req_t w_head;
   logic w_hs;
+  logic w_ok;
   logic w_final;
-  logic [AXI_LEN_W-1:0] wbeat_r;
+  beat_cnt_t wbeat_r;
   logic w_ready_r;
+  line_ofs_t beat_ofs_r;  // next beat's address within its line, after the first beat
+  line_ofs_t beat_ofs;
+  line_ofs_t beat_end;
+  logic line_end;
+  line_mask_t beat_lanes;
+  logic [BURST_CNT_W-1:0] wline_r;
+  line_mask_t join_mask_r;
+  line_data_t join_data_r;
+  line_mask_t join_mask;
+  line_data_t join_data;
   w_op_t w_op;
 
   // WRITE LINE QUEUE
@@ -212,45 +276,44 @@ module ime_intake
   assign o_ar_kid = i_aruser[KID_W-1:0];
   assign o_arready = ar_space_r && i_scrub_done && !i_hs_block;
   assign ar_hs = i_arvalid && o_arready;
-  assign ar_err = request_error(
-      supported(
-          i_araddr[PAGE_OFS_W-1:0], i_arlen, i_arsize, i_arburst
-      ),
-      o_ar_kid,
-      i_ar_kid_valid,
-      i_kid_lo,
-      i_kid_hi
-  );
+  assign ar_span = burst_span(i_araddr[PAGE_OFS_W-1:0], i_arlen, i_arsize, i_arburst);
+  assign ar_err = request_error(ar_span.ok, o_ar_kid, i_ar_kid_valid, i_kid_lo, i_kid_hi);
   assign ar_req = '{
           id: i_arid,
           line: i_araddr[ADDR_W-1:LINE_OFS_W],
+          ofs: i_araddr[LINE_OFS_W-1:0],
+          size: i_arsize,
           len: i_arlen,
+          lines: (ar_err == ERR_NONE) ? ar_span.lines : BURST_CNT_W'(1),
           kid: o_ar_kid,
           cipher: cipher_of(o_ar_kid, i_ar_kid_xts256),
           epoch: i_epoch,
           err: ar_err
       };
-  assign o_rd_open = (ar_hs && (ar_err == ERR_NONE)) ? BURST_CNT_W'(i_arlen) + 1'b1 : '0;
+  assign o_rd_open = (ar_hs && (ar_err == ERR_NONE)) ? ar_span.lines : '0;
 
   // LINE SPLIT
-  assign cur_last = (cur_left_r == '0);
+  assign cur_last = (cur_beats_r.rest == '0);
   assign cur_take = !cur_valid_r || (i_rd_grant && cur_last);
   assign load_queued = cur_take && (arq_count_r != '0);
   assign load_direct = cur_take && (arq_count_r == '0) && ar_hs;
   assign arq_push = ar_hs && !load_direct;
   assign arq_count_nxt = arq_count_r + (AR_PTR_W + 1)'(arq_push) - (AR_PTR_W + 1)'(load_queued);
 
+  // A failed request sends all its beats on one line op. Its error selects the split last,
+  // because it comes through the burst checks from the AR handshake.
   always_comb begin
     cur_valid_nxt = cur_valid_r;
     cur_nxt = cur_r;
-    cur_left_nxt = cur_left_r;
+    cur_beats_nxt = cur_beats_r;
     if (cur_take) begin
       cur_valid_nxt = load_queued || load_direct;
       cur_nxt = load_queued ? arq_r[arq_rd_r] : ar_req;
-      cur_left_nxt = (cur_nxt.err == ERR_NONE) ? cur_nxt.len[BURST_CNT_W-1:0] : '0;
+      cur_beats_nxt = take_beats(cur_nxt.len, line_room(cur_nxt.ofs, cur_nxt.size));
+      if (cur_nxt.err != ERR_NONE) cur_beats_nxt = '{beats: cur_nxt.len, rest: '0};
     end else if (i_rd_grant) begin
-      cur_nxt.line = cur_r.line + 1'b1;
-      cur_left_nxt = cur_left_r - 1'b1;
+      cur_nxt.line  = cur_r.line + 1'b1;
+      cur_beats_nxt = take_beats(cur_beats_r.rest - 1'b1, line_room('0, cur_r.size));
     end
   end
 
@@ -267,20 +330,16 @@ module ime_intake
   assign o_aw_kid = i_awuser[KID_W-1:0];
   assign o_awready = aw_space_r && slot_avail && i_scrub_done && !i_hs_block;
   assign aw_hs = i_awvalid && o_awready;
-  assign aw_err = request_error(
-      supported(
-          i_awaddr[PAGE_OFS_W-1:0], i_awlen, i_awsize, i_awburst
-      ),
-      o_aw_kid,
-      i_aw_kid_valid,
-      i_kid_lo,
-      i_kid_hi
-  );
+  assign aw_span = burst_span(i_awaddr[PAGE_OFS_W-1:0], i_awlen, i_awsize, i_awburst);
+  assign aw_err = request_error(aw_span.ok, o_aw_kid, i_aw_kid_valid, i_kid_lo, i_kid_hi);
   assign aw_req = '{
           req: '{
               id: i_awid,
               line: i_awaddr[ADDR_W-1:LINE_OFS_W],
+              ofs: i_awaddr[LINE_OFS_W-1:0],
+              size: i_awsize,
               len: i_awlen,
+              lines: (aw_err == ERR_NONE) ? aw_span.lines : BURST_CNT_W'(1),
               kid: o_aw_kid,
               cipher: cipher_of(o_aw_kid, i_aw_kid_xts256),
               epoch: i_epoch,
@@ -288,38 +347,59 @@ module ime_intake
           },
           bslot: slot
       };
-  assign o_wr_open = (aw_hs && (aw_err == ERR_NONE)) ? BURST_CNT_W'(i_awlen) + 1'b1 : '0;
+  assign o_wr_open = (aw_hs && (aw_err == ERR_NONE)) ? aw_span.lines : '0;
+
+  // BEAT LANES
+  assign w_head = awq_r[awq_rd_r];
+  assign w_ok = (w_head.req.err == ERR_NONE);
+  assign w_final = (wbeat_r == w_head.req.len);
+  assign beat_ofs = (wbeat_r == '0) ? w_head.req.ofs : beat_ofs_r;
+  assign beat_end = beat_ofs | size_mask(w_head.req.size);
+  assign line_end = (beat_end == '1);
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      beat_lanes[b] = (line_ofs_t'(b) >= beat_ofs) && (line_ofs_t'(b) <= beat_end);
+    end
+  end
 
   // W JOIN
-  assign w_head = awq_r[awq_rd_r];
   assign o_wready = w_ready_r && i_scrub_done;
   assign w_hs = i_wvalid && o_wready;
-  assign w_final = (wbeat_r == w_head.req.len);
+  assign join_mask = join_mask_r | (i_wstrb & beat_lanes);
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      join_data[8*b+:8] = beat_lanes[b] ? i_wdata[8*b+:8] : join_data_r[8*b+:8];
+    end
+  end
 
   // A request that failed at its handshake sends one line op with its last W beat, so its B
   // can never leave before the data phase has ended.
-  assign wq_push = w_hs && ((w_head.req.err == ERR_NONE) || w_final);
+  assign wq_push = w_hs && (w_final || (w_ok && line_end));
   assign awq_count_nxt = awq_count_r + (AW_PTR_W + 1)'(aw_hs) - (AW_PTR_W + 1)'(w_hs && w_final);
   assign wq_count_nxt = wq_count_r + (W_PTR_W + 1)'(wq_push) - (W_PTR_W + 1)'(i_wr_grant);
 
   always_comb begin
-    w_op.op.line = w_head.req.line;
+    w_op.op.line = w_head.req.line + line_idx_t'(wline_r);
     w_op.op.kid = w_head.req.kid;
     w_op.op.cipher = w_head.req.cipher;
     w_op.op.epoch = w_head.req.epoch;
     w_op.op.err = w_head.req.err;
-    w_op.op.counted = 1'b0;
+    w_op.op.counted = w_ok;
     w_op.op.rmw = 1'b0;
     w_op.op.noop = 1'b0;
     w_op.op.bslot = w_head.bslot;
-    w_op.data = i_wdata;
-    w_op.mask = i_wstrb;
-    if (w_head.req.err == ERR_NONE) begin
-      w_op.op.line = w_head.req.line + line_idx_t'(wbeat_r);
-      w_op.op.counted = 1'b1;
-      // A partial strobe fails as unsupported until the RMW engine is built in.
-      if (IO_PORT && (i_wstrb == '0)) w_op.op.noop = 1'b1;
-      else if (i_wstrb != '1) w_op.op.err = ERR_UNSUPPORTED;
+    w_op.data = join_data;
+    w_op.mask = join_mask;
+    if (w_ok) begin
+      if (!IO_PORT) begin
+        if (join_mask != '1) w_op.op.err = ERR_UNSUPPORTED;
+      end else if (join_mask == '0) begin
+        w_op.op.noop = 1'b1;
+      end else if (join_mask != '1) begin
+        w_op.op.rmw = 1'b1;
+      end
     end
   end
 
@@ -336,7 +416,7 @@ module ime_intake
       .i_grant_tag(i_rd_tag),
       .i_grant_id(cur_r.id),
       .i_grant_last(cur_last),
-      .i_grant_beats((cur_r.err == ERR_NONE) ? '0 : cur_r.len),
+      .i_grant_beats(cur_beats_r.beats),
       .i_done_valid(i_rd_done_valid),
       .i_done_tag(i_rd_done_tag),
       .i_done_err(i_rd_done_err),
@@ -364,7 +444,7 @@ module ime_intake
       .o_slot(slot),
       .i_take(aw_hs),
       .i_take_id(i_awid),
-      .i_take_lines((aw_err == ERR_NONE) ? BURST_CNT_W'(i_awlen) + 1'b1 : BURST_CNT_W'(1)),
+      .i_take_lines(aw_req.req.lines),
       .i_take_err(aw_err != ERR_NONE),
       .i_wr_done_valid(i_wr_done_valid),
       .i_wr_done_port(i_wr_done_port),
@@ -389,6 +469,8 @@ module ime_intake
       awq_wr_r <= '0;
       awq_count_r <= '0;
       wbeat_r <= '0;
+      wline_r <= '0;
+      join_mask_r <= '0;
       w_ready_r <= 1'b0;
       wq_rd_r <= '0;
       wq_wr_r <= '0;
@@ -405,6 +487,9 @@ module ime_intake
       if (w_hs && w_final) awq_rd_r <= awq_rd_r + 1'b1;
       awq_count_r <= awq_count_nxt;
       if (w_hs) wbeat_r <= w_final ? '0 : wbeat_r + 1'b1;
+      if (wq_push) wline_r <= w_final ? '0 : wline_r + 1'b1;
+      if (wq_push) join_mask_r <= '0;
+      else if (w_hs && w_ok) join_mask_r <= join_mask;
 
       w_ready_r <= (awq_count_nxt != '0) && (wq_count_nxt != W_Q_FULL);
       if (wq_push) wq_wr_r <= wq_wr_r + 1'b1;
@@ -417,8 +502,12 @@ module ime_intake
   always_ff @(posedge i_clk) begin
     if (arq_push) arq_r[arq_wr_r] <= ar_req;
     cur_r <= cur_nxt;
-    cur_left_r <= cur_left_nxt;
+    cur_beats_r <= cur_beats_nxt;
     if (aw_hs) awq_r[awq_wr_r] <= aw_req;
+    if (w_hs) begin
+      beat_ofs_r  <= beat_end + 1'b1;
+      join_data_r <= join_data;
+    end
     if (wq_push) wq_r[wq_wr_r] <= w_op;
   end
 
@@ -502,6 +591,22 @@ module ime_intake
 
   a_w_needs_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> (awq_count_r != '0));
+
+  // The line split and the W join must agree with the line count taken at the handshake.
+  logic [BURST_CNT_W-1:0] rd_lines_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rd_lines_r <= '0;
+    else if (i_rd_grant) rd_lines_r <= cur_last ? '0 : rd_lines_r + 1'b1;
+  end
+
+  a_rd_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rd_grant && cur_last && (cur_r.err == ERR_NONE)) |-> (rd_lines_r + 1'b1 == cur_r.lines));
+
+  a_wr_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wq_push && w_final && w_ok) |-> (wline_r + 1'b1 == w_head.req.lines));
 
   a_open_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,7 +10,7 @@ module ime_intake_rresp
     input rd_tag_t i_grant_tag,
     input up_id_t i_grant_id,
     input logic i_grant_last,  // last line of the burst
-    input logic [AXI_LEN_W-1:0] i_grant_beats,  // R beats minus one, above zero only for a failed request
+    input logic [AXI_LEN_W-1:0] i_grant_beats,  // R beats of the line minus one
 
     // COMPLETIONS (0 read lanes, 1 tracker)
     input logic       [1:0] i_done_valid,
@@ -110,7 +110,8 @@ module ime_intake_rresp
   end
 
   // A lane result whose tag is next for its ID goes straight into the empty R output, because
-  // the read data buffer round trip would miss the idle read latency budget.
+  // the read data buffer round trip would miss the idle read latency budget. A line with several
+  // narrow beats always takes the buffer, which holds the line until its last beat has left.
   assign bypass = done_mine[0] && head[lane_tag] && (beats_r[lane_tag] == '0) && !ready_valid
       && (out_count_r == '0) && !fetch_valid_r;
 
@@ -272,10 +273,6 @@ module ime_intake_rresp
 
   a_tracker_done_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_mine[1] |-> i_done_err[1]);
-
-  a_failed_no_lane_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_mine[0] |-> beats_r[lane_tag] == '0);
 `endif
 
 endmodule

@@ -46,6 +46,13 @@ module tb_intake;
   } w_beat_t;
 
   typedef struct {
+    line_idx_t  line;
+    int         beats;
+    line_mask_t mask;   // union of the in-lane strobes
+    line_data_t data;
+  } line_exp_t;
+
+  typedef struct {
     int         due;
     rd_tag_t    tag;
     logic       err;
@@ -74,6 +81,9 @@ module tb_intake;
   int switch_permille;
   bit idle;
   bit throughput;
+  bit narrow;
+  int limit_pct;
+  int coverage_goal;
   logic [PORTS-1:0] port_mask;
   kid_t [PORTS-1:0] kid_lo;
   kid_t [PORTS-1:0] kid_hi;
@@ -245,22 +255,87 @@ module tb_intake;
     return key_xts256(kid) ? CIPH_XTS256 : CIPH_XTS128;
   endfunction
 
-  function automatic err_cause_e exp_error(int p, req_t r);
-    int beats;
-    int first;
-    bit ok;
-    beats = int'(r.len) + 1;
-    first = int'(r.addr[11:6]);
-    if (p == PORT_COH) begin
-      ok = (beats == 1) && (r.size == 3'd6) && (r.addr[5:0] == 6'd0);
+  // AXI4 BURST RULES
+  function automatic longint beat_bytes(req_t r);
+    return longint'(1) << r.size;
+  endfunction
+
+  function automatic longint aligned_start(req_t r);
+    return (longint'(r.addr) / beat_bytes(r)) * beat_bytes(r);
+  endfunction
+
+  function automatic int beat_limit(req_t r);
+    return 256 / int'(beat_bytes(r)) + ((aligned_start(r) != longint'(r.addr)) ? 1 : 0);
+  endfunction
+
+  function automatic bit crosses_page(req_t r);
+    longint last;
+    last = aligned_start(r) + (longint'(r.len) + 1) * beat_bytes(r) - 1;
+    return (last / 4096) != (longint'(r.addr) / 4096);
+  endfunction
+
+  // Address of beat n, counting from 0
+  function automatic longint beat_addr(req_t r, int n);
+    if (n == 0) return longint'(r.addr);
+    return aligned_start(r) + longint'(n) * beat_bytes(r);
+  endfunction
+
+  function automatic line_mask_t beat_lanes(req_t r, int n);
+    longint addr;
+    longint lower;
+    longint upper;
+    line_mask_t lanes;
+    addr  = beat_addr(r, n);
+    lower = addr - (addr / LINE_BYTES) * LINE_BYTES;
+    if (n == 0) begin
+      upper = aligned_start(r) + beat_bytes(r) - 1 - (longint'(r.addr) / LINE_BYTES) * LINE_BYTES;
     end else begin
-      ok = (r.burst == 2'd1) && (r.size == 3'd6) && (beats <= ((r.addr[5:0] != 6'd0) ? 5 : 4))
-          && (first + beats <= 64);
+      upper = lower + beat_bytes(r) - 1;
+    end
+    lanes = '0;
+    for (longint b = lower; b <= upper; b++) lanes[b] = 1'b1;
+    return lanes;
+  endfunction
+
+  function automatic err_cause_e exp_error(int p, req_t r);
+    bit ok;
+    if (p == PORT_COH) begin
+      ok = (r.len == '0) && (r.size == 3'd6) && (r.addr[5:0] == 6'd0);
+    end else begin
+      ok = (r.burst == 2'd1) && (r.size <= 3'd6) && (int'(r.len) + 1 <= beat_limit(r)) &&
+          !crosses_page(r);
     end
     if (!ok) return ERR_UNSUPPORTED;
     if ((r.kid < kid_lo[p]) || (r.kid > kid_hi[p])) return ERR_KID_RANGE;
     if (!key_valid(r.kid)) return ERR_KID_INVALID;
     return ERR_NONE;
+  endfunction
+
+  // Lines of a legal burst in address order, with the W beats joined when they are given.
+  function automatic void burst_lines(req_t r, ref w_beat_t beats[$], ref line_exp_t lines[$]);
+    line_exp_t  cur;
+    line_idx_t  line;
+    line_mask_t lanes;
+    lines.delete();
+    for (int n = 0; n <= int'(r.len); n++) begin
+      line  = line_idx_t'(beat_addr(r, n) / LINE_BYTES);
+      lanes = beat_lanes(r, n);
+      if ((n != 0) && (line != cur.line)) lines.push_back(cur);
+      if ((n == 0) || (line != cur.line)) begin
+        cur.line  = line;
+        cur.beats = 0;
+        cur.mask  = '0;
+        cur.data  = '0;
+      end
+      cur.beats++;
+      if (beats.size() > n) begin
+        cur.mask = cur.mask | (beats[n].strb & lanes);
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (lanes[b]) cur.data[8*b+:8] = beats[n].data[8*b+:8];
+        end
+      end
+    end
+    lines.push_back(cur);
   endfunction
 
   function automatic line_data_t pattern(line_idx_t line, kid_t kid);
@@ -319,6 +394,16 @@ module tb_intake;
   int aw_count;
   int b_count;
   int r_count;
+  bit r_open[PORTS];
+  up_id_t r_open_id[PORTS];
+
+  // NARROW COVERAGE (I/O port, kept across a reset)
+  int cov_ok[2][7][2];  // direction, AxSIZE, unaligned start
+  int cov_max[7];  // largest legal burst
+  int cov_over[7];  // one beat too many
+  int cov_cross[7];  // legal length across 4 KB
+  int cov_union[2][3];  // beat size below 64 or 64, union full, empty or partial
+  int cov_interleave;
 
   // Drops every request in flight, as a reset of the engine and its masters does.
   task automatic clear_bench();
@@ -369,6 +454,7 @@ module tb_intake;
       ar_to_gen[p] = port_mask[p] ? n_reqs : 0;
       aw_to_gen[p] = port_mask[p] ? n_reqs : 0;
       r_exp_count[p] = 0;
+      r_open[p] = 1'b0;
       lane_seen[p] = 0;
       grants_rd[p] = 0;
       grants_wr[p] = 0;
@@ -430,15 +516,74 @@ module tb_intake;
     return kid;
   endfunction
 
+  // Places a burst of the given beats in its page, ending exactly at the page end now and then,
+  // or crossing into the next page when asked.
+  function automatic void place_in_page(ref req_t r, input int beats, input bit cross_page);
+    int size_bytes;
+    int skew;
+    int span;
+    int base;
+    size_bytes = 1 << r.size;
+    skew = int'(r.addr[11:0]) % size_bytes;
+    span = beats * size_bytes;
+    if (cross_page) begin
+      base = 4096 - span + size_bytes * int'($urandom_range((span / size_bytes) - 1, 1));
+    end else if ($urandom_range(4, 0) == 0) begin
+      base = 4096 - span;
+    end else begin
+      base = size_bytes * int'($urandom_range((4096 - span) / size_bytes, 0));
+    end
+    r.addr[11:0] = 12'(base + skew);
+  endfunction
+
+  function automatic req_t gen_narrow(int p, bit bad);
+    req_t r;
+    int   beats;
+    int   limit;
+    int   bad_kind;
+    bit   cross_page;
+    r.size  = 3'($urandom_range(6, 0));
+    r.burst = 2'd1;
+    r.addr  = addr_t'({$urandom(), $urandom()});
+    if ($urandom_range(1, 0) == 0) r.addr[5:0] = 6'(r.addr[5:0] & (6'h3F << r.size));
+    limit = beat_limit(r);
+    if ($urandom_range(99, 0) < limit_pct) beats = limit;
+    else if ($urandom_range(1, 0) == 0) beats = int'($urandom_range((limit < 4) ? limit : 4, 1));
+    else beats = int'($urandom_range(limit, 1));
+    cross_page = 1'b0;
+    if (bad) begin
+      bad_kind = int'($urandom_range(4, 0));
+      case (bad_kind)
+        0: if (limit < 256) beats = limit + 1;
+        1: r.burst = ($urandom_range(1, 0) == 0) ? 2'd0 : 2'd2;
+        2: r.size = 3'd7;
+        default: begin
+          if (beats < 2) beats = 2;
+          cross_page = 1'b1;
+        end
+      endcase
+    end
+    r.len = AXI_LEN_W'(beats - 1);
+    if (r.size != 3'd7) place_in_page(r, beats, cross_page);
+    return r;
+  endfunction
+
   function automatic req_t gen_req(int p);
     req_t r;
     bit   bad;
     int   beats;
     int   offset;
     int   bad_kind;
-    bad = ($urandom_range(99, 0) < bad_pct);
-    r.id = up_id_t'($urandom_range(num_ids - 1, 0));
+    bad   = ($urandom_range(99, 0) < bad_pct);
+    r.id  = up_id_t'($urandom_range(num_ids - 1, 0));
     r.kid = pick_kid(p, bad);
+    if (narrow && (p == PORT_IO)) begin
+      req_t n;
+      n = gen_narrow(p, bad && ($urandom_range(1, 0) == 0));
+      n.id = r.id;
+      n.kid = r.kid;
+      return n;
+    end
     r.size = 3'd6;
     r.burst = 2'd1;
     r.addr = addr_t'({$urandom(), $urandom()});
@@ -454,7 +599,7 @@ module tb_intake;
     if (bad && ($urandom_range(2, 0) == 0)) begin
       bad_kind = int'($urandom_range(4, 0));
       case (bad_kind)
-        0: r.size = 3'd5;
+        0: r.size = 3'($urandom_range(5, 0));
         1: r.len = AXI_LEN_W'($urandom_range(15, 1));
         2: begin
           r.burst = ($urandom_range(1, 0) == 0) ? 2'd0 : 2'd2;
@@ -467,16 +612,30 @@ module tb_intake;
     return r;
   endfunction
 
+  // Narrow strobes are drawn per burst, because a line of many narrow beats is joined to a
+  // full union only when every beat strobes all of its lanes.
   task automatic gen_write(int p);
     req_t r;
     w_beat_t b;
     int kind;
+    int style;
     r = gen_req(p);
+    style = int'($urandom_range(99, 0));
     for (int i = 0; i <= int'(r.len); i++) begin
       for (int w = 0; w < LINE_W / 32; w++) b.data[32*w+:32] = $urandom();
       b.strb = '1;
       kind   = int'($urandom_range(99, 0));
-      if (p == PORT_IO) begin
+      if (narrow && (p == PORT_IO)) begin
+        if ((style < 40) || ((style >= 70) && (kind < 40))) begin
+          if (kind < 50 && (r.size <= 3'd6)) b.strb = beat_lanes(r, i);
+        end else if ((style < 55) || ((style >= 70) && (kind < 55))) begin
+          b.strb = '0;
+          if ((kind < 50) && (r.size <= 3'd6))
+            b.strb = {$urandom(), $urandom()} & ~beat_lanes(r, i);
+        end else begin
+          b.strb = {$urandom(), $urandom()};
+        end
+      end else if (p == PORT_IO) begin
         if (kind < 8) b.strb = {$urandom(), $urandom()};
         else if (kind < 16) b.strb = '0;
       end else if (kind < 3) begin
@@ -492,22 +651,37 @@ module tb_intake;
   endtask
 
   // EXPECTATIONS AT HANDSHAKES
+  task automatic cover_request(int p, bit write, req_t r, err_cause_e err);
+    bit unaligned;
+    if ((p != PORT_IO) || !narrow) return;
+    unaligned = (aligned_start(r) != longint'(r.addr));
+    if (err == ERR_NONE) begin
+      cov_ok[write][r.size][unaligned]++;
+      if (int'(r.len) + 1 == beat_limit(r)) cov_max[r.size]++;
+    end else if ((r.burst == 2'd1) && (r.size <= 3'd6)) begin
+      if (!crosses_page(r) && (int'(r.len) == beat_limit(r))) cov_over[r.size]++;
+      if (crosses_page(r) && (int'(r.len) < beat_limit(r))) cov_cross[r.size]++;
+    end
+  endtask
+
   task automatic expect_read(int p, req_t r);
     err_cause_e err;
     rd_line_t op;
     r_exp_t beat;
-    line_idx_t line;
+    line_exp_t lines[$];
+    w_beat_t no_beats[$];
     err = exp_error(p, r);
-    if (int'(rd_open[p]) != ((err == ERR_NONE) ? int'(r.len) + 1 : 0)) begin
+    cover_request(p, 1'b0, r, err);
+    if (err == ERR_NONE) burst_lines(r, no_beats, lines);
+    if (int'(rd_open[p]) != ((err == ERR_NONE) ? lines.size() : 0)) begin
       fail($sformatf("port %0d AR open count %0d", p, rd_open[p]));
     end
     op.kid = r.kid;
     op.cipher = exp_cipher(r.kid);
     op.epoch = epoch;
     op.err = err;
-    line = r.addr[ADDR_W-1:LINE_OFS_W];
     if (err != ERR_NONE) begin
-      op.line = line;
+      op.line = r.addr[ADDR_W-1:LINE_OFS_W];
       rd_op_exp[p].push_back(op);
       for (int i = 0; i <= int'(r.len); i++) begin
         beat.resp = AXI_RESP_SLVERR;
@@ -517,19 +691,21 @@ module tb_intake;
         r_exp_count[p]++;
       end
     end else begin
-      for (int i = 0; i <= int'(r.len); i++) begin
-        op.line = line + line_idx_t'(i);
+      foreach (lines[l]) begin
+        op.line = lines[l].line;
         rd_op_exp[p].push_back(op);
-        beat.last = (i == int'(r.len));
-        if (rd_fault(op.line, r.kid)) begin
-          beat.resp = AXI_RESP_SLVERR;
-          beat.data = '0;
-        end else begin
-          beat.resp = AXI_RESP_OKAY;
-          beat.data = pattern(op.line, r.kid);
+        for (int i = 0; i < lines[l].beats; i++) begin
+          beat.last = (l == lines.size() - 1) && (i == lines[l].beats - 1);
+          if (rd_fault(op.line, r.kid)) begin
+            beat.resp = AXI_RESP_SLVERR;
+            beat.data = '0;
+          end else begin
+            beat.resp = AXI_RESP_OKAY;
+            beat.data = pattern(op.line, r.kid);
+          end
+          r_exp[p][r.id].push_back(beat);
+          r_exp_count[p]++;
         end
-        r_exp[p][r.id].push_back(beat);
-        r_exp_count[p]++;
       end
     end
   endtask
@@ -538,16 +714,18 @@ module tb_intake;
     err_cause_e err;
     w_exp_t e;
     burst_t b;
-    line_idx_t line;
     bit full;
     bit empty;
+    int union_kind;
     w_beat_t beats[$];
+    line_exp_t lines[$];
     for (int i = 0; i <= int'(r.len); i++) beats.push_back(aw_beats[p].pop_front());
     err = exp_error(p, r);
-    if (int'(wr_open[p]) != ((err == ERR_NONE) ? int'(r.len) + 1 : 0)) begin
+    cover_request(p, 1'b1, r, err);
+    if (err == ERR_NONE) burst_lines(r, beats, lines);
+    if (int'(wr_open[p]) != ((err == ERR_NONE) ? lines.size() : 0)) begin
       fail($sformatf("port %0d AW open count %0d", p, wr_open[p]));
     end
-    line = r.addr[ADDR_W-1:LINE_OFS_W];
     b.completed = 0;
     b.bslot = -1;
     b.resp_err = (err != ERR_NONE);
@@ -558,24 +736,29 @@ module tb_intake;
     e.burst = bursts[p].size();
     if (err != ERR_NONE) begin
       b.lines = 1;
-      e.op.line = line;
+      e.op.line = r.addr[ADDR_W-1:LINE_OFS_W];
       e.op.err = err;
       e.check_payload = 1'b0;
       w_op_exp[p].push_back(e);
     end else begin
-      b.lines = int'(r.len) + 1;
-      for (int i = 0; i <= int'(r.len); i++) begin
-        full = (beats[i].strb == '1);
-        empty = (beats[i].strb == '0);
-        e.op.line = line + line_idx_t'(i);
+      b.lines = lines.size();
+      foreach (lines[l]) begin
+        full = (lines[l].mask == '1);
+        empty = (lines[l].mask == '0);
+        e.op.line = lines[l].line;
         e.op.counted = 1'b1;
         e.op.noop = (p == PORT_IO) && empty;
-        e.op.err = (full || e.op.noop) ? ERR_NONE : ERR_UNSUPPORTED;
-        e.data = beats[i].data;
-        e.mask = beats[i].strb;
+        e.op.rmw = (p == PORT_IO) && !full && !empty;
+        e.op.err = ((p == PORT_COH) && !full) ? ERR_UNSUPPORTED : ERR_NONE;
+        e.data = lines[l].data;
+        e.mask = lines[l].mask;
         e.check_payload = (e.op.err == ERR_NONE);
         if (e.op.err != ERR_NONE) b.resp_err = 1'b1;
-        if (full && wr_fault(e.op.line, r.kid)) b.resp_err = 1'b1;
+        if ((e.op.err == ERR_NONE) && !e.op.noop && wr_fault(e.op.line, r.kid)) b.resp_err = 1'b1;
+        if (narrow && (p == PORT_IO)) begin
+          union_kind = full ? 0 : (empty ? 1 : 2);
+          cov_union[r.size==3'd6][union_kind]++;
+        end
         w_op_exp[p].push_back(e);
       end
     end
@@ -596,12 +779,12 @@ module tb_intake;
            rd_line[p].kid,
            rd_line[p].cipher,
            rd_line[p].epoch,
-           rd_line[p].err,
+           int'(rd_line[p].err),
            e.line,
            e.kid,
            e.cipher,
            e.epoch,
-           e.err
+           int'(e.err)
            ));
     end
     if (tag_free.size() == 0 || int'(rd_tag) != tag_free[0]) fail("tag pool mismatch");
@@ -621,24 +804,33 @@ module tb_intake;
         || (got.rmw !== e.op.rmw) || (got.noop !== e.op.noop)) begin
       fail($sformatf(
            {
-             "port %0d write op line %h kid %0d err %0d counted %0b noop %0b,",
-             " expected %h %0d %0d %0b %0b"
+             "port %0d write op line %h kid %0d err %0d counted %0b rmw %0b noop %0b,",
+             " expected %h %0d %0d %0b %0b %0b"
            },
            p,
            got.line,
            got.kid,
-           got.err,
+           int'(got.err),
            got.counted,
+           got.rmw,
            got.noop,
            e.op.line,
            e.op.kid,
-           e.op.err,
+           int'(e.op.err),
            e.op.counted,
+           e.op.rmw,
            e.op.noop
            ));
     end
-    if (e.check_payload && ((wr_data[p] !== e.data) || (wr_mask[p] !== e.mask))) begin
-      fail($sformatf("port %0d write data or mask differs on line %h", p, got.line));
+    // Bytes outside the mask are never written, so only the strobed bytes are compared.
+    if (e.check_payload) begin
+      if (wr_mask[p] !== e.mask)
+        fail($sformatf("port %0d write mask differs on line %h", p, got.line));
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (e.mask[b] && (wr_data[p][8*b+:8] !== e.data[8*b+:8])) begin
+          fail($sformatf("port %0d write data byte %0d differs on line %h", p, b, got.line));
+        end
+      end
     end
     if (bursts[p][e.burst].bslot < 0) begin
       if (slot_burst[p][got.bslot] >= 0)
@@ -668,8 +860,44 @@ module tb_intake;
            (rdata[p] !== e.data) ? ", data differs" : ""
            ));
     end
+    if (r_open[p] && (rid[p] != r_open_id[p])) cov_interleave++;
+    r_open[p] = !rlast[p];
+    r_open_id[p] = rid[p];
     r_beats[p]++;
     r_count++;
+  endtask
+
+  task automatic check_coverage();
+    string missing;
+    missing = "";
+    if (coverage_goal == 0) return;
+    for (int z = 0; z <= 6; z++) begin
+      if (cov_max[z] == 0) missing = {missing, $sformatf(" max size %0d,", z)};
+      if (coverage_goal == 1) begin
+        for (int w = 0; w < 2; w++) begin
+          for (int u = 0; u < ((z == 0) ? 1 : 2); u++) begin
+            if (cov_ok[w][z][u] == 0) begin
+              missing = {missing, $sformatf(" direction %0d size %0d unaligned %0d,", w, z, u)};
+            end
+          end
+        end
+      end else begin
+        if ((z != 0) && (cov_over[z] == 0)) missing = {missing, $sformatf(" over size %0d,", z)};
+        if (cov_cross[z] == 0) missing = {missing, $sformatf(" cross size %0d,", z)};
+      end
+    end
+    if (coverage_goal == 1) begin
+      for (int n = 0; n < 2; n++) begin
+        for (int k = 0; k < 3; k++) begin
+          if (cov_union[n][k] == 0) missing = {missing, $sformatf(" union %0d of wide %0d,", k, n)};
+        end
+      end
+      if (cov_interleave == 0) missing = {missing, " R interleave,"};
+    end
+    $display("coverage: %0d max, %0d over, %0d cross, unions %0d %0d %0d narrow, %0d interleaved R",
+             cov_max.sum(), cov_over.sum(), cov_cross.sum(), cov_union[0][0], cov_union[0][1],
+             cov_union[0][2], cov_interleave);
+    if (missing != "") fail({"not covered:", missing});
   endtask
 
   task automatic check_b(int p);
@@ -948,6 +1176,9 @@ module tb_intake;
     switch_permille = 0;
     idle = 1'b0;
     throughput = 1'b0;
+    narrow = 1'b0;
+    limit_pct = 10;
+    coverage_goal = 0;
     port_mask = '1;
     reset_cycle = 0;
     kid_lo = {kid_t'(5), kid_t'(0)};
@@ -1007,6 +1238,37 @@ module tb_intake;
         num_ids = 16;
         throughput = 1'b1;
         port_mask = (test_name == "intake_throughput_coh") ? 2'b01 : 2'b10;
+      end
+      "intake_narrow": begin
+        n_reqs = 1500;
+        num_ids = 4;
+        bad_pct = 10;
+        ds_errors = 1'b1;
+        ready_pct = 70;
+        grant_pct = 70;
+        issue_pct = 80;
+        switch_permille = 10;
+        narrow = 1'b1;
+        limit_pct = 15;
+        coverage_goal = 1;
+      end
+      "intake_narrow_limits": begin
+        n_reqs = 1000;
+        bad_pct = 60;
+        narrow = 1'b1;
+        limit_pct = 50;
+        coverage_goal = 2;
+      end
+      "intake_narrow_reset": begin
+        n_reqs = 600;
+        num_ids = 4;
+        bad_pct = 15;
+        ds_errors = 1'b1;
+        ready_pct = 50;
+        grant_pct = 70;
+        switch_permille = 10;
+        narrow = 1'b1;
+        reset_cycle = 300 + int'($urandom_range(400, 0));
       end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
@@ -1069,6 +1331,7 @@ module tb_intake;
       fail($sformatf(
            "only %0d AR, %0d AW, %0d R and %0d B seen", ar_count, aw_count, r_count, b_count));
     end
+    check_coverage();
     $display("%0d cycles, %0d AR, %0d AW, %0d R beats, %0d B checked", cycle, ar_count, aw_count,
              r_count, b_count);
     $display("TEST PASSED");
