@@ -23,8 +23,15 @@ rtl/ime_intake.sv
 rtl/ime_regulator.sv
 rtl/ime_tag_pool.sv
 rtl/ime_tag_queue.sv
+rtl/ime_hazard_cam_array.sv
+rtl/ime_hazard_cam_spare.sv
+rtl/ime_hazard_cam_tags.sv
+rtl/ime_hazard_cam_wake.sv
 rtl/ime_hazard_cam.sv
+rtl/ime_tracker_ar.sv
+rtl/ime_tracker_done.sv
 rtl/ime_tracker.sv
+rtl/ime_rmw_engine.sv
 rtl/ime_ds_port.sv
 rtl/ime_csr.sv
 rtl/ime_top.sv

@@ -11,7 +11,7 @@ module ime_ds_port
     input  addr_t  i_ar_addr,
     output logic   o_ar_ready,
 
-    // WRITE ISSUE
+    // WRITE ISSUE (write-side index, RMW tags from WR_TAGS up)
     input  logic       i_w_valid,
     input  wr_tag_t    i_w_tag,
     input  line_idx_t  i_w_line,
@@ -93,6 +93,7 @@ module ime_ds_port
   logic          [ RD_TAGS-1:0] read_out_r;
   logic          [RMW_TAGS-1:0] fetch_out_r;
   logic          [ WR_TAGS-1:0] write_out_r;
+  logic          [RMW_TAGS-1:0] rmw_write_out_r;
 
   // R CAPTURE
   logic                         r_handshake;
@@ -121,6 +122,7 @@ module ime_ds_port
   logic                         w_handshake;
   logic                         w_free;
   logic                         w_accept;
+  ds_id_t                       w_id;
 
   // B
   logic                         b_valid_r;
@@ -186,9 +188,16 @@ module ime_ds_port
     end
   end
 
+  always_comb begin
+    w_id = {DS_KIND_WRITE, ds_tag_t'(i_w_tag)};
+    if (i_w_tag >= wr_tag_t'(WR_TAGS)) begin
+      w_id = {DS_KIND_RMW, ds_tag_t'(i_w_tag - wr_tag_t'(WR_TAGS))};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (w_accept) begin
-      awid_r   <= {DS_KIND_WRITE, i_w_tag};
+      awid_r   <= w_id;
       awaddr_r <= {i_w_line, LINE_OFS_W'(0)};
     end
   end
@@ -238,14 +247,17 @@ module ime_ds_port
     b_known = 1'b0;
     if (bid_fields.kind == DS_KIND_WRITE && bid_fields.tag < DS_TAG_W'(WR_TAGS)) begin
       b_known = write_out_r[bid_fields.tag];
+    end else if (bid_fields.kind == DS_KIND_RMW && bid_fields.tag < DS_TAG_W'(RMW_TAGS)) begin
+      b_known = rmw_write_out_r[bid_fields.tag[RMW_TAG_W-1:0]];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_out_r  <= '0;
-      fetch_out_r <= '0;
-      write_out_r <= '0;
+      read_out_r      <= '0;
+      fetch_out_r     <= '0;
+      write_out_r     <= '0;
+      rmw_write_out_r <= '0;
     end else begin
       if (r_handshake && r_in_known) begin
         if (rid_fields.kind == DS_KIND_READ) read_out_r[rid_fields.tag] <= 1'b0;
@@ -255,8 +267,14 @@ module ime_ds_port
         if (arid_fields.kind == DS_KIND_READ) read_out_r[arid_fields.tag] <= 1'b1;
         else fetch_out_r[arid_fields.tag[RMW_TAG_W-1:0]] <= 1'b1;
       end
-      if (i_m_bvalid && b_ready_r && b_known) write_out_r[bid_fields.tag] <= 1'b0;
-      if (aw_handshake) write_out_r[awid_fields.tag] <= 1'b1;
+      if (i_m_bvalid && b_ready_r && b_known) begin
+        if (bid_fields.kind == DS_KIND_WRITE) write_out_r[bid_fields.tag] <= 1'b0;
+        else rmw_write_out_r[bid_fields.tag[RMW_TAG_W-1:0]] <= 1'b0;
+      end
+      if (aw_handshake) begin
+        if (awid_fields.kind == DS_KIND_WRITE) write_out_r[awid_fields.tag] <= 1'b1;
+        else rmw_write_out_r[awid_fields.tag[RMW_TAG_W-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -399,8 +417,13 @@ module ime_ds_port
         arid_fields.tag < DS_TAG_W'(RMW_TAGS) && !fetch_out_r[arid_fields.tag[RMW_TAG_W-1:0]]))
   else $error("bad AR ID");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_handshake |-> awid_fields.kind == DS_KIND_WRITE && awid_fields.tag < DS_TAG_W'(WR_TAGS) && !write_out_r[awid_fields.tag])
+    aw_handshake |-> (awid_fields.kind == DS_KIND_WRITE && awid_fields.tag < DS_TAG_W'(WR_TAGS) &&
+        !write_out_r[awid_fields.tag]) || (awid_fields.kind == DS_KIND_RMW &&
+        awid_fields.tag < DS_TAG_W'(RMW_TAGS) && !rmw_write_out_r[awid_fields.tag[RMW_TAG_W-1:0]]))
   else $error("write ID %0d issued twice", awid_fields.tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_w_valid |-> i_w_tag < wr_tag_t'(WR_TAGS + RMW_TAGS))
+  else $error("write tag out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_handshake |-> i_m_rlast)
   else $error("single-beat read returned without RLAST");
 `endif

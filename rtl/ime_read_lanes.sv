@@ -20,8 +20,16 @@ module ime_read_lanes
     input rd_tag_t i_rt_tag,
     input block_t  i_rt_t0,
 
+    // RMW ADMISSION (key flags for the fetch decrypt)
+    input logic     i_rmw_adm_valid,
+    input rmw_tag_t i_rmw_adm_tag,
+    input kid_t     i_rmw_adm_kid,
+    input logic     i_rmw_adm_epoch,
+    input cipher_e  i_rmw_adm_cipher,
+
     // CONTROLLER R BEAT (captured, tweak present)
     input logic       i_r_valid,
+    input logic       i_r_fetch,  // RMW fetch, the tag is the RMW tag
     input rd_tag_t    i_r_tag,
     input line_data_t i_r_data,
     input logic       i_r_err,
@@ -30,9 +38,22 @@ module ime_read_lanes
     output logic o_rk1d_req,
     output kid_t o_rk1d_kid,
     output logic o_rk1d_epoch,
+    output logic o_rk1d_close,
     input  logic i_rk1d_valid,
     input  key_t i_rk1d_key,
     input  logic i_rk1d_ue,
+
+    // FETCH T0 FROM THE RMW ENGINE (cycle after the request)
+    output logic     o_t0_req,
+    output rmw_tag_t o_t0_tag,
+    input  block_t   i_fetch_t0,
+
+    // FETCHED PLAINTEXT TO THE RMW ENGINE
+    output logic       o_fetch_valid,
+    output rmw_tag_t   o_fetch_tag,
+    output logic       o_fetch_err,
+    output err_cause_e o_fetch_cause,
+    output line_data_t o_fetch_data,
 
     // PLAINTEXT OUT, ALSO WRITTEN TO THE READ DATA BUFFER
     output logic       o_done_valid,
@@ -65,19 +86,27 @@ module ime_read_lanes
   // Stage registers ahead of the pipe: c2 holds the captured beat, c3 the whitened line
   typedef struct packed {
     logic    valid;
+    logic    fetch;
     rd_tag_t tag;
     logic    err;
     cipher_e cipher;
     kid_t    kid;
   } front_ctrl_t;
 
+  localparam int STAGES = 2 * NR_XTS256;
+  localparam int TAP_STAGE = 2 * NR_XTS128;
+
   tag_key_t                    tag_key_r    [RD_TAGS];
+  tag_key_t                    fetch_key_r  [RMW_TAGS];
   tag_key_t                    r_tag_key;
+  rmw_tag_t                    r_rmw_tag;
+  logic                        r_read;
   tag_place_t                  c2_place;
 
   front_ctrl_t                 c2_ctrl_r;
   line_data_t                  c2_data_r;
   block_t                      c2_t0;
+  block_t                      rtb_t0;
   line_data_t                  c2_whitened;
 
   front_ctrl_t                 c3_ctrl_r;
@@ -85,6 +114,18 @@ module ime_read_lanes
   line_data_t                  c3_data_r;
   block_t                      c3_t0_r;
   logic                        c3_fail;
+
+  // FETCH MARK BESIDE THE PIPE
+  logic        [  STAGES:1]    mark_valid_r;
+  logic        [  STAGES:1]    mark_xts256_r;
+  logic        [  STAGES:1]    mark_fetch_r;
+  logic                        mark_early;
+  logic                        exit_valid;
+  logic                        exit_fetch;
+  rd_tag_t                     exit_tag;
+  logic                        exit_err;
+  line_data_t                  exit_data;
+  err_cause_e                  fetch_cause_r[RMW_TAGS];
 
   logic                        err_valid_r;
   err_entry_t                  err_r;
@@ -104,7 +145,19 @@ module ime_read_lanes
     end
   end
 
-  assign r_tag_key = tag_key_r[i_r_tag];
+  always_ff @(posedge i_clk) begin
+    if (i_rmw_adm_valid) begin
+      fetch_key_r[i_rmw_adm_tag] <= '{
+          kid: i_rmw_adm_kid,
+          epoch: i_rmw_adm_epoch,
+          cipher: i_rmw_adm_cipher
+      };
+    end
+  end
+
+  assign r_rmw_tag = rmw_tag_t'(i_r_tag);
+  assign r_read    = i_r_valid && !i_r_fetch;
+  assign r_tag_key = i_r_fetch ? fetch_key_r[r_rmw_tag] : tag_key_r[i_r_tag];
 
   ime_ram_1r1w #(
       .DEPTH(RD_TAGS),
@@ -114,16 +167,18 @@ module ime_read_lanes
       .i_wr_en(i_adm_valid),
       .i_wr_addr(i_adm_tag),
       .i_wr_data({i_adm_port, i_adm_line}),
-      .i_rd_en(i_r_valid),
+      .i_rd_en(r_read),
       .i_rd_addr(i_r_tag),
       .o_rd_data(c2_place)
   );
 
   // R-K1D LOOKUP
-  // Every R beat closes its line op with exactly one lookup, error or not.
+  // Every R beat makes exactly one lookup, error or not. A read closes its line op with it, while a
+  // fetch leaves the op open for its W-K1 lookup.
   assign o_rk1d_req   = i_r_valid;
   assign o_rk1d_kid   = r_tag_key.kid;
   assign o_rk1d_epoch = r_tag_key.epoch;
+  assign o_rk1d_close = !i_r_fetch;
 
   // TWEAK BUFFER
   ime_ram_1r1w #(
@@ -134,10 +189,14 @@ module ime_read_lanes
       .i_wr_en(i_rt_valid),
       .i_wr_addr(i_rt_tag),
       .i_wr_data(i_rt_t0),
-      .i_rd_en(i_r_valid),
+      .i_rd_en(r_read),
       .i_rd_addr(i_r_tag),
-      .o_rd_data(c2_t0)
+      .o_rd_data(rtb_t0)
   );
+
+  assign o_t0_req = i_r_valid && i_r_fetch;
+  assign o_t0_tag = r_rmw_tag;
+  assign c2_t0    = c2_ctrl_r.fetch ? i_fetch_t0 : rtb_t0;
 
   // CAPTURE
   always_ff @(posedge i_clk) begin
@@ -146,6 +205,7 @@ module ime_read_lanes
   end
 
   always_ff @(posedge i_clk) begin
+    c2_ctrl_r.fetch  <= i_r_fetch;
     c2_ctrl_r.tag    <= i_r_tag;
     c2_ctrl_r.err    <= i_r_err;
     c2_ctrl_r.cipher <= r_tag_key.cipher;
@@ -170,6 +230,7 @@ module ime_read_lanes
   end
 
   always_ff @(posedge i_clk) begin
+    c3_ctrl_r.fetch  <= c2_ctrl_r.fetch;
     c3_ctrl_r.tag    <= c2_ctrl_r.tag;
     c3_ctrl_r.err    <= c2_ctrl_r.err;
     c3_ctrl_r.cipher <= c2_ctrl_r.cipher;
@@ -192,16 +253,56 @@ module ime_read_lanes
       .i_data(c3_data_r),
       .i_tweak(c3_t0_r),
       .i_key(i_rk1d_key),
-      .o_valid(o_done_valid),
-      .o_tag(o_done_tag),
-      .o_err(o_done_err),
-      .o_data(o_done_data)
+      .o_valid(exit_valid),
+      .o_tag(exit_tag),
+      .o_err(exit_err),
+      .o_data(exit_data)
   );
 
+  // FETCH MARK
+  // The pipe carries only a read tag, so a copy of its valid, cipher and tap rule runs beside it with
+  // one mark bit. Lines leave out of order at the XTS-128 tap, and the copy follows them exactly.
+  assign mark_early = mark_valid_r[TAP_STAGE] && !mark_xts256_r[TAP_STAGE] && !mark_valid_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r <= '0;
+    end else begin
+      mark_valid_r <= {mark_valid_r[STAGES-1:1], c3_ctrl_r.valid};
+      mark_valid_r[TAP_STAGE+1] <= mark_valid_r[TAP_STAGE] && !mark_early;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_xts256_r <= {mark_xts256_r[STAGES-1:1], c3_ctrl_r.cipher == CIPH_XTS256};
+    mark_fetch_r  <= {mark_fetch_r[STAGES-1:1], c3_ctrl_r.fetch};
+  end
+
+  assign exit_fetch = mark_early ? mark_fetch_r[TAP_STAGE] : mark_fetch_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (c3_ctrl_r.valid && c3_ctrl_r.fetch) begin
+      fetch_cause_r[rmw_tag_t'(c3_ctrl_r.tag)] <= c3_ctrl_r.err ? ERR_RMW_FETCH : ERR_KEY_UE;
+    end
+  end
+
+  // OUTPUTS
+  assign o_done_valid  = exit_valid && !exit_fetch;
+  assign o_done_tag    = exit_tag;
+  assign o_done_err    = exit_err;
+  assign o_done_data   = exit_data;
+
+  assign o_fetch_valid = exit_valid && exit_fetch;
+  assign o_fetch_tag   = rmw_tag_t'(exit_tag);
+  assign o_fetch_err   = exit_err;
+  assign o_fetch_cause = fetch_cause_r[rmw_tag_t'(exit_tag)];
+  assign o_fetch_data  = exit_data;
+
   // ERROR LOG
+  // A failed fetch is logged by the tracker as a write of the I/O port.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) err_valid_r <= 1'b0;
-    else err_valid_r <= c3_ctrl_r.valid && c3_fail;
+    else err_valid_r <= c3_ctrl_r.valid && c3_fail && !c3_ctrl_r.fetch;
   end
 
   always_ff @(posedge i_clk) begin
@@ -261,14 +362,14 @@ module ime_read_lanes
     if (!i_rst_n) begin
       in_flight_r <= '0;
     end else begin
-      if (i_r_valid) in_flight_r[i_r_tag] <= 1'b1;
+      if (r_read) in_flight_r[i_r_tag] <= 1'b1;
       if (o_done_valid) in_flight_r[o_done_tag] <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < RD_TAGS; t++) begin
-      if (i_r_valid && (i_r_tag == rd_tag_t'(t))) age_r[t] <= '0;
+      if (r_read && (i_r_tag == rd_tag_t'(t))) age_r[t] <= '0;
       else if (in_flight_r[t]) age_r[t] <= age_r[t] + 1'b1;
     end
   end
@@ -278,10 +379,18 @@ module ime_read_lanes
 
   a_tweak_written_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_rt_valid && i_r_valid && (i_rt_tag == i_r_tag)));
+    !(i_rt_valid && r_read && (i_rt_tag == i_r_tag)));
 
   a_tag_not_duplicated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> !in_flight_r[i_r_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_read |-> !in_flight_r[i_r_tag]);
+
+  a_fetch_tag_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid && i_r_fetch |-> i_r_tag < rd_tag_t'(RMW_TAGS));
+
+  a_mark_follows_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_valid == (mark_early || mark_valid_r[STAGES]));
 
   a_done_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -185,6 +185,8 @@ module ime_top
   wr_tag_t                           wr_adm_tag;
   logic                              rd_adm_live;
   logic                              wr_adm_live;
+  logic                              rmw_adm_live;
+  rmw_tag_t                          rmw_adm_tag;
 
   // TWEAKS
   logic                              rt_start;
@@ -222,6 +224,31 @@ module ime_top
   logic                              ds_b_valid;
   ds_id_t                            ds_b_id;
   logic                              ds_b_err;
+  ds_kind_e                          ds_r_kind;
+  logic                              rk1d_close;
+
+  // READ-MODIFY-WRITE
+  logic [RMW_TAGS-1:0]               rmw_go;
+  logic                              fetch_valid;
+  rmw_tag_t                          fetch_tag;
+  line_idx_t                         fetch_line;
+  logic                              fetch_take;
+  logic                              fetch_t0_req;
+  rmw_tag_t                          fetch_t0_tag;
+  block_t                            fetch_t0;
+  logic                              fetched_valid;
+  rmw_tag_t                          fetched_tag;
+  logic                              fetched_err;
+  err_cause_e                        fetched_cause;
+  line_data_t                        fetched_data;
+  logic [RMW_TAGS-1:0]               merged_ready;
+  logic                              merged_read_en;
+  rmw_tag_t                          merged_read_tag;
+  line_data_t                        merged_data;
+  block_t                            merged_t0;
+  logic                              rmw_fail_valid;
+  rmw_tag_t                          rmw_fail_tag;
+  err_cause_e                        rmw_fail_cause;
 
   // COMPLETIONS AND RELEASES
   logic                              lane_done_valid;
@@ -256,6 +283,9 @@ module ime_top
   // GLUE
   assign rd_adm_live = rd_adm_valid && (rd_adm_line.err == ERR_NONE);
   assign wr_adm_live = wr_adm_valid && (wr_adm_line.err == ERR_NONE) && !wr_adm_line.noop;
+  assign rmw_adm_live = wr_adm_live && wr_adm_line.rmw;
+  assign rmw_adm_tag = rmw_tag_t'(wr_adm_tag - wr_tag_t'(WR_TAGS));
+  assign ds_r_kind = ds_kind_e'(ds_r_id[DS_ID_W-1-:DS_KIND_W]);
 
   assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
   assign rd_done_tag = {trk_rd_done_tag, lane_done_tag};
@@ -464,13 +494,20 @@ module ime_top
     .o_go_tag(go_tag),
     .i_wk1_ue_valid(wk1_ue_valid),
     .i_wk1_ue_tag(wk1_ue_tag),
+    .o_rmw_go(rmw_go),
+    .i_fetch_valid(fetch_valid),
+    .i_fetch_tag(fetch_tag),
+    .i_fetch_line(fetch_line),
+    .o_fetch_take(fetch_take),
+    .i_rmw_fail_valid(rmw_fail_valid),
+    .i_rmw_fail_tag(rmw_fail_tag),
+    .i_rmw_fail_cause(rmw_fail_cause),
     .o_ar_valid(ar_valid),
     .o_ar_id(ar_id),
     .o_ar_addr(ar_addr),
     .i_ar_ready(ar_ready),
     .i_r_valid(ds_r_valid),
     .i_r_id(ds_r_id),
-    .i_r_err(ds_r_err),
     .i_b_valid(ds_b_valid),
     .i_b_id(ds_b_id),
     .i_b_err(ds_b_err),
@@ -538,6 +575,7 @@ module ime_top
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_adm_valid(wr_adm_live),
+    .i_adm_rmw(wr_adm_line.rmw),
     .i_adm_tag(wr_adm_tag),
     .i_adm_kid(wr_adm_line.kid),
     .i_adm_epoch(wr_adm_line.epoch),
@@ -552,6 +590,11 @@ module ime_top
     .i_wt_ue(wt_ue),
     .i_go_valid(go_valid),
     .i_go_tag(go_tag),
+    .i_rmw_ready(merged_ready),
+    .o_rmw_read_en(merged_read_en),
+    .o_rmw_read_tag(merged_read_tag),
+    .i_rmw_data(merged_data),
+    .i_rmw_t0(merged_t0),
     .i_bank_stall(bank_stall),
     .o_wk1_req(lk_req[BANK_WK1]),
     .o_wk1_kid(lk_kid[BANK_WK1]),
@@ -582,16 +625,31 @@ module ime_top
     .i_rt_valid(rt_valid),
     .i_rt_tag(rt_tag),
     .i_rt_t0(rt_t0),
-    .i_r_valid(ds_r_valid && (ds_r_id[DS_ID_W-1-:DS_KIND_W] == DS_KIND_READ)),
+    .i_rmw_adm_valid(rmw_adm_live),
+    .i_rmw_adm_tag(rmw_adm_tag),
+    .i_rmw_adm_kid(wr_adm_line.kid),
+    .i_rmw_adm_epoch(wr_adm_line.epoch),
+    .i_rmw_adm_cipher(wr_adm_line.cipher),
+    .i_r_valid(ds_r_valid && (ds_r_kind inside {DS_KIND_READ, DS_KIND_RMW})),
+    .i_r_fetch(ds_r_kind == DS_KIND_RMW),
     .i_r_tag(ds_r_id[RD_TAG_W-1:0]),
     .i_r_data(ds_r_data),
     .i_r_err(ds_r_err),
     .o_rk1d_req(lk_req[BANK_RK1D]),
     .o_rk1d_kid(lk_kid[BANK_RK1D]),
     .o_rk1d_epoch(lk_epoch[BANK_RK1D]),
+    .o_rk1d_close(rk1d_close),
     .i_rk1d_valid(lk_valid[BANK_RK1D]),
     .i_rk1d_key(lk_key[BANK_RK1D]),
     .i_rk1d_ue(lk_ue[BANK_RK1D]),
+    .o_t0_req(fetch_t0_req),
+    .o_t0_tag(fetch_t0_tag),
+    .i_fetch_t0(fetch_t0),
+    .o_fetch_valid(fetched_valid),
+    .o_fetch_tag(fetched_tag),
+    .o_fetch_err(fetched_err),
+    .o_fetch_cause(fetched_cause),
+    .o_fetch_data(fetched_data),
     .o_done_valid(lane_done_valid),
     .o_done_tag(lane_done_tag),
     .o_done_err(lane_done_err),
@@ -603,7 +661,42 @@ module ime_top
     .o_err_valid(err_valid[ERR_SRC_RD_LANES]),
     .o_err(err[ERR_SRC_RD_LANES])
   );
-  assign lk_close[BANK_RK1D] = 1'b1;
+  assign lk_close[BANK_RK1D] = rk1d_close;
+
+  ime_rmw_engine u_rmw_engine (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_adm_valid(rmw_adm_live),
+    .i_adm_tag(rmw_adm_tag),
+    .i_adm_line(wr_adm_line.line),
+    .i_adm_data(wr_adm_data),
+    .i_adm_mask(wr_adm_mask),
+    .i_wt_valid(wt_valid),
+    .i_wt_tag(wt_tag),
+    .i_wt_t0(wt_tweak[BLOCK_W-1:0]),
+    .i_wt_ue(wt_ue),
+    .i_go(rmw_go),
+    .o_fetch_valid(fetch_valid),
+    .o_fetch_tag(fetch_tag),
+    .o_fetch_line(fetch_line),
+    .i_fetch_take(fetch_take),
+    .i_t0_req(fetch_t0_req),
+    .i_t0_tag(fetch_t0_tag),
+    .o_t0(fetch_t0),
+    .i_fetched_valid(fetched_valid),
+    .i_fetched_tag(fetched_tag),
+    .i_fetched_err(fetched_err),
+    .i_fetched_cause(fetched_cause),
+    .i_fetched_data(fetched_data),
+    .o_ready(merged_ready),
+    .i_read_en(merged_read_en),
+    .i_read_tag(merged_read_tag),
+    .o_read_data(merged_data),
+    .o_read_t0(merged_t0),
+    .o_fail_valid(rmw_fail_valid),
+    .o_fail_tag(rmw_fail_tag),
+    .o_fail_cause(rmw_fail_cause)
+  );
 
   ime_ds_port u_ds_port (
     .i_clk(i_clk),
@@ -754,5 +847,202 @@ module ime_top
     .i_rd_line(rd_grant),
     .i_wr_line(wr_grant)
   );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // UPSTREAM CHANNELS AS ARRAYS
+  logic   [NUM_PORTS-1:0]                  up_arvalid;
+  logic   [NUM_PORTS-1:0]                  up_arready;
+  up_id_t [NUM_PORTS-1:0]                  up_arid;
+  logic   [NUM_PORTS-1:0][  AXI_LEN_W-1:0] up_arlen;
+  logic   [NUM_PORTS-1:0]                  up_awvalid;
+  logic   [NUM_PORTS-1:0]                  up_awready;
+  up_id_t [NUM_PORTS-1:0]                  up_awid;
+  logic   [NUM_PORTS-1:0]                  up_wvalid;
+  logic   [NUM_PORTS-1:0]                  up_wready;
+  logic   [NUM_PORTS-1:0]                  up_wlast;
+  logic   [NUM_PORTS-1:0]                  up_rvalid;
+  logic   [NUM_PORTS-1:0]                  up_rready;
+  up_id_t [NUM_PORTS-1:0]                  up_rid;
+  logic   [NUM_PORTS-1:0]                  up_rlast;
+  logic   [NUM_PORTS-1:0][ AXI_RESP_W-1:0] up_rresp;
+  logic   [NUM_PORTS-1:0]                  up_bvalid;
+  logic   [NUM_PORTS-1:0]                  up_bready;
+  up_id_t [NUM_PORTS-1:0]                  up_bid;
+  logic   [NUM_PORTS-1:0][ AXI_RESP_W-1:0] up_bresp;
+
+  assign up_arvalid = {i_s1_arvalid, i_s0_arvalid};
+  assign up_arready = {o_s1_arready, o_s0_arready};
+  assign up_arid    = {i_s1_arid, i_s0_arid};
+  assign up_arlen   = {i_s1_arlen, i_s0_arlen};
+  assign up_awvalid = {i_s1_awvalid, i_s0_awvalid};
+  assign up_awready = {o_s1_awready, o_s0_awready};
+  assign up_awid    = {i_s1_awid, i_s0_awid};
+  assign up_wvalid  = {i_s1_wvalid, i_s0_wvalid};
+  assign up_wready  = {o_s1_wready, o_s0_wready};
+  assign up_wlast   = {i_s1_wlast, i_s0_wlast};
+  assign up_rvalid  = {o_s1_rvalid, o_s0_rvalid};
+  assign up_rready  = {i_s1_rready, i_s0_rready};
+  assign up_rid     = {o_s1_rid, o_s0_rid};
+  assign up_rlast   = {o_s1_rlast, o_s0_rlast};
+  assign up_rresp   = {o_s1_rresp, o_s0_rresp};
+  assign up_bvalid  = {o_s1_bvalid, o_s0_bvalid};
+  assign up_bready  = {i_s1_bready, i_s0_bready};
+  assign up_bid     = {o_s1_bid, o_s0_bid};
+  assign up_bresp   = {o_s1_bresp, o_s0_bresp};
+
+  // Outstanding bursts per port and ID, kept as queues of burst lengths in simulation only.
+  // The bookkeeping uses blocking updates because a queue and its counters change in one step.
+  /* verilator lint_off BLKSEQ */
+  int unsigned rd_len_q [NUM_PORTS][2**UP_ID_W][$];
+  int unsigned rd_beat  [NUM_PORTS][2**UP_ID_W];
+  int unsigned wr_open  [NUM_PORTS][2**UP_ID_W];
+  int unsigned w_bursts [NUM_PORTS];  // bursts whose last W beat was taken and whose B is not sent
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int id = 0; id < 2 ** UP_ID_W; id++) begin
+          rd_len_q[p][id].delete();
+          rd_beat[p][id] = 0;
+          wr_open[p][id] = 0;
+        end
+        w_bursts[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (up_rvalid[p] && up_rready[p]) begin
+          a_r_outstanding :
+          assert (rd_len_q[p][up_rid[p]].size() != 0)
+          else $error("port %0d R beat for ID %0d with no read outstanding", p, up_rid[p]);
+          if (rd_len_q[p][up_rid[p]].size() != 0) begin
+            a_rlast :
+            assert (up_rlast[p] == (rd_beat[p][up_rid[p]] == rd_len_q[p][up_rid[p]][0]))
+            else
+              $error(
+                  "port %0d ID %0d beat %0d of %0d: RLAST %0d",
+                  p,
+                  up_rid[p],
+                  rd_beat[p][up_rid[p]],
+                  rd_len_q[p][up_rid[p]][0] + 1,
+                  up_rlast[p]
+              );
+            if (up_rlast[p]) begin
+              void'(rd_len_q[p][up_rid[p]].pop_front());
+              rd_beat[p][up_rid[p]] = 0;
+            end else begin
+              rd_beat[p][up_rid[p]] += 1;
+            end
+          end
+        end
+        if (up_arvalid[p] && up_arready[p]) rd_len_q[p][up_arid[p]].push_back(int'(up_arlen[p]));
+
+        if (up_bvalid[p] && up_bready[p]) begin
+          a_b_outstanding :
+          assert (wr_open[p][up_bid[p]] != 0 && w_bursts[p] != 0)
+          else $error("port %0d B for ID %0d with no write outstanding or before its last W beat", p, up_bid[p]);
+          if (wr_open[p][up_bid[p]] != 0) wr_open[p][up_bid[p]] -= 1;
+          if (w_bursts[p] != 0) w_bursts[p] -= 1;
+        end
+        if (up_awvalid[p] && up_awready[p]) wr_open[p][up_awid[p]] += 1;
+        if (up_wvalid[p] && up_wready[p] && up_wlast[p]) w_bursts[p] += 1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_up_assert
+    a_r_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up_rvalid[p] && !up_rready[p] |=> up_rvalid[p] && $stable(up_rid[p]) && $stable(up_rlast[p])
+          && $stable(up_rresp[p]))
+    else $error("port %0d R changed before RREADY", p);
+    a_b_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up_bvalid[p] && !up_bready[p] |=> up_bvalid[p] && $stable(up_bid[p]) && $stable(up_bresp[p]))
+    else $error("port %0d B changed before BREADY", p);
+    a_rresp_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up_rvalid[p] |-> up_rresp[p] inside {AXI_RESP_OKAY, AXI_RESP_SLVERR})
+    else $error("port %0d RRESP other than OKAY or SLVERR", p);
+    a_bresp_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up_bvalid[p] |-> up_bresp[p] inside {AXI_RESP_OKAY, AXI_RESP_SLVERR})
+    else $error("port %0d BRESP other than OKAY or SLVERR", p);
+  end
+
+  a_s0_rdata_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s0_rvalid && !i_s0_rready |=> $stable(o_s0_rdata))
+  else $error("port 0 RDATA changed before RREADY");
+  a_s1_rdata_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s1_rvalid && !i_s1_rready |=> $stable(o_s1_rdata))
+  else $error("port 1 RDATA changed before RREADY");
+
+  // DOWNSTREAM MASTER
+  a_m_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(o_m_arid) && $stable(o_m_araddr)
+        && $stable(o_m_arlen) && $stable(o_m_arsize) && $stable(o_m_arburst))
+  else $error("AR changed before ARREADY");
+  a_m_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(o_m_awid) && $stable(o_m_awaddr)
+        && $stable(o_m_awlen) && $stable(o_m_awsize) && $stable(o_m_awburst))
+  else $error("AW changed before AWREADY");
+  a_m_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(o_m_wdata) && $stable(o_m_wstrb)
+        && $stable(o_m_wlast))
+  else $error("W changed before WREADY");
+  a_m_ar_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_arvalid |-> o_m_arlen == '0 && o_m_arsize == AXI_SIZE_W'(6) && o_m_araddr[5:0] == '0)
+  else $error("downstream AR is not one whole line");
+  a_m_aw_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid |-> o_m_awlen == '0 && o_m_awsize == AXI_SIZE_W'(6) && o_m_awaddr[5:0] == '0)
+  else $error("downstream AW is not one whole line");
+  a_m_w_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_wvalid |-> o_m_wlast && o_m_wstrb == '1)
+  else $error("downstream W is not one whole line");
+
+  int unsigned m_aw_count;  // AW handshakes minus W handshakes
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) m_aw_count = 0;
+    else begin
+      if (o_m_wvalid && i_m_wready) begin
+        a_m_w_after_aw :
+        assert (m_aw_count != 0 || (o_m_awvalid && i_m_awready))
+        else $error("downstream W beat before its AW");
+      end
+      m_aw_count = m_aw_count + ((o_m_awvalid && i_m_awready) ? 1 : 0) - ((o_m_wvalid && i_m_wready) ? 1 : 0);
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  // APB4 SLAVE
+  a_apb_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready)
+  else $error("PREADY low");
+  a_apb_slverr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable)
+  else $error("PSLVERR outside an access phase");
+  a_apb_rdata :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_psel && i_penable && !i_pwrite) |-> o_prdata == '0)
+  else $error("PRDATA driven outside a read access");
+  a_apb_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable && $stable(i_paddr) && $stable(i_pwrite)
+        && $stable(i_pwdata))
+  else $error("APB access phase does not follow its setup phase");
+`endif
 
 endmodule

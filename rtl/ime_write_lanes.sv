@@ -6,8 +6,9 @@ module ime_write_lanes
     input logic i_clk,
     input logic i_rst_n,
 
-    // WRITE ADMISSION (plaintext into the write data buffer)
+    // WRITE ADMISSION (write-side index, plaintext into the write data buffer unless RMW)
     input logic       i_adm_valid,
+    input logic       i_adm_rmw,
     input wr_tag_t    i_adm_tag,
     input kid_t       i_adm_kid,
     input logic       i_adm_epoch,
@@ -26,6 +27,13 @@ module ime_write_lanes
     // CAM CLEARANCE FROM THE TRACKER
     input logic    [1:0] i_go_valid,
     input wr_tag_t [1:0] i_go_tag,
+
+    // MERGED RMW LINES (data and T0 the cycle after the read)
+    input  logic       [RMW_TAGS-1:0] i_rmw_ready,
+    output logic                      o_rmw_read_en,
+    output rmw_tag_t                  o_rmw_read_tag,
+    input  line_data_t                i_rmw_data,
+    input  block_t                    i_rmw_t0,
 
     // W-K1 LOOKUP
     input  logic    i_bank_stall,
@@ -50,6 +58,7 @@ module ime_write_lanes
   localparam int WOB_DEPTH = 20;
   localparam int CREDIT_W = $clog2(WOB_DEPTH + 1);
   localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(WOB_DEPTH);
+  localparam int WT_TAGS = WR_TAGS + RMW_TAGS;
 
   typedef struct packed {
     kid_t    kid;
@@ -70,14 +79,14 @@ module ime_write_lanes
   } out_t;
 
   // PER-TAG STATE
-  tag_info_t tag_info_r[WR_TAGS];
-  logic [WR_TAGS-1:0] go_r;
-  logic [WR_TAGS-1:0] tweak_r;  // T0 is in the tweak buffer
-  logic [WR_TAGS-1:0] entered_r;
-  logic [WR_TAGS-1:0] ready;
+  tag_info_t tag_info_r[WT_TAGS];
+  logic [WT_TAGS-1:0] go_r;
+  logic [WT_TAGS-1:0] tweak_r;  // T0 is in the tweak buffer
+  logic [WT_TAGS-1:0] entered_r;
+  logic [WT_TAGS-1:0] ready;
 
   // STORED CANDIDATE
-  logic [WR_TAGS-1:0] pick_avail;
+  logic [WT_TAGS-1:0] pick_avail;
   logic pick_found;
   wr_tag_t pick_tag;
   logic cand_load;
@@ -98,15 +107,18 @@ module ime_write_lanes
   // FETCH AND WHITENING
   logic fetch_valid_r;
   logic fetch_fresh_r;
+  logic fetch_rmw;
   wr_tag_t fetch_tag_r;
   cipher_e fetch_cipher_r;
   logic white_valid_r;
   logic white_fresh_r;
+  logic white_rmw_r;
   wr_tag_t white_tag_r;
   cipher_e white_cipher_r;
   logic white_bypass;
   line_data_t wdb_data;
   block_t wtb_data;
+  line_data_t plain_text;
   line_idx_t line_data;
   block_t [BLOCKS-1:0] stored_tweaks;
   block_t [BLOCKS-1:0] tweaks;
@@ -154,16 +166,16 @@ module ime_write_lanes
       .WIDTH(LINE_W)
   ) u_wdb (
       .i_clk(i_clk),
-      .i_wr_en(i_adm_valid && i_rst_n),
+      .i_wr_en(i_adm_valid && !i_adm_rmw && i_rst_n),
       .i_wr_addr(i_adm_tag),
       .i_wr_data(i_adm_data),
-      .i_rd_en(fetch_valid_r && i_rst_n),
+      .i_rd_en(fetch_valid_r && !fetch_rmw && i_rst_n),
       .i_rd_addr(fetch_tag_r),
       .o_rd_data(wdb_data)
   );
 
   ime_ram_1r1w #(
-      .DEPTH(WR_TAGS),
+      .DEPTH(WT_TAGS),
       .WIDTH(LINE_IDX_W)
   ) u_line_table (
       .i_clk(i_clk),
@@ -181,10 +193,10 @@ module ime_write_lanes
       .WIDTH(BLOCK_W)
   ) u_wtb (
       .i_clk(i_clk),
-      .i_wr_en(i_wt_valid && !i_wt_ue && i_rst_n),
+      .i_wr_en(i_wt_valid && !i_wt_ue && (i_wt_tag < wr_tag_t'(WR_TAGS)) && i_rst_n),
       .i_wr_addr(i_wt_tag),
       .i_wr_data(i_wt_tweak[BLOCK_W-1:0]),
-      .i_rd_en(fetch_valid_r && !fetch_fresh_r && i_rst_n),
+      .i_rd_en(fetch_valid_r && !fetch_fresh_r && !fetch_rmw && i_rst_n),
       .i_rd_addr(fetch_tag_r),
       .o_rd_data(wtb_data)
   );
@@ -210,10 +222,12 @@ module ime_write_lanes
     end
   end
 
-  assign ready = go_r & tweak_r & ~entered_r;
+  // A merged RMW line is ready as soon as the engine holds it, and T0 comes with its data.
+  assign ready = {i_rmw_ready, (go_r[WR_TAGS-1:0] & tweak_r[WR_TAGS-1:0])} & ~entered_r;
 
   // STORED CANDIDATE
-  // Round-robin over the tags whose tweak sits in the buffer, one cycle ahead of the launch.
+  // Round-robin over woken writes whose tweak sits in the buffer and merged RMW lines, one cycle
+  // ahead of the launch. One pointer over both classes keeps either from starving the other.
   always_comb begin
     pick_avail = ready;
     if (cand_valid_r) pick_avail[cand_tag_r] = 1'b0;
@@ -222,7 +236,7 @@ module ime_write_lanes
   assign cand_load = !cand_valid_r || launch_stored;
 
   ime_rr_pick #(
-      .N(WR_TAGS)
+      .N(WT_TAGS)
   ) u_cand_pick (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -274,6 +288,10 @@ module ime_write_lanes
   assign o_wk1_epoch   = launch_info.epoch;
 
   // FETCH
+  assign fetch_rmw      = fetch_tag_r >= wr_tag_t'(WR_TAGS);
+  assign o_rmw_read_en  = fetch_valid_r && fetch_rmw;
+  assign o_rmw_read_tag = rmw_tag_t'(fetch_tag_r - wr_tag_t'(WR_TAGS));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_valid_r <= 1'b0;
@@ -289,12 +307,14 @@ module ime_write_lanes
     fetch_tag_r    <= launch_tag;
     fetch_cipher_r <= launch_info.cipher;
     white_fresh_r  <= fetch_fresh_r;
+    white_rmw_r    <= fetch_rmw;
     white_tag_r    <= fetch_tag_r;
     white_cipher_r <= fetch_cipher_r;
   end
 
   // WHITENING
-  assign stored_tweaks[0] = wtb_data;
+  assign stored_tweaks[0] = white_rmw_r ? i_rmw_t0 : wtb_data;
+  assign plain_text = white_rmw_r ? i_rmw_data : wdb_data;
   for (genvar j = 1; j < BLOCKS; j++) begin : g_stored_double
     assign stored_tweaks[j] = xts_double(stored_tweaks[j-1]);
   end
@@ -306,7 +326,7 @@ module ime_write_lanes
       tweaks[j] = '0;
       if (!white_bypass)
         tweaks[j] = white_fresh_r ? i_wt_tweak[BLOCK_W*j+:BLOCK_W] : stored_tweaks[j];
-      whitened[j] = wdb_data[BLOCK_W*j+:BLOCK_W] ^ tweaks[j]
+      whitened[j] = plain_text[BLOCK_W*j+:BLOCK_W] ^ tweaks[j]
                   ^ (white_bypass ? '0 : i_wk1_key[BLOCK_W-1:0]);
     end
   end
@@ -441,7 +461,18 @@ module ime_write_lanes
 
   a_launch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch_stored |-> go_r[launch_tag] && tweak_r[launch_tag]);
+      launch_stored |-> (launch_tag >= wr_tag_t'(WR_TAGS)) ?
+        i_rmw_ready[rmw_tag_t'(launch_tag - wr_tag_t'(WR_TAGS))] :
+        go_r[launch_tag] && tweak_r[launch_tag]);
+
+  a_fresh_is_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch_fresh |-> launch_tag < wr_tag_t'(WR_TAGS));
+
+  a_go_is_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_go_valid[0] || i_go_tag[0] < wr_tag_t'(WR_TAGS))
+      && (!i_go_valid[1] || i_go_tag[1] < wr_tag_t'(WR_TAGS)));
 
   a_no_lookup_in_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wk1_req |-> !i_bank_stall);

@@ -35,6 +35,7 @@ module tb_read_lanes;
 
   typedef struct {
     logic valid;
+    logic fetch;
     rd_tag_t tag;
     logic ue;
   } lookup_t;
@@ -77,6 +78,21 @@ module tb_read_lanes;
   line_data_t                 rdb_data;
   logic                       err_valid;
   err_entry_t                 err;
+  logic                       rk1d_close;
+  logic                       fadm_valid;
+  rmw_tag_t                   fadm_tag;
+  kid_t                       fadm_kid;
+  logic                       fadm_epoch;
+  cipher_e                    fadm_cipher;
+  logic                       r_fetch;
+  logic                       t0_req;
+  rmw_tag_t                   t0_tag;
+  block_t                     fetch_t0;
+  logic                       fetch_valid;
+  rmw_tag_t                   fetch_tag;
+  logic                       fetch_err;
+  err_cause_e                 fetch_cause;
+  line_data_t                 fetch_data;
 
   ime_read_lanes u_dut (
       .i_clk(clk),
@@ -91,16 +107,31 @@ module tb_read_lanes;
       .i_rt_valid(rt_valid),
       .i_rt_tag(rt_tag),
       .i_rt_t0(rt_t0),
+      .i_rmw_adm_valid(fadm_valid),
+      .i_rmw_adm_tag(fadm_tag),
+      .i_rmw_adm_kid(fadm_kid),
+      .i_rmw_adm_epoch(fadm_epoch),
+      .i_rmw_adm_cipher(fadm_cipher),
       .i_r_valid(r_valid),
+      .i_r_fetch(r_fetch),
       .i_r_tag(r_tag),
       .i_r_data(r_data),
       .i_r_err(r_err),
       .o_rk1d_req(rk1d_req),
       .o_rk1d_kid(rk1d_kid),
       .o_rk1d_epoch(rk1d_epoch),
+      .o_rk1d_close(rk1d_close),
       .i_rk1d_valid(rk1d_valid),
       .i_rk1d_key(rk1d_key),
       .i_rk1d_ue(rk1d_ue),
+      .o_t0_req(t0_req),
+      .o_t0_tag(t0_tag),
+      .i_fetch_t0(fetch_t0),
+      .o_fetch_valid(fetch_valid),
+      .o_fetch_tag(fetch_tag),
+      .o_fetch_err(fetch_err),
+      .o_fetch_cause(fetch_cause),
+      .o_fetch_data(fetch_data),
       .o_done_valid(done_valid),
       .o_done_tag(done_tag),
       .o_done_err(done_err),
@@ -139,6 +170,10 @@ module tb_read_lanes;
   int          kid_of_mode     [        3] [$];
 
   tag_rec_t    tags            [  RD_TAGS];
+  tag_rec_t    fetches         [ RMW_TAGS];  // RMW fetches, T0 held by the engine stand-in
+  int          fetch_percent;
+  int          fetch_count;
+  int          fetch_fail_count;
   bit          long_exit       [int];
   lookup_t     lookup_now;
   lookup_t     lookup_prev;
@@ -230,6 +265,39 @@ module tb_read_lanes;
     return $urandom_range(0, 99) < p;
   endfunction
 
+  function automatic int pick_fetch(input tag_state_e state, input int before_cycle);
+    int candidates[$];
+    for (int t = 0; t < RMW_TAGS; t++) begin
+      if (fetches[t].state == state && fetches[t].stamp < before_cycle) candidates.push_back(t);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  function automatic tag_rec_t new_line(input int kid, input int stamp);
+    tag_rec_t rec;
+    rec.state = TAG_ADMITTED;
+    rec.kid = kid;
+    rec.port = 1'($urandom_range(0, 1));
+    rec.epoch = 1'($urandom_range(0, 1));
+    rec.line = {$urandom(), $urandom()};
+    rec.plain = random_line();
+    rec.r_err = percent(r_err_percent);
+    rec.ue = percent(ue_percent);
+    rec.stamp = stamp;
+    if (kid_cipher[kid] == CIPH_BYPASS) begin
+      rec.cipher = rec.plain;
+      rec.t0 = {$urandom(), $urandom(), $urandom(), $urandom()};
+    end else begin
+      logic [511:0] tweaks;
+      dpi_xts_encrypt_line(kid_k1[kid], kid_k2[kid], nk_of(kid_cipher[kid]), 64'(rec.line),
+                           rec.plain, rec.cipher);
+      dpi_xts_tweaks(kid_k2[kid], nk_of(kid_cipher[kid]), 64'(rec.line), tweaks);
+      rec.t0 = tweaks[127:0];
+    end
+    return rec;
+  endfunction
+
   function automatic int pick_tag(input tag_state_e state, input int before_cycle);
     int candidates[$];
     for (int t = 0; t < RD_TAGS; t++) begin
@@ -260,6 +328,34 @@ module tb_read_lanes;
     rk1d_ue    <= 1'b0;
     rdb_req    <= '0;
     rdb_tag    <= '0;
+    fadm_valid <= 1'b0;
+    fadm_tag   <= '0;
+    fadm_kid   <= '0;
+    fadm_epoch <= 1'b0;
+    fadm_cipher <= CIPH_BYPASS;
+    r_fetch    <= 1'b0;
+    fetch_t0   <= '0;
+  endtask
+
+  // RMW admission, a fetch is ready for its R beat at once because T0 sits in the engine
+  task automatic drive_fetch_admission(input int next_cycle);
+    int f;
+    int mode;
+    int kid;
+    fadm_valid <= 1'b0;
+    if (lines_started >= lines_wanted || idle_mode || !percent(fetch_percent)) return;
+    f = pick_fetch(TAG_FREE, next_cycle);
+    if (f < 0) return;
+    mode = pick_mode();
+    kid = kid_of_mode[mode][$urandom_range(0, kid_of_mode[mode].size()-1)];
+    fetches[f] = new_line(kid, next_cycle);
+    fetches[f].state = TAG_TWEAKED;
+    lines_started++;
+    fadm_valid  <= 1'b1;
+    fadm_tag    <= rmw_tag_t'(f);
+    fadm_kid    <= kid_t'(kid);
+    fadm_epoch  <= fetches[f].epoch;
+    fadm_cipher <= kid_cipher[kid];
   endtask
 
   // Admission of a fresh line, ciphertext from the C model
@@ -326,6 +422,15 @@ module tb_read_lanes;
       run_length = 0;
       return;
     end
+    r_fetch <= 1'b0;
+    if (percent(50)) begin
+      int f;
+      f = pick_fetch(TAG_TWEAKED, next_cycle);
+      if (f >= 0) begin
+        drive_fetch_r(f, next_cycle);
+        return;
+      end
+    end
     t = pick_tag(TAG_TWEAKED, next_cycle);
     if (t < 0) begin
       run_length = 0;
@@ -358,11 +463,33 @@ module tb_read_lanes;
     r_err   <= tags[t].r_err;
   endtask
 
+  // Fetch R beat, with the same tap rule as a read and no error log entry
+  task automatic drive_fetch_r(input int f, input int next_cycle);
+    cipher_e cipher;
+    run_length++;
+    if (run_length > longest_run) longest_run = run_length;
+    cipher = kid_cipher[fetches[f].kid];
+    fetches[f].state = TAG_IN_PIPE;
+    fetches[f].stamp = next_cycle;
+    if (cipher != CIPH_XTS256 && !long_exit.exists(next_cycle + TAP_EXIT)) begin
+      fetches[f].exit_cycle = next_cycle + TAP_EXIT;
+    end else begin
+      fetches[f].exit_cycle = next_cycle + END_EXIT;
+      long_exit[next_cycle+END_EXIT] = 1'b1;
+    end
+    r_valid <= 1'b1;
+    r_fetch <= 1'b1;
+    r_tag   <= rd_tag_t'(f);
+    r_data  <= fetches[f].r_err ? random_line() : fetches[f].cipher;
+    r_err   <= fetches[f].r_err;
+  endtask
+
   // Key store stand-in, two cycles from request to key
   task automatic drive_lookup();
     rk1d_valid <= lookup_prev.valid;
     rk1d_ue <= lookup_prev.valid && lookup_prev.ue;
-    rk1d_key <= (lookup_prev.valid && !lookup_prev.ue) ? kid_start[tags[lookup_prev.tag].kid] : '0;
+    rk1d_key <= !lookup_prev.valid || lookup_prev.ue ? '0 :
+        lookup_prev.fetch ? kid_start[fetches[lookup_prev.tag].kid] : kid_start[tags[lookup_prev.tag].kid];
     lookup_prev = lookup_now;
   endtask
 
@@ -386,12 +513,50 @@ module tb_read_lanes;
 
     // Lookup
     if (rk1d_req !== r_valid) fail("R-K1D request not in the R cycle");
-    if (r_valid) begin
+    if (r_valid && rk1d_close !== !r_fetch) fail("lookup close flag is wrong");
+    if (t0_req !== (r_valid && r_fetch)) fail("T0 request not in the fetch R cycle");
+    fetch_t0 <= fetches[t0_tag].t0;
+    if (r_valid && r_fetch) begin
+      expect_eq(512'(t0_tag), 512'(r_tag), "T0 request tag");
+      expect_eq(512'(rk1d_kid), 512'(fetches[r_tag].kid), "fetch lookup kid");
+      expect_eq(512'(rk1d_epoch), 512'(fetches[r_tag].epoch), "fetch lookup epoch");
+      lookup_now.valid = 1'b1;
+      lookup_now.fetch = 1'b1;
+      lookup_now.tag = r_tag;
+      lookup_now.ue = fetches[r_tag].ue;
+    end else if (r_valid) begin
       expect_eq(512'(rk1d_kid), 512'(tags[r_tag].kid), "lookup kid");
       expect_eq(512'(rk1d_epoch), 512'(tags[r_tag].epoch), "lookup epoch");
       lookup_now.valid = 1'b1;
+      lookup_now.fetch = 1'b0;
       lookup_now.tag = r_tag;
       lookup_now.ue = tags[r_tag].ue;
+    end
+
+    // Fetched plaintext, to the engine stand-in only
+    if (fetch_valid === 1'b1) begin
+      tag_rec_t rec;
+      rec = fetches[fetch_tag];
+      if (rec.state != TAG_IN_PIPE) fail($sformatf("fetch %0d out but not in the pipe", fetch_tag));
+      expect_eq(512'(cycle), 512'(rec.exit_cycle), $sformatf("exit cycle of fetch %0d", fetch_tag));
+      expect_eq(512'(fetch_err), 512'(rec.r_err || rec.ue), "fetch error flag");
+      if (rec.r_err || rec.ue) begin
+        expect_eq(512'(fetch_cause), 512'(rec.r_err ? ERR_RMW_FETCH : ERR_KEY_UE), "fetch cause");
+        fetch_fail_count++;
+      end
+      expect_eq(fetch_data, (rec.r_err || rec.ue) ? '0 : rec.plain, $sformatf(
+                "plaintext of fetch %0d", fetch_tag));
+      fetch_count++;
+      fetches[fetch_tag].state = TAG_FREE;
+      fetches[fetch_tag].stamp = cycle;
+      lines_freed++;
+    end else if (fetch_valid !== 1'b0) begin
+      fail("fetch valid unknown");
+    end
+    foreach (fetches[f]) begin
+      if (fetches[f].state == TAG_IN_PIPE && fetches[f].exit_cycle <= cycle) begin
+        fail($sformatf("fetch %0d lost in the pipe", f));
+      end
     end
 
     // Plaintext
@@ -480,18 +645,27 @@ module tb_read_lanes;
       end
       tags[t].stamp = -1;
     end
+    foreach (fetches[f]) begin
+      if (fetches[f].state != TAG_FREE) begin
+        fetches[f].state = TAG_FREE;
+        dropped++;
+      end
+      fetches[f].stamp = -1;
+    end
     long_exit.delete();
     err_queue.delete();
     for (int p = 0; p < NUM_PORTS; p++) rdb_queue[p].delete();
     rdb_last = 1'b0;
     rdb_check_valid = 1'b0;
-    lookup_now = '{valid: 1'b0, tag: '0, ue: 1'b0};
+    lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0};
     lookup_prev = lookup_now;
     run_length = 0;
     for (int i = 0; i < 3; i++) begin
       @(posedge clk);
       cycle++;
-      if (i > 0 && (done_valid !== 1'b0 || err_valid !== 1'b0)) fail("output during reset");
+      if (i > 0 && (done_valid !== 1'b0 || err_valid !== 1'b0 || fetch_valid !== 1'b0)) begin
+        fail("output during reset");
+      end
     end
     rst_n <= 1'b1;
   endtask
@@ -516,6 +690,7 @@ module tb_read_lanes;
     mode_weight = '{2, 4, 4};
     idle_mode = 1'b0;
     reset_at = -1;
+    fetch_percent = 10;
     case (test_name)
       "read_lanes_random": ;
       "read_lanes_bursty": begin
@@ -536,6 +711,7 @@ module tb_read_lanes;
       "read_lanes_idle": begin
         lines_wanted = 60;
         idle_mode = 1'b1;
+        fetch_percent = 0;
         r_err_percent = 0;
         ue_percent = 0;
         rdb_percent = 100;
@@ -549,6 +725,12 @@ module tb_read_lanes;
       tags[t].state = TAG_FREE;
       tags[t].stamp = -1;
     end
+    foreach (fetches[f]) begin
+      fetches[f].state = TAG_FREE;
+      fetches[f].stamp = -1;
+    end
+    fetch_count = 0;
+    fetch_fail_count = 0;
     for (int m = 0; m < 3; m++) begin
       latency_min[m] = 1 << 30;
       latency_max[m] = 0;
@@ -567,7 +749,7 @@ module tb_read_lanes;
     dropped = 0;
     rdb_last = 1'b0;
     rdb_check_valid = 1'b0;
-    lookup_now = '{valid: 1'b0, tag: '0, ue: 1'b0};
+    lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0};
     lookup_prev = lookup_now;
 
     idle_inputs();
@@ -584,6 +766,7 @@ module tb_read_lanes;
       if (lines_freed + dropped == lines_wanted) break;
       if (cycle == reset_at) reset_in_traffic();
       drive_admission(cycle);
+      drive_fetch_admission(cycle);
       drive_tweak(cycle);
       drive_r(cycle);
       drive_lookup();
@@ -608,6 +791,9 @@ module tb_read_lanes;
     if (test_name == "read_lanes_idle" && (latency_max[1] != TAP_EXIT || latency_max[2] != END_EXIT)) begin
       fail("idle latency");
     end
+    $display("fetches %0d, failed %0d", fetch_count, fetch_fail_count);
+    if (fetch_percent > 0 && fetch_count == 0) fail("no fetch went through");
+    if (test_name == "read_lanes_errors" && fetch_fail_count == 0) fail("no fetch failed");
     $display("%0d checks", checks);
     $display("TEST PASSED");
     $finish;

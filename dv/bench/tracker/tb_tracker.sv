@@ -9,7 +9,7 @@ module tb_tracker;
   localparam int TWEAK_LATE = 16;  // admission to T0 for XTS-256
   localparam int START_AT = 2;  // admission to tweak start
   localparam int LANE_WRITE = 12;  // write lane entry to output
-  localparam int LANE_READ = 24;  // R beat to read completion
+  localparam int LANE_READ = 24;  // R beat to read completion, also to the fetched line
 
   typedef enum int {
     KIND_READ,
@@ -43,6 +43,14 @@ module tb_tracker;
   wr_tag_t    [            1:0]      go_tag;
   logic                              wk1_ue_valid;
   wr_tag_t                           wk1_ue_tag;
+  logic       [   RMW_TAGS-1:0]      rmw_go;
+  logic                              fetch_valid;
+  rmw_tag_t                          fetch_tag;
+  line_idx_t                         fetch_line;
+  logic                              fetch_take;
+  logic                              rmw_fail_valid;
+  rmw_tag_t                          rmw_fail_tag;
+  err_cause_e                        rmw_fail_cause;
   logic                              ar_valid;
   ds_id_t                            ar_id;
   addr_t                             ar_addr;
@@ -132,13 +140,20 @@ module tb_tracker;
       .o_go_tag(go_tag),
       .i_wk1_ue_valid(wk1_ue_valid),
       .i_wk1_ue_tag(wk1_ue_tag),
+      .o_rmw_go(rmw_go),
+      .i_fetch_valid(fetch_valid),
+      .i_fetch_tag(fetch_tag),
+      .i_fetch_line(fetch_line),
+      .o_fetch_take(fetch_take),
+      .i_rmw_fail_valid(rmw_fail_valid),
+      .i_rmw_fail_tag(rmw_fail_tag),
+      .i_rmw_fail_cause(rmw_fail_cause),
       .o_ar_valid(ar_valid),
       .o_ar_id(ar_id),
       .o_ar_addr(ar_addr),
       .i_ar_ready(ar_ready),
       .i_r_valid(r_valid),
       .i_r_id(r_id),
-      .i_r_err(r_err),
       .i_b_valid(b_valid),
       .i_b_id(b_id),
       .i_b_err(b_err),
@@ -266,6 +281,7 @@ module tb_tracker;
   bit op_k1_ue[MAX_OPS];
   bit op_issued[MAX_OPS];
   bit op_ds_err[MAX_OPS];
+  bit op_fetch_fail[MAX_OPS];  // RMW fetch error or R-K1D error
   int op_issue_at[MAX_OPS];
   int op_done_at[MAX_OPS];
   bit op_finished[MAX_OPS];  // no longer holds its line at the controller
@@ -298,6 +314,8 @@ module tb_tracker;
   int cov_two_wr_done;
   int cov_ar_stall;
   int cov_rel_two;
+  int cov_rmw_written;
+  int cov_rmw_fetch_fail;
   int reads_done;
   int dropped_by_reset;
   int writes_done;
@@ -458,6 +476,7 @@ module tb_tracker;
     op_k1_ue[op] = 1'b0;
     op_issued[op] = 1'b0;
     op_ds_err[op] = 1'b0;
+    op_fetch_fail[op] = 1'b0;
     op_finished[op] = 1'b0;
     op_done[op] = 1'b0;
     op_tag[op] = -1;
@@ -507,15 +526,12 @@ module tb_tracker;
       if (op_counted[op]) close_expect[op_epoch[op]]++;
     end else if (op_noop[op]) begin
       if (op_counted[op]) close_expect[op_epoch[op]]++;
-    end else if (op_rmw[op]) begin
-      held_rmw++;
-      expect_log(op, ERR_UNSUPPORTED);
-      close_expect[op_epoch[op]]++;
     end else begin
-      held_wr++;
+      if (op_rmw[op]) held_rmw++;
+      else held_wr++;
       line_ops[op_line[op]].push_back(op);
       op_k2_ue[op] = ($urandom % 100) < pct_k2_ue;
-      op_k1_ue[op] = !op_k2_ue[op] && (($urandom % 100) < pct_k1_ue);
+      op_k1_ue[op] = !op_rmw[op] && !op_k2_ue[op] && (($urandom % 100) < pct_k1_ue);
       xts256 = 1'($urandom);
       tweak_wr_at[tweak_exit(1'b1, xts256)] = op;
       if (op_k2_ue[op] || op_k1_ue[op]) expect_log(op, ERR_KEY_UE);
@@ -556,12 +572,20 @@ module tb_tracker;
   // WRITE LANE MODEL
   // ---------------------------------------------------------------------------
 
-  bit wl_go      [WR_TAGS];
-  bit wl_tweak_ok[WR_TAGS];
+  bit wl_go      [WT_TAGS];
+  bit wl_tweak_ok[WT_TAGS];
   int wl_exit_at [int];  // cycle -> write tag leaving the lanes
   int wl_out     [      $];
   int wl_ue      [      $];
-  bit wl_entered [WR_TAGS];
+  bit wl_entered [WT_TAGS];
+
+  // RMW ENGINE MODEL
+  bit rmw_fetched    [WT_TAGS];
+  bit rmw_merged     [WT_TAGS];
+  int fetch_done_at  [int];  // cycle -> RMW write-side index with its fetched line
+  int rmw_fail_queue [$];
+  int fetch_cur = -1;
+  bit op_fetch_k1_ue [MAX_OPS];
 
   function automatic void lanes_write();
     // Go and tweak
@@ -569,7 +593,7 @@ module tb_tracker;
       if (go_valid[i]) begin
         int op;
         op = wt_tag_op[go_tag[i]];
-        if (op < 0 || op_kind[op] != KIND_WRITE)
+        if (op < 0 || op_kind[op] != KIND_WRITE || op_rmw[op])
           fail_test($sformatf("go for idle tag %0d", go_tag[i]));
         if (wl_go[go_tag[i]]) fail_test($sformatf("second go for tag %0d", go_tag[i]));
         wl_go[go_tag[i]] = 1'b1;
@@ -578,8 +602,8 @@ module tb_tracker;
     if (go_valid == 2'b11) cov_two_wr_done++;
 
     // One lane entry per cycle
-    for (int t = 0; t < WR_TAGS; t++) begin
-      if (wl_go[t] && wl_tweak_ok[t] && !wl_entered[t]) begin
+    for (int t = 0; t < WT_TAGS; t++) begin
+      if ((t < WR_TAGS ? wl_go[t] && wl_tweak_ok[t] : rmw_merged[t]) && !wl_entered[t]) begin
         wl_entered[t] = 1'b1;
         wl_exit_at[cycle+LANE_WRITE] = t;
         break;
@@ -652,8 +676,11 @@ module tb_tracker;
     op = bslot_op[port][bslot];
     if (op < 0) fail_test($sformatf("write completion for idle slot %0d of port %0d", bslot, port));
     if (op_done[op]) fail_test($sformatf("write op %0d completed twice", op));
-    want_err = op_adm_err[op] != ERR_NONE || op_rmw[op] || op_k1_ue[op] || op_k2_ue[op] ||
+    want_err = op_adm_err[op] != ERR_NONE || op_fetch_fail[op] || op_k1_ue[op] || op_k2_ue[op] ||
         op_ds_err[op];
+    if (op_fetch_fail[op] && !op_finished[op]) begin
+      fail_test($sformatf("RMW op %0d completed before its failure", op));
+    end
     if (!want_err && !op_noop[op] && !op_issued[op]) begin
       fail_test($sformatf("write op %0d completed before it was written", op));
     end
@@ -668,7 +695,7 @@ module tb_tracker;
     finish(op);
     bslot_op[port][bslot] = -1;
     bslot_free[port].push_back(bslot);
-    if (op_tag[op] >= 0) wt_tag_op[op_rmw[op]?WR_TAGS+op_tag[op] : op_tag[op]] = -1;
+    if (op_tag[op] >= 0) wt_tag_op[op_tag[op]] = -1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -701,7 +728,13 @@ module tb_tracker;
     if (held_wr < 0 || held_rmw < 0) fail_test("more tags released than held");
 
     // Tracker and downstream port to the read lanes
-    if (r_valid) begin
+    if (r_valid && r_id[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW) begin
+      int tag;
+      tag = WR_TAGS + int'(r_id[RMW_TAG_W-1:0]);
+      if (wt_tag_op[tag] < 0 || r_data != op_data(wt_tag_op[tag])) fail_test("fetch data is wrong");
+      if (r_err != op_ds_err[wt_tag_op[tag]]) fail_test("fetch error flag is wrong");
+      fetch_done_at[cycle+LANE_READ] = tag;
+    end else if (r_valid) begin
       int tag;
       tag = int'(r_id[RD_TAG_W-1:0]);
       if (!rd_tweak_done[tag]) fail_test("R beat passed on before its tweak");
@@ -712,6 +745,32 @@ module tb_tracker;
     if (read_done_at.exists(cycle)) begin
       read_completed(read_done_at[cycle], 1'b0, 1'b0);
       read_done_at.delete(cycle);
+    end
+
+    // RMW engine model: a fetched line fails or is merged
+    for (int t = WR_TAGS; t < WT_TAGS; t++) begin
+      if (rmw_go[t-WR_TAGS]) begin
+        if (wt_tag_op[t] < 0 || wl_go[t]) fail_test($sformatf("bad RMW grant for tag %0d", t));
+        wl_go[t] = 1'b1;
+      end
+    end
+    if (fetch_done_at.exists(cycle)) begin
+      int t;
+      int op;
+      t  = fetch_done_at[cycle];
+      op = wt_tag_op[t];
+      fetch_done_at.delete(cycle);
+      if (op_ds_err[op] || op_fetch_k1_ue[op]) begin
+        op_fetch_fail[op] = 1'b1;
+        cov_rmw_fetch_fail++;
+        expect_log(op, op_ds_err[op] ? ERR_RMW_FETCH : ERR_KEY_UE);
+        if (op_counted[op]) close_expect[op_epoch[op]]++;
+        rmw_fail_queue.push_back(t);
+      end else begin
+        rmw_merged[t] = 1'b1;
+        op_k1_ue[op] = ($urandom % 100) < pct_k1_ue;
+        if (op_k1_ue[op]) expect_log(op, ERR_KEY_UE);
+      end
     end
   endfunction
 
@@ -757,6 +816,28 @@ module tb_tracker;
       wl_tweak_ok[op_tag[op]] = !op_k2_ue[op];
       if (op_k2_ue[op]) finish(op);
       tweak_wr_at.delete(cycle);
+    end
+
+    // RMW engine model: fetch candidate held until taken, failures one per cycle
+    if (fetch_cur < 0) begin
+      for (int t = WR_TAGS; t < WT_TAGS; t++) begin
+        if (wl_go[t] && wl_tweak_ok[t] && !rmw_fetched[t] && wt_tag_op[t] >= 0) begin
+          fetch_cur = t;
+          break;
+        end
+      end
+    end
+    fetch_valid = (fetch_cur >= 0);
+    fetch_tag = rmw_tag_t'(fetch_cur - WR_TAGS);
+    fetch_line = (fetch_cur >= 0) ? line_index(op_line[wt_tag_op[fetch_cur]]) : '0;
+    rmw_fail_valid = 1'b0;
+    if (rmw_fail_queue.size() != 0) begin
+      int t;
+      t = rmw_fail_queue.pop_front();
+      rmw_fail_valid = 1'b1;
+      rmw_fail_tag = rmw_tag_t'(t - WR_TAGS);
+      rmw_fail_cause = op_ds_err[wt_tag_op[t]] ? ERR_RMW_FETCH : ERR_KEY_UE;
+      finish(wt_tag_op[t]);
     end
 
     // Lane key errors
@@ -870,15 +951,20 @@ module tb_tracker;
       int op;
       int index;
       op = bslot_op[wr_adm_port][wr_adm_line.bslot];
-      index = wr_adm_line.rmw ? WR_TAGS + int'(wr_adm_tag) : int'(wr_adm_tag);
+      index = int'(wr_adm_tag);
+      if (wr_adm_line.rmw != (index >= WR_TAGS)) fail_test("write-side index of the wrong pool");
       if (wt_tag_op[index] >= 0) fail_test($sformatf("write tag %0d handed out twice", index));
       wt_tag_op[index] = op;
-      op_tag[op] = int'(wr_adm_tag);
-      if (!wr_adm_line.rmw) begin
-        wl_go[wr_adm_tag] = 1'b0;
-        wl_tweak_ok[wr_adm_tag] = 1'b0;
-        wl_entered[wr_adm_tag] = 1'b0;
-      end
+      op_tag[op] = index;
+      wl_go[index] = 1'b0;
+      wl_tweak_ok[index] = 1'b0;
+      wl_entered[index] = 1'b0;
+      rmw_fetched[index] = 1'b0;
+      rmw_merged[index] = 1'b0;
+    end
+    if (fetch_valid && fetch_take) begin
+      rmw_fetched[WR_TAGS+int'(fetch_tag)] = 1'b1;
+      fetch_cur = -1;
     end
 
     // Write output stream
@@ -890,8 +976,13 @@ module tb_tracker;
       int op;
       response_t rsp;
       tag = int'(m_arid[RD_TAG_W-1:0]);
-      op  = rd_tag_op[tag];
-      if (m_arid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_READ || op < 0) fail_test("AR for an idle tag");
+      if (m_arid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW) begin
+        op = (tag < RMW_TAGS) ? wt_tag_op[WR_TAGS+tag] : -1;
+        if (op < 0 || !rmw_fetched[WR_TAGS+tag]) fail_test("fetch AR for an idle RMW tag");
+      end else begin
+        op = rd_tag_op[tag];
+        if (m_arid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_READ || op < 0) fail_test("AR for an idle tag");
+      end
       if (line_of_addr(m_araddr) != op_line[op]) fail_test("AR address is not the op's line");
       if (m_arlen != 0 || m_arsize != AXI_SIZE_LINE || m_arburst != AXI_BURST_INCR) begin
         fail_test("AR is not one line");
@@ -902,14 +993,19 @@ module tb_tracker;
       rsp.resp = response();
       rsp.op = op;
       op_ds_err[op] = (rsp.resp != AXI_RESP_OKAY);
+      if (op_rmw[op]) op_fetch_k1_ue[op] = !op_ds_err[op] && (($urandom % 100) < pct_k1_ue);
       ctl_r.push_back(rsp);
     end
     if (m_awvalid && m_awready) begin
       int tag;
       int op;
       tag = int'(m_awid[WR_TAG_W-1:0]);
-      op  = wt_tag_op[tag];
-      if (m_awid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_WRITE || op < 0) fail_test("AW for an idle tag");
+      if (m_awid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW) tag += WR_TAGS;
+      else if (m_awid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_WRITE) tag = -1;
+      op = (tag >= 0 && tag < WT_TAGS) ? wt_tag_op[tag] : -1;
+      if (op < 0) fail_test("AW for an idle tag");
+      if (op_rmw[op] && !rmw_merged[tag]) fail_test("RMW written before its merge");
+      if (op_rmw[op]) cov_rmw_written++;
       if (line_of_addr(m_awaddr) != op_line[op]) fail_test("AW address is not the op's line");
       if (m_awlen != 0 || m_awsize != AXI_SIZE_LINE || m_awburst != AXI_BURST_INCR) begin
         fail_test("AW is not one line");
@@ -930,7 +1026,8 @@ module tb_tracker;
       response_t rsp;
       op = ctl_aw.pop_front();
       if (ctl_w.pop_front() != op_data(op)) fail_test($sformatf("W data of op %0d is wrong", op));
-      rsp.id = {DS_KIND_WRITE, 7'(op_tag[op])};
+      rsp.id = op_rmw[op] ? {DS_KIND_RMW, 7'(op_tag[op] - WR_TAGS)} :
+          {DS_KIND_WRITE, 7'(op_tag[op])};
       rsp.at = cycle + latency();
       rsp.resp = response();
       rsp.op = op;
@@ -952,6 +1049,8 @@ module tb_tracker;
       if (!m_bready) fail_test("B not accepted");
       if (m_bid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_WRITE) begin
         finish(wt_tag_op[int'(m_bid[WR_TAG_W-1:0])]);
+      end else if (m_bid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW) begin
+        finish(wt_tag_op[WR_TAGS+int'(m_bid[RMW_TAG_W-1:0])]);
       end
       b_taken = 1'b1;
     end
@@ -1037,11 +1136,18 @@ module tb_tracker;
     end
     for (int t = 0; t < RD_TAGS; t++) rd_tag_op[t] = -1;
     for (int t = 0; t < WT_TAGS; t++) wt_tag_op[t] = -1;
-    for (int t = 0; t < WR_TAGS; t++) begin
+    for (int t = 0; t < WT_TAGS; t++) begin
       wl_go[t] = 1'b0;
       wl_tweak_ok[t] = 1'b0;
       wl_entered[t] = 1'b1;
+      rmw_fetched[t] = 1'b1;
+      rmw_merged[t] = 1'b0;
     end
+    fetch_done_at.delete();
+    rmw_fail_queue.delete();
+    fetch_cur = -1;
+    fetch_valid = 1'b0;
+    rmw_fail_valid = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       bslot_free[p].delete();
       for (int b = 0; b < BSLOTS; b++) begin
@@ -1206,6 +1312,8 @@ module tb_tracker;
     rt_valid = 1'b0;
     wt_valid = 1'b0;
     wk1_ue_valid = 1'b0;
+    fetch_valid = 1'b0;
+    rmw_fail_valid = 1'b0;
     rd_free_valid = '0;
     w_valid = 1'b0;
     bank_stall_early = 1'b0;
@@ -1247,6 +1355,10 @@ module tb_tracker;
         "coverage reads_together %0d r_held %0d r_in_stall %0d stray_r %0d stray_b %0d two_go %0d rel_two %0d",
         cov_reads_together, cov_r_held, cov_ar_stall, cov_stray_r, cov_stray_b, cov_two_wr_done,
         cov_rel_two);
+    $display("coverage rmw_written %0d rmw_fetch_fail %0d", cov_rmw_written, cov_rmw_fetch_fail);
+    if (test_name == "trk_failed_lines" && (cov_rmw_written == 0 || cov_rmw_fetch_fail == 0)) begin
+      fail_test("no RMW was written or no fetch failed");
+    end
     if (test_name == "trk_mixed" && (cov_reads_together == 0 || cov_r_held == 0 ||
                                  errors_logged == 0)) begin
       fail_test("mixed run missed a case it exists for");

@@ -171,6 +171,7 @@ module tb_write_lanes;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_adm_valid(adm_valid),
+      .i_adm_rmw(1'b0),
       .i_adm_tag(adm_tag),
       .i_adm_kid(adm_kid),
       .i_adm_epoch(adm_epoch),
@@ -185,6 +186,13 @@ module tb_write_lanes;
       .i_wt_ue(wt_ue),
       .i_go_valid(go_valid),
       .i_go_tag(go_tag),
+      .i_rmw_ready('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_rmw_read_en(),
+      .o_rmw_read_tag(),
+      // verilator lint_on PINCONNECTEMPTY
+      .i_rmw_data('0),
+      .i_rmw_t0('0),
       .i_bank_stall(bank_stall),
       .o_wk1_req(wk1_req),
       .o_wk1_kid(wk1_kid),

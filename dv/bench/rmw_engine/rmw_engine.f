@@ -1,0 +1,1 @@
+dv/bench/rmw_engine/tb_rmw_engine.sv

@@ -1,0 +1,267 @@
+// Read-modify-write contexts: merge buffer, fetch issue and the merged line for lane entry.
+module ime_rmw_engine
+  import ime_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ADMISSION
+    input logic       i_adm_valid,
+    input rmw_tag_t   i_adm_tag,
+    input line_idx_t  i_adm_line,
+    input line_data_t i_adm_data,
+    input line_mask_t i_adm_mask,
+
+    // WRITE TWEAK PIPE (write-side index, RMW tags from WR_TAGS up)
+    input logic    i_wt_valid,
+    input wr_tag_t i_wt_tag,
+    input block_t  i_wt_t0,
+    input logic    i_wt_ue,
+
+    // CAM GRANTS
+    input logic [RMW_TAGS-1:0] i_go,
+
+    // FETCH ISSUE
+    output logic      o_fetch_valid,
+    output rmw_tag_t  o_fetch_tag,
+    output line_idx_t o_fetch_line,
+    input  logic      i_fetch_take,
+
+    // T0 FOR THE FETCH DECRYPT (cycle after the request)
+    input  logic     i_t0_req,
+    input  rmw_tag_t i_t0_tag,
+    output block_t   o_t0,
+
+    // FETCHED LINE FROM THE READ LANES
+    input logic       i_fetched_valid,
+    input rmw_tag_t   i_fetched_tag,
+    input logic       i_fetched_err,
+    input err_cause_e i_fetched_cause,
+    input line_data_t i_fetched_data,
+
+    // MERGED LINE FOR LANE ENTRY (data the cycle after the read)
+    output logic       [RMW_TAGS-1:0] o_ready,
+    input  logic                      i_read_en,
+    input  rmw_tag_t                  i_read_tag,
+    output line_data_t                o_read_data,
+    output block_t                    o_read_t0,
+
+    // FAILED FETCHES
+    output logic       o_fail_valid,
+    output rmw_tag_t   o_fail_tag,
+    output err_cause_e o_fail_cause
+);
+
+  // CONTEXTS
+  line_idx_t  line_r    [RMW_TAGS];
+  line_data_t data_r    [RMW_TAGS];  // new data, then the merged line
+  line_mask_t mask_r    [RMW_TAGS];
+  block_t     t0_r      [RMW_TAGS];
+  logic [RMW_TAGS-1:0] t0_ok_r;
+  logic [RMW_TAGS-1:0] go_r;
+  logic [RMW_TAGS-1:0] sent_r;
+  logic [RMW_TAGS-1:0] merged_r;
+
+  // TWEAK EVENT
+  logic wt_rmw;
+  rmw_tag_t wt_tag;
+
+  // FETCH PICK
+  logic [RMW_TAGS-1:0] fetch_req;
+  logic [RMW_TAGS-1:0] pick_avail;
+  logic pick_found;
+  rmw_tag_t pick_tag;
+  logic cand_load;
+  logic cand_valid_r;
+  rmw_tag_t cand_tag_r;
+
+  // MERGE STAGE
+  logic ret_valid_r;
+  rmw_tag_t ret_tag_r;
+  logic ret_err_r;
+  err_cause_e ret_cause_r;
+  line_data_t ret_data_r;
+  logic merge;
+
+  // FAILURES
+  logic fail_valid_r;
+  rmw_tag_t fail_tag_r;
+  err_cause_e fail_cause_r;
+
+  assign wt_rmw = i_wt_valid && (i_wt_tag >= wr_tag_t'(WR_TAGS));
+  assign wt_tag = rmw_tag_t'(i_wt_tag - wr_tag_t'(WR_TAGS));
+
+  // CONTEXT DATA
+  always_ff @(posedge i_clk) begin
+    if (i_adm_valid) begin
+      line_r[i_adm_tag] <= i_adm_line;
+      mask_r[i_adm_tag] <= i_adm_mask;
+    end
+    if (wt_rmw && !i_wt_ue) t0_r[wt_tag] <= i_wt_t0;
+  end
+
+  // The merge works in place on each context, so the fetched line needs no read of the new data.
+  for (genvar c = 0; c < RMW_TAGS; c++) begin : g_context
+    always_ff @(posedge i_clk) begin
+      if (i_adm_valid && (i_adm_tag == rmw_tag_t'(c))) begin
+        data_r[c] <= i_adm_data;
+      end else if (merge && (ret_tag_r == rmw_tag_t'(c))) begin
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (!mask_r[c][b]) data_r[c][8*b+:8] <= ret_data_r[8*b+:8];
+        end
+      end
+    end
+  end
+
+  // CONTEXT STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t0_ok_r  <= '0;
+      go_r     <= '0;
+      sent_r   <= '0;
+      merged_r <= '0;
+    end else begin
+      go_r <= go_r | i_go;
+      if (wt_rmw && !i_wt_ue) t0_ok_r[wt_tag] <= 1'b1;
+      if (cand_valid_r && i_fetch_take) sent_r[cand_tag_r] <= 1'b1;
+      if (merge) merged_r[ret_tag_r] <= 1'b1;
+
+      // Admission last, a new op starts clean
+      if (i_adm_valid) begin
+        t0_ok_r[i_adm_tag]  <= 1'b0;
+        go_r[i_adm_tag]     <= 1'b0;
+        sent_r[i_adm_tag]   <= 1'b0;
+        merged_r[i_adm_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // FETCH PICK
+  // The candidate is registered one cycle ahead of the AR stage, as in the lane entry scheduler.
+  assign fetch_req = t0_ok_r & go_r & ~sent_r;
+
+  always_comb begin
+    pick_avail = fetch_req;
+    if (cand_valid_r) pick_avail[cand_tag_r] = 1'b0;
+  end
+
+  assign cand_load = !cand_valid_r || i_fetch_take;
+
+  ime_rr_pick #(
+      .N(RMW_TAGS)
+  ) u_fetch_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(pick_avail),
+      .i_take(cand_load),
+      .o_valid(pick_found),
+      // verilator lint_off PINCONNECTEMPTY
+      // The candidate is kept as an index.
+      .o_onehot(),
+      // verilator lint_on PINCONNECTEMPTY
+      .o_idx(pick_tag)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+      cand_tag_r   <= '0;
+    end else if (cand_load) begin
+      cand_valid_r <= pick_found;
+      cand_tag_r   <= pick_tag;
+    end
+  end
+
+  assign o_fetch_valid = cand_valid_r;
+  assign o_fetch_tag   = cand_tag_r;
+  assign o_fetch_line  = line_r[cand_tag_r];
+
+  // FETCH TWEAK
+  always_ff @(posedge i_clk) begin
+    if (i_t0_req) o_t0 <= t0_r[i_t0_tag];
+  end
+
+  // FETCHED LINE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ret_valid_r <= 1'b0;
+    else ret_valid_r <= i_fetched_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ret_tag_r   <= i_fetched_tag;
+    ret_err_r   <= i_fetched_err;
+    ret_cause_r <= i_fetched_cause;
+    ret_data_r  <= i_fetched_data;
+  end
+
+  assign merge = ret_valid_r && !ret_err_r;
+
+  // FAILURES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fail_valid_r <= 1'b0;
+    else fail_valid_r <= ret_valid_r && ret_err_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    fail_tag_r   <= ret_tag_r;
+    fail_cause_r <= ret_cause_r;
+  end
+
+  assign o_fail_valid = fail_valid_r;
+  assign o_fail_tag   = fail_tag_r;
+  assign o_fail_cause = fail_cause_r;
+
+  // LANE ENTRY READ
+  assign o_ready = merged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_read_en) begin
+      o_read_data <= data_r[i_read_tag];
+      o_read_t0   <= t0_r[i_read_tag];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [RMW_TAGS-1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      if (i_adm_valid) live_r[i_adm_tag] <= 1'b1;
+      if (fail_valid_r) live_r[fail_tag_r] <= 1'b0;
+      if (i_read_en) live_r[i_read_tag] <= 1'b0;
+      if (wt_rmw && i_wt_ue) live_r[wt_tag] <= 1'b0;
+    end
+  end
+
+  a_admit_free_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_adm_valid |-> !live_r[i_adm_tag]);
+
+  a_fetch_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_valid && !i_fetch_take |=> o_fetch_valid && $stable(o_fetch_tag));
+
+  a_fetch_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_valid |-> t0_ok_r[o_fetch_tag] && go_r[o_fetch_tag] && !sent_r[o_fetch_tag]);
+
+  a_fetched_was_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fetched_valid |-> sent_r[i_fetched_tag] && !merged_r[i_fetched_tag]);
+
+  a_t0_for_sent_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t0_req |-> sent_r[i_t0_tag] && t0_ok_r[i_t0_tag]);
+
+  a_read_merged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_en |-> merged_r[i_read_tag]);
+
+  a_fetch_error_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fetched_valid && i_fetched_err |-> i_fetched_cause inside {ERR_RMW_FETCH, ERR_KEY_UE});
+`endif
+
+endmodule

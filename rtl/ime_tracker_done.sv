@@ -1,0 +1,499 @@
+// Per-tag records of the tracker, completions to the intakes, error log entries, tag frees and closes.
+module ime_tracker_done
+  import ime_pkg::*;
+#(
+    parameter int NUM_DROPS = 4,
+    parameter int WR_FREES = 3,
+    localparam int WT_TAGS = WR_TAGS + RMW_TAGS,
+    localparam int WT_W = $clog2(WT_TAGS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ADMISSION
+    input logic                i_rd_adm_valid,
+    input logic                i_rd_adm_port,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rd_line_t            i_rd_adm_line,  // cipher is used by the lanes only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input rd_tag_t             i_rd_adm_tag,
+    input logic                i_rd_live,
+    input logic                i_wr_adm_valid,
+    input logic                i_wr_adm_port,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wr_line_t            i_wr_adm_line,  // cipher and mask flags are used elsewhere
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                i_wr_takes_tag,
+    input logic     [WT_W-1:0] i_wr_adm_wt,
+
+    // EVENTS
+    input logic                     i_rt_ue_valid,
+    input rd_tag_t                  i_rt_tag,
+    input logic                     i_wt_ue_valid,
+    input logic     [     WT_W-1:0] i_wt_ue_wt,
+    input logic     [NUM_DROPS-1:0] i_drop_valid,
+    input cam_tag_t [NUM_DROPS-1:0] i_drop_tag,
+    input logic                     i_b_valid,
+    input logic     [     WT_W-1:0] i_b_wt,
+    input logic                     i_b_err,
+    input logic                     i_wk1_ue_valid,
+    input logic     [     WT_W-1:0] i_wk1_ue_wt,
+    input logic                     i_rmw_fail_valid,
+    input logic     [     WT_W-1:0] i_rmw_fail_wt,
+    input err_cause_e               i_rmw_fail_cause,
+
+    // READ LINE FOR THE AR STAGE
+    input  rd_tag_t   i_line_tag,
+    output line_idx_t o_line,
+
+    // COMPLETIONS TO THE INTAKES
+    output logic    [RD_TAGS-1:0] o_rd_owed,
+    output logic                  o_rd_done_valid,
+    output rd_tag_t               o_rd_done_tag,
+    output logic    [        1:0] o_wr_done_valid,
+    output logic    [        1:0] o_wr_done_port,
+    output bslot_t  [        1:0] o_wr_done_bslot,
+    output logic    [        1:0] o_wr_done_err,
+
+    // TAG FREES
+    output logic     [ WR_FREES-1:0]      o_wr_free_valid,
+    output wr_tag_t  [ WR_FREES-1:0]      o_wr_free_tag,
+    output logic     [ WR_FREES-1:0]      o_rmw_free_valid,
+    output rmw_tag_t [ WR_FREES-1:0]      o_rmw_free_tag,
+    output logic     [  WT_TAGS-1:0]      o_wt_freed,
+    output logic     [NUM_PORTS-1:0][1:0] o_wr_rel_cnt,
+    output logic     [NUM_PORTS-1:0][1:0] o_rmw_rel_cnt,
+
+    // CLOSES OF FAILED OPS
+    output logic [1:0] o_close_valid,
+    output logic [1:0] o_close_epoch,
+
+    // ERROR LOG (0 read, 1 write)
+    output logic       [1:0] o_err_valid,
+    output err_entry_t [1:0] o_err
+);
+
+  localparam int CLOSE_CNT_W = CAM_TAG_W + 1;
+
+  function automatic addr_t line_addr(line_idx_t line);
+    return {line, LINE_OFS_W'(0)};
+  endfunction
+
+  function automatic logic [WT_W-1:0] drop_wt(cam_tag_t tag);
+    return WT_W'(tag - cam_tag_t'(CAM_WR_BASE));
+  endfunction
+
+  // READ RECORDS
+  line_idx_t                            rd_line_r                       [ RD_TAGS];
+  kid_t                                 rd_kid_r                        [ RD_TAGS];
+  err_cause_e                           rd_cause_r                      [ RD_TAGS];
+  logic          [    RD_TAGS-1:0]      rd_port_r;
+  logic          [    RD_TAGS-1:0]      rd_epoch_r;
+  logic          [    RD_TAGS-1:0]      rd_done_r;  // completion owed to the intake
+
+  // WRITE RECORDS
+  line_idx_t                            wt_line_r                       [ WT_TAGS];
+  kid_t                                 wt_kid_r                        [ WT_TAGS];
+  bslot_t                               wt_bslot_r                      [ WT_TAGS];
+  err_cause_e                           wt_cause_r                      [ WT_TAGS];
+  logic          [    WT_TAGS-1:0]      wt_port_r;
+  logic          [    WT_TAGS-1:0]      wt_epoch_r;
+  logic          [    WT_TAGS-1:0]      wt_counted_r;
+  logic          [    WT_TAGS-1:0]      wt_done_r;  // completion owed to the intake
+  logic          [    WT_TAGS-1:0]      wt_log_r;  // error log entry owed
+
+  // READ COMPLETIONS
+  logic                                 rd_pick_valid;
+  logic          [    RD_TAGS-1:0]      rd_pick_onehot;
+  rd_tag_t                              rd_pick;
+  logic                                 rd_done_valid_r;
+  rd_tag_t                              rd_done_tag_r;
+  logic                                 rd_err_valid_r;
+  err_entry_t                           rd_err_r;
+
+  // WRITE COMPLETIONS
+  logic                                 wr_no_tag;
+  logic                                 done0_valid;
+  logic          [    WT_TAGS-1:0]      done0_onehot;
+  logic          [       WT_W-1:0]      done0_wt;
+  logic                                 done1_found;
+  logic          [    WT_TAGS-1:0]      done1_onehot;
+  logic          [       WT_W-1:0]      done1_wt;
+  logic                                 done1_valid;
+  logic                                 log_valid;
+  logic          [    WT_TAGS-1:0]      log_onehot;
+  logic          [       WT_W-1:0]      log_wt;
+  logic                                 log_take;
+  logic                                 adm_log;
+  logic          [   WR_FREES-1:0]      frees;
+  logic          [       WT_W-1:0]      free_wt                         [WR_FREES];
+  logic          [            1:0]      wr_done_valid_r;
+  logic          [            1:0]      wr_done_port_r;
+  bslot_t        [            1:0]      wr_done_bslot_r;
+  logic          [            1:0]      wr_done_err_r;
+  logic                                 wr_err_valid_r;
+  err_entry_t                           wr_err_r;
+  logic          [  NUM_PORTS-1:0][1:0] wr_rel_nxt;
+  logic          [  NUM_PORTS-1:0][1:0] rmw_rel_nxt;
+  logic          [  NUM_PORTS-1:0][1:0] wr_rel_r;
+  logic          [  NUM_PORTS-1:0][1:0] rmw_rel_r;
+
+  // CLOSES
+  logic          [CLOSE_CNT_W-1:0]      close_cnt_r                     [       2];
+  logic          [CLOSE_CNT_W-1:0]      close_add                       [       2];
+  logic          [CLOSE_CNT_W-1:0]      close_sub                       [       2];
+  logic          [            1:0]      close_valid_nxt;
+  logic          [            1:0]      close_epoch_nxt;
+  logic          [            1:0]      close_valid_r;
+  logic          [            1:0]      close_epoch_r;
+
+  assign wr_no_tag = i_wr_adm_valid && !i_wr_takes_tag;
+
+  // ---------------------------------------------------------------------------
+  // READ RECORDS
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_adm_valid) begin
+      rd_line_r[i_rd_adm_tag]  <= i_rd_adm_line.line;
+      rd_kid_r[i_rd_adm_tag]   <= i_rd_adm_line.kid;
+      rd_port_r[i_rd_adm_tag]  <= i_rd_adm_port;
+      rd_epoch_r[i_rd_adm_tag] <= i_rd_adm_line.epoch;
+      rd_cause_r[i_rd_adm_tag] <= i_rd_adm_line.err;
+    end
+    for (int i = 0; i < NUM_DROPS; i++) begin
+      if (i_drop_valid[i] && !i_drop_tag[i][CAM_TAG_W-1]) begin
+        rd_cause_r[i_drop_tag[i][RD_TAG_W-1:0]] <= ERR_KEY_UE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_done_r <= '0;
+    end else begin
+      rd_done_r <= rd_done_r & ~(rd_pick_valid ? rd_pick_onehot : '0);
+      if (i_rd_adm_valid) rd_done_r[i_rd_adm_tag] <= !i_rd_live;
+      for (int i = 0; i < NUM_DROPS; i++) begin
+        if (i_drop_valid[i] && !i_drop_tag[i][CAM_TAG_W-1]) begin
+          rd_done_r[i_drop_tag[i][RD_TAG_W-1:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_line    = rd_line_r[i_line_tag];
+  assign o_rd_owed = rd_done_r;
+
+  // ---------------------------------------------------------------------------
+  // WRITE RECORDS
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_takes_tag) begin
+      wt_line_r[i_wr_adm_wt]    <= i_wr_adm_line.line;
+      wt_kid_r[i_wr_adm_wt]     <= i_wr_adm_line.kid;
+      wt_bslot_r[i_wr_adm_wt]   <= i_wr_adm_line.bslot;
+      wt_port_r[i_wr_adm_wt]    <= i_wr_adm_port;
+      wt_epoch_r[i_wr_adm_wt]   <= i_wr_adm_line.epoch;
+      wt_counted_r[i_wr_adm_wt] <= i_wr_adm_line.counted;
+      wt_cause_r[i_wr_adm_wt]   <= ERR_NONE;
+    end
+    for (int i = 0; i < NUM_DROPS; i++) begin
+      if (i_drop_valid[i] && i_drop_tag[i][CAM_TAG_W-1]) begin
+        wt_cause_r[drop_wt(i_drop_tag[i])] <= ERR_KEY_UE;
+      end
+    end
+    if (i_b_valid) wt_cause_r[i_b_wt] <= i_b_err ? ERR_DS_WR : ERR_NONE;
+    if (i_wk1_ue_valid) wt_cause_r[i_wk1_ue_wt] <= ERR_KEY_UE;
+    if (i_rmw_fail_valid) wt_cause_r[i_rmw_fail_wt] <= i_rmw_fail_cause;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wt_done_r <= '0;
+      wt_log_r  <= '0;
+    end else begin
+      wt_done_r <= wt_done_r & ~(done0_valid ? done0_onehot : '0) &
+          ~(done1_valid ? done1_onehot : '0);
+      wt_log_r <= wt_log_r & ~(log_take ? log_onehot : '0);
+
+      if (i_wr_takes_tag) begin
+        wt_done_r[i_wr_adm_wt] <= 1'b0;
+        wt_log_r[i_wr_adm_wt]  <= 1'b0;
+      end
+      for (int i = 0; i < NUM_DROPS; i++) begin
+        if (i_drop_valid[i] && i_drop_tag[i][CAM_TAG_W-1]) begin
+          wt_done_r[drop_wt(i_drop_tag[i])] <= 1'b1;
+          wt_log_r[drop_wt(i_drop_tag[i])]  <= 1'b1;
+        end
+      end
+      if (i_b_valid) begin
+        wt_done_r[i_b_wt] <= 1'b1;
+        wt_log_r[i_b_wt]  <= i_b_err;
+      end
+      if (i_wk1_ue_valid) begin
+        wt_done_r[i_wk1_ue_wt] <= 1'b1;
+        wt_log_r[i_wk1_ue_wt]  <= 1'b1;
+      end
+      if (i_rmw_fail_valid) begin
+        wt_done_r[i_rmw_fail_wt] <= 1'b1;
+        wt_log_r[i_rmw_fail_wt]  <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ COMPLETIONS
+  // ---------------------------------------------------------------------------
+
+  // Every read completed here failed, so each completion carries its log entry.
+  ime_rr_pick #(
+      .N(RD_TAGS)
+  ) u_rd_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(rd_done_r),
+      .i_take(1'b1),
+      .o_valid(rd_pick_valid),
+      .o_onehot(rd_pick_onehot),
+      .o_idx(rd_pick)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_done_valid_r <= 1'b0;
+      rd_err_valid_r  <= 1'b0;
+    end else begin
+      rd_done_valid_r <= rd_pick_valid;
+      rd_err_valid_r  <= rd_pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_done_tag_r  <= rd_pick;
+    rd_err_r.addr  <= line_addr(rd_line_r[rd_pick]);
+    rd_err_r.kid   <= rd_kid_r[rd_pick];
+    rd_err_r.port  <= rd_port_r[rd_pick];
+    rd_err_r.write <= 1'b0;
+    rd_err_r.cause <= rd_cause_r[rd_pick];
+  end
+
+  assign o_rd_done_valid = rd_done_valid_r;
+  assign o_rd_done_tag   = rd_done_tag_r;
+
+  // ---------------------------------------------------------------------------
+  // WRITE COMPLETIONS
+  // ---------------------------------------------------------------------------
+
+  // A line that takes no tag completes in the cycle after admission on slot 1 and, when it failed,
+  // on the log port. Tag completions use slot 0 and a free slot 1, and their log entries use a
+  // free log port. A tag returns to its pool once both its completion and its log entry are out.
+  ime_rr_pick #(
+      .N(WT_TAGS)
+  ) u_done0_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(wt_done_r),
+      .i_take(1'b1),
+      .o_valid(done0_valid),
+      .o_onehot(done0_onehot),
+      .o_idx(done0_wt)
+  );
+
+  ime_pick_first #(
+      .N(WT_TAGS),
+      .FROM_TOP(1'b1)
+  ) u_done1_pick (
+      .i_req(wt_done_r & ~done0_onehot),
+      .o_valid(done1_found),
+      .o_onehot(done1_onehot),
+      .o_idx(done1_wt)
+  );
+
+  assign done1_valid = done1_found && !wr_no_tag;
+  assign adm_log = wr_no_tag && (i_wr_adm_line.err != ERR_NONE);
+  assign log_take = log_valid && !adm_log;
+
+  ime_rr_pick #(
+      .N(WT_TAGS)
+  ) u_log_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(wt_log_r),
+      .i_take(log_take),
+      .o_valid(log_valid),
+      .o_onehot(log_onehot),
+      .o_idx(log_wt)
+  );
+
+  // Tags freed this cycle
+  always_comb begin
+    frees[0] = done0_valid && (!wt_log_r[done0_wt] || (log_take && log_wt == done0_wt));
+    free_wt[0] = done0_wt;
+    frees[1] = done1_valid && (!wt_log_r[done1_wt] || (log_take && log_wt == done1_wt));
+    free_wt[1] = done1_wt;
+    frees[2] = log_take && !wt_done_r[log_wt];
+    free_wt[2] = log_wt;
+
+    o_wt_freed = '0;
+    wr_rel_nxt = '0;
+    rmw_rel_nxt = '0;
+    for (int k = 0; k < WR_FREES; k++) begin
+      logic is_rmw;
+      logic port;
+      is_rmw = free_wt[k] >= WT_W'(WR_TAGS);
+      port = wt_port_r[free_wt[k]];
+      o_wr_free_valid[k] = frees[k] && !is_rmw;
+      o_wr_free_tag[k] = wr_tag_t'(free_wt[k]);
+      o_rmw_free_valid[k] = frees[k] && is_rmw;
+      o_rmw_free_tag[k] = rmw_tag_t'(free_wt[k] - WT_W'(WR_TAGS));
+      if (frees[k]) begin
+        o_wt_freed[free_wt[k]] = 1'b1;
+        if (is_rmw) rmw_rel_nxt[port] = rmw_rel_nxt[port] + 2'd1;
+        else wr_rel_nxt[port] = wr_rel_nxt[port] + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_done_valid_r <= '0;
+      wr_err_valid_r  <= 1'b0;
+      wr_rel_r        <= '0;
+      rmw_rel_r       <= '0;
+    end else begin
+      wr_done_valid_r <= {done1_valid || wr_no_tag, done0_valid};
+      wr_err_valid_r  <= adm_log || log_valid;
+      wr_rel_r        <= wr_rel_nxt;
+      rmw_rel_r       <= rmw_rel_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_done_port_r[0]  <= wt_port_r[done0_wt];
+    wr_done_bslot_r[0] <= wt_bslot_r[done0_wt];
+    wr_done_err_r[0]   <= (wt_cause_r[done0_wt] != ERR_NONE);
+    if (wr_no_tag) begin
+      wr_done_port_r[1]  <= i_wr_adm_port;
+      wr_done_bslot_r[1] <= i_wr_adm_line.bslot;
+      wr_done_err_r[1]   <= (i_wr_adm_line.err != ERR_NONE);
+    end else begin
+      wr_done_port_r[1]  <= wt_port_r[done1_wt];
+      wr_done_bslot_r[1] <= wt_bslot_r[done1_wt];
+      wr_done_err_r[1]   <= (wt_cause_r[done1_wt] != ERR_NONE);
+    end
+
+    if (adm_log) begin
+      wr_err_r.addr  <= line_addr(i_wr_adm_line.line);
+      wr_err_r.kid   <= i_wr_adm_line.kid;
+      wr_err_r.port  <= i_wr_adm_port;
+      wr_err_r.cause <= i_wr_adm_line.err;
+    end else begin
+      wr_err_r.addr  <= line_addr(wt_line_r[log_wt]);
+      wr_err_r.kid   <= wt_kid_r[log_wt];
+      wr_err_r.port  <= wt_port_r[log_wt];
+      wr_err_r.cause <= wt_cause_r[log_wt];
+    end
+    wr_err_r.write <= 1'b1;
+  end
+
+  assign o_wr_done_valid = wr_done_valid_r;
+  assign o_wr_done_port  = wr_done_port_r;
+  assign o_wr_done_bslot = wr_done_bslot_r;
+  assign o_wr_done_err   = wr_done_err_r;
+  assign o_wr_rel_cnt    = wr_rel_r;
+  assign o_rmw_rel_cnt   = rmw_rel_r;
+
+  assign o_err_valid     = {wr_err_valid_r, rd_err_valid_r};
+  assign o_err           = {wr_err_r, rd_err_r};
+
+  // ---------------------------------------------------------------------------
+  // CLOSES
+  // ---------------------------------------------------------------------------
+
+  // A counted op that fails before its last key read closes its epoch count here. Up to four
+  // closes can arise in one cycle, so they are counted per epoch and sent two per cycle.
+  always_comb begin
+    close_add[0] = '0;
+    close_add[1] = '0;
+    if (i_rt_ue_valid) begin
+      close_add[rd_epoch_r[i_rt_tag]] = close_add[rd_epoch_r[i_rt_tag]] + CLOSE_CNT_W'(1);
+    end
+    if (i_wt_ue_valid && wt_counted_r[i_wt_ue_wt]) begin
+      close_add[wt_epoch_r[i_wt_ue_wt]] = close_add[wt_epoch_r[i_wt_ue_wt]] + CLOSE_CNT_W'(1);
+    end
+    if (i_rmw_fail_valid && wt_counted_r[i_rmw_fail_wt]) begin
+      close_add[wt_epoch_r[i_rmw_fail_wt]] = close_add[wt_epoch_r[i_rmw_fail_wt]] +
+          CLOSE_CNT_W'(1);
+    end
+    if (wr_no_tag && i_wr_adm_line.counted) begin
+      close_add[i_wr_adm_line.epoch] = close_add[i_wr_adm_line.epoch] + CLOSE_CNT_W'(1);
+    end
+
+    close_valid_nxt = '0;
+    close_epoch_nxt = '0;
+    close_sub[0] = '0;
+    close_sub[1] = '0;
+    if (close_cnt_r[0] >= CLOSE_CNT_W'(2)) begin
+      close_valid_nxt = 2'b11;
+      close_sub[0] = CLOSE_CNT_W'(2);
+    end else if (close_cnt_r[0] == CLOSE_CNT_W'(1)) begin
+      close_valid_nxt[0] = 1'b1;
+      close_sub[0] = CLOSE_CNT_W'(1);
+      if (close_cnt_r[1] != '0) begin
+        close_valid_nxt[1] = 1'b1;
+        close_epoch_nxt[1] = 1'b1;
+        close_sub[1] = CLOSE_CNT_W'(1);
+      end
+    end else if (close_cnt_r[1] != '0) begin
+      close_valid_nxt[0] = 1'b1;
+      close_epoch_nxt[0] = 1'b1;
+      close_sub[1] = CLOSE_CNT_W'(1);
+      if (close_cnt_r[1] >= CLOSE_CNT_W'(2)) begin
+        close_valid_nxt[1] = 1'b1;
+        close_epoch_nxt[1] = 1'b1;
+        close_sub[1] = CLOSE_CNT_W'(2);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_cnt_r[0] <= '0;
+      close_cnt_r[1] <= '0;
+      close_valid_r  <= '0;
+      close_epoch_r  <= '0;
+    end else begin
+      close_cnt_r[0] <= close_cnt_r[0] + close_add[0] - close_sub[0];
+      close_cnt_r[1] <= close_cnt_r[1] + close_add[1] - close_sub[1];
+      close_valid_r  <= close_valid_nxt;
+      close_epoch_r  <= close_epoch_nxt;
+    end
+  end
+
+  assign o_close_valid = close_valid_r;
+  assign o_close_epoch = close_epoch_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_cnt_r[0] < CLOSE_CNT_W'(CAM_TAGS) && close_cnt_r[1] < CLOSE_CNT_W'(CAM_TAGS))
+  else $error("close count overflow");
+
+  // One ending per write-side op
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones({i_b_valid, i_wk1_ue_valid, i_rmw_fail_valid}) <= 1 || (
+      (!i_b_valid || !i_wk1_ue_valid || i_b_wt != i_wk1_ue_wt) &&
+      (!i_b_valid || !i_rmw_fail_valid || i_b_wt != i_rmw_fail_wt) &&
+      (!i_wk1_ue_valid || !i_rmw_fail_valid || i_wk1_ue_wt != i_rmw_fail_wt)))
+  else $error("two endings for one write-side op in a cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rmw_fail_valid |-> i_rmw_fail_wt >= WT_W'(WR_TAGS) && !wt_done_r[i_rmw_fail_wt])
+  else $error("RMW failure for a write tag or a completed op");
+`endif
+
+endmodule
