@@ -1,0 +1,105 @@
+#!/usr/bin/env bash
+set -u
+cd "$(dirname "$0")/.."
+build=${BUILD_DIR:-build}/synth
+jobs=${JOBS:-2}
+only=${UNITS:-}
+platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
+export TMPDIR=/tmp
+
+# LIBRARIES
+lib_src=$platform/lib/NLDM
+lib_dir=$build/lib
+mkdir -p "$lib_dir"
+for lib in AO INVBUF OA SIMPLE SEQ; do
+  src=$(ls "$lib_src"/asap7sc7p5t_${lib}_RVT_SS_nldm_*.lib* 2>/dev/null | head -1)
+  if [[ -z "$src" ]]; then
+    echo "SYNTH FAILED: no ASAP7 $lib library under $lib_src (set FLOW_HOME or PLATFORM_DIR)"
+    exit 1
+  fi
+  dst=$lib_dir/$(basename "${src%.gz}")
+  if [[ "$src" == *.gz ]]; then zcat "$src" >"$dst"; else cp "$src" "$dst"; fi
+done
+for macro in fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64; do
+  cp "$lib_src/$macro.lib" "$lib_dir/" || exit 1
+done
+
+# UNIT RUNS
+run_unit() {
+  local name=$1 module=$2 params=$3 out=$build/$1
+  rm -rf "$out"
+  mkdir -p "$out"
+  SYN_MODULE=$module SYN_PARAMS=$params SYN_OUT=$out SYN_LIB_DIR=$lib_dir \
+    /usr/bin/time -f "%e %M" -o "$out/time.txt" \
+    yosys -q -l "$out/yosys.log" -c syn/synth.tcl >"$out/yosys.out" 2>&1 || return
+  SYN_MODULE=$module SYN_OUT=$out SYN_LIB_DIR=$lib_dir \
+    sta -no_init -no_splash -exit syn/sta.tcl >"$out/sta.log" 2>&1
+}
+
+names=()
+while read -r name module params; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ -n "$only" && " $only " != *" $name "* ]] && continue
+  names+=("$name")
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  echo "synthesizing $name"
+  run_unit "$name" "$module" "$params" </dev/null &
+done <syn/units.txt
+wait
+if [[ ${#names[@]} -eq 0 ]]; then
+  echo "SYNTH FAILED: no unit matches '$only'"
+  exit 1
+fi
+
+# SUMMARY
+status=0
+table=""
+paths=""
+for name in "${names[@]}"; do
+  out=$build/$name
+  cells=$(awk '$3 == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$out/stat.rpt" 2>/dev/null)
+  area=$(awk '/^ *Chip area for module/ { print $NF; exit }' "$out/stat.rpt" 2>/dev/null)
+  read -r wall peak_kb <"$out/time.txt" 2>/dev/null || { wall=""; peak_kb=""; }
+  wns=""
+  path_count=0
+  unparsed=0
+  unit_paths=""
+  while read -r key rest; do
+    case "$key" in
+      WNS) wns=$rest ;;
+      TNS) ;;
+      PATH)
+        path_count=$((path_count + 1))
+        unit_paths+=$(printf '  %-18s %s\n' "$name" "$rest")$'\n'
+        ;;
+      *)
+        unparsed=$((unparsed + 1))
+        echo "$name: unparsed line: $key $rest"
+        ;;
+    esac
+  done < <(cat "$out/sta.log" 2>/dev/null)
+  if [[ -z "$cells" || -z "$area" || -z "$wns" || -z "$wall" || $path_count -lt 10 || $unparsed -ne 0 ]]; then
+    echo "$name: report incomplete (see $out)"
+    status=1
+    continue
+  fi
+  if awk -v s="$wns" 'BEGIN { exit !(s < 0) }'; then
+    echo "$name: setup slack $wns ps is negative"
+    status=1
+  fi
+  table+=$(printf '%-18s %9s %12s %10s %8s %8s' "$name" "$cells" "$area" "$wns" "$wall" \
+    "$((peak_kb / 1024))")$'\n'
+  paths+=$unit_paths
+done
+
+echo
+printf '%-18s %9s %12s %10s %8s %8s\n' unit cells "area um2" "WNS ps" "synth s" "peak MB"
+printf '%s' "$table"
+echo
+echo "Worst paths (slack ps, start, end)"
+printf '%s' "$paths"
+if [[ $status -ne 0 ]]; then
+  echo "SYNTH FAILED"
+  exit 1
+fi
+echo "SYNTH PASSED"
