@@ -23,11 +23,14 @@
 
 #define KIND_READ  0
 #define KIND_WRITE 1
+#define KIND_RMW   2
 #define DS_TAG_W   7
 #define DS_IDS     512
 
 #define BURST_INCR 1
 #define SIZE_LINE  6
+#define BURST_BYTES 256
+#define FULL_MASK  (~0ull)
 
 #define CIPHER_BYPASS 0
 #define CIPHER_XTS128 1
@@ -48,11 +51,18 @@
 #define CAUSE_KEY_UE      3
 #define CAUSE_DS_RD       4
 #define CAUSE_DS_WR       5
+#define CAUSE_RMW_FETCH   6
 #define CAUSE_UNSUPPORTED 7
 #define CAUSE_STRAY       8
 
 #define VERSION_BYPASS  0
 #define VERSION_INVALID 1
+
+/* key store banks */
+#define BANK_RK2  0
+#define BANK_RK1D 1
+#define BANK_WK2  2
+#define BANK_WK1  3
 
 /* line operation states */
 #define LINE_WAIT    0 /* no W beat yet, or a read not answered */
@@ -60,6 +70,7 @@
 #define LINE_DONE    2
 #define LINE_NOOP    3
 #define LINE_FAILED  4
+#define LINE_RMW     5 /* partial write data known, merged line not yet at the controller */
 
 /* TYPES */
 
@@ -69,6 +80,7 @@ typedef struct {
   int dead; /* refused or cancelled, never took effect */
   int read_fault;
   int write_fault;
+  int rmw_fault; /* R-K1D, or a read-side bank that was not named */
   uint8_t k1[IME_KEY_BYTES];
   uint8_t k2[IME_KEY_BYTES];
   ime_aes_schedule_t s1;
@@ -79,7 +91,13 @@ typedef struct {
   int state;
   int cause;
   int ds_b; /* controller B seen */
+  int w_expected; /* W beats of the burst in this line */
+  int w_seen;
+  uint64_t mask; /* union of the strobes on their own lanes */
   uint8_t data[IME_LINE_BYTES];
+  int served; /* a read line answered by its first beat */
+  int r_resp;
+  uint8_t r_data[IME_LINE_BYTES];
 } line_op_t;
 
 typedef struct {
@@ -90,6 +108,7 @@ typedef struct {
   int id;
   int kid;
   int len;
+  int size;
   uint64_t addr;
   uint64_t first_line;
   uint64_t seq;
@@ -412,6 +431,34 @@ static void drop_reads(line_t *entry, int index) {
 
 static request_t *request_at(int slot) { return (request_t *)requests.items + slot; }
 
+/* BEAT GEOMETRY */
+
+/* Address of beat n of an INCR burst: the start address, then the following aligned containers */
+static uint64_t beat_address(const request_t *request, int beat) {
+  uint64_t bytes = 1ull << request->size;
+
+  if (beat == 0) return request->addr;
+  return (request->addr & ~(bytes - 1)) + bytes * (uint64_t)beat;
+}
+
+/* Byte lanes of beat n, from its address to the end of its container */
+static uint64_t beat_lanes(const request_t *request, int beat) {
+  uint64_t bytes = 1ull << request->size;
+  uint64_t start = beat_address(request, beat);
+  uint64_t end = (start & ~(bytes - 1)) + bytes;
+  unsigned count = (unsigned)(end - start);
+
+  if (count >= 64) return FULL_MASK;
+  return ((1ull << count) - 1) << (start & 63);
+}
+
+/* Line operation that beat n falls in, or -1 outside the burst's lines */
+static int beat_op(const request_t *request, int beat) {
+  uint64_t index = (beat_address(request, beat) >> 6) - request->first_line;
+
+  return index < (uint64_t)request->lines ? (int)index : -1;
+}
+
 static int candidate_list(const request_t *request, int *list) {
   int count = 0;
 
@@ -506,11 +553,15 @@ static int static_cause(int port, unsigned long long addr, int len, int size, in
 
   if (port == 0) {
     unsupported = len != 0 || size != SIZE_LINE || (addr & 63);
+  } else if (size > SIZE_LINE || burst != BURST_INCR) {
+    unsupported = 1;
   } else {
-    uint64_t last_byte = (addr & ~63ull) + 64ull * (uint64_t)(len + 1) - 1;
+    uint64_t bytes = 1ull << size;
+    uint64_t aligned = addr & ~(bytes - 1);
+    uint64_t last_byte = aligned + bytes * (uint64_t)(len + 1) - 1;
+    int limit = (int)(BURST_BYTES / bytes) + (aligned != addr);
 
-    unsupported = burst != BURST_INCR || size != SIZE_LINE || len + 1 > ((addr & 63) ? 5 : 4) ||
-                  (last_byte >> 12) != (addr >> 12);
+    unsupported = len + 1 > limit || (last_byte >> 12) != (addr >> 12);
   }
   if (unsupported) return CAUSE_UNSUPPORTED;
   if (kid < kid_lo[port] || kid > kid_hi[port]) return CAUSE_KID_RANGE;
@@ -634,7 +685,8 @@ int model_final_check(void) {
   for (int i = 0; i < lines.count; i++) {
     const line_t *entry = line_at(i);
     for (int r = 0; r < entry->read_count; r++)
-      fault("controller read of line %09llx was returned to no request", (unsigned long long)entry->line);
+      fault("controller %s of line %09llx was used by no request",
+            entry->reads[r].kind == KIND_RMW ? "merge fetch" : "read", (unsigned long long)entry->line);
   }
   for (int i = 0; i < unexplained_log.count; i++) {
     const log_entry_t *entry = (const log_entry_t *)unexplained_log.items + i;
@@ -837,10 +889,24 @@ void model_key_fault(int kid, int side) {
   version_t *version = version_at(kid_version[kid & (KIDS - 1)]);
 
   step();
-  if (side)
+  if (side) {
     version->write_fault = 1;
-  else
+  } else {
     version->read_fault = 1;
+    version->rmw_fault = 1;
+  }
+}
+
+void model_key_fault_bank(int kid, int bank) {
+  version_t *version = version_at(kid_version[kid & (KIDS - 1)]);
+
+  step();
+  if (bank == BANK_WK2 || bank == BANK_WK1) {
+    version->write_fault = 1;
+  } else {
+    version->read_fault = 1;
+    if (bank == BANK_RK1D) version->rmw_fault = 1;
+  }
 }
 
 int model_leak_check(int value) {
@@ -862,17 +928,22 @@ static void apply_w_beat(int slot, const uint8_t *data, uint64_t strb, int last)
   /* a partial coherent write is unsupported whatever else is wrong with it */
   if (request->port == 0 && strb != ~0ull) request->strobe_cause = CAUSE_UNSUPPORTED;
 
-  if (beat < request->lines && request->static_cause == CAUSE_NONE) {
-    line_op_t *op = &request->op[beat];
+  /* the line is settled by its last beat: written whole, skipped, or merged */
+  if (request->static_cause == CAUSE_NONE && beat_op(request, beat) >= 0) {
+    line_op_t *op = &request->op[beat_op(request, beat)];
+    uint64_t lanes = strb & beat_lanes(request, beat);
 
-    memcpy(op->data, data, IME_LINE_BYTES);
-    if (request->port == 0 || strb == ~0ull) {
-      op->state = LINE_PENDING;
-    } else if (strb == 0) {
-      op->state = LINE_NOOP;
-    } else {
-      op->state = LINE_FAILED;
-      op->cause = CAUSE_UNSUPPORTED;
+    for (int b = 0; b < IME_LINE_BYTES; b++)
+      if ((lanes >> b) & 1) op->data[b] = data[b];
+    op->mask |= lanes;
+    op->w_seen++;
+    if (op->w_seen == op->w_expected) {
+      if (request->port == 0 || op->mask == FULL_MASK)
+        op->state = LINE_PENDING;
+      else if (op->mask == 0)
+        op->state = LINE_NOOP;
+      else
+        op->state = LINE_RMW;
     }
   }
 
@@ -927,11 +998,17 @@ int model_req_begin(int port, int write, int id, unsigned long long addr, int le
   request->id = id & (IDS - 1);
   request->kid = kid;
   request->len = len;
+  request->size = size & 7;
   request->addr = addr;
   request->first_line = addr >> 6;
   request->seq = now;
-  request->lines = len + 1 < MAX_LINES ? len + 1 : MAX_LINES;
   request->static_cause = static_cause(port, addr, len, size, burst, kid);
+  if (request->static_cause == CAUSE_UNSUPPORTED) {
+    request->lines = 1;
+  } else {
+    request->lines = (int)((beat_address(request, len) >> 6) - request->first_line) + 1;
+    for (int beat = 0; beat <= len; beat++) request->op[beat_op(request, beat)].w_expected++;
+  }
   request->pinned = -1;
   request->candidate[0] = kid_version[kid];
   request->candidates = 1;
@@ -953,6 +1030,26 @@ int model_req_begin(int port, int write, int id, unsigned long long addr, int le
     }
   }
   return request->number;
+}
+
+/* READ-MODIFY-WRITE FETCHES */
+
+/* Oldest fetch of the line after the request's handshake, with or without an error */
+static int find_fetch(const line_t *entry, const request_t *request, int want_error) {
+  if (!entry) return -1;
+  for (int r = 0; r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind == KIND_RMW && read->seq > request->seq && read->error == (want_error != 0)) return r;
+  }
+  return -1;
+}
+
+/* A merge that has not been written may still fail on its fetch or its key */
+static int rmw_may_fail(const request_t *request, int index, int version) {
+  const line_t *entry = find_line(request->first_line + (uint64_t)index, 0);
+
+  return find_fetch(entry, request, 1) >= 0 || version_at(version)->write_fault || version_at(version)->rmw_fault;
 }
 
 /* R BEATS */
@@ -1020,9 +1117,11 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
   int chosen = -1;
   int slot;
   int beat;
+  int index;
   uint64_t line;
   line_t *entry;
   request_t *request;
+  line_op_t *op = NULL;
   int before = faults;
 
   step();
@@ -1035,7 +1134,9 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
   }
   request = request_at(slot);
   beat = request->beats;
-  line = request->first_line + (uint64_t)beat;
+  line = beat_address(request, beat) >> 6;
+  index = beat_op(request, beat);
+  if (index >= 0) op = &request->op[index];
   entry = find_line(line, 0);
 
   if (last != (beat == request->len))
@@ -1045,6 +1146,20 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
   if (resp == RESP_SLVERR && !data_is_zero(data)) {
     fault("port %d id %d request %d: SLVERR beat %d carries data", port, id, request->number, beat);
     leak_scan("SLVERR beat", data, NULL);
+  }
+
+  /* a line is read once, and every later beat in it repeats the first */
+  if (op && op->served) {
+    if (resp != op->r_resp || memcmp(data, op->r_data, IME_LINE_BYTES) != 0) {
+      fault("port %d id %d request %d (line %09llx) beat %d: resp %d differs from resp %d of the line's first beat", port,
+            id, request->number, (unsigned long long)line, beat, resp, op->r_resp);
+      print_line("got", data);
+      print_line("first", op->r_data);
+      leak_scan("R beat", data, op->r_data);
+    }
+    request->beats++;
+    if (request->beats == request->len + 1) close_request(slot);
+    return faults - before;
   }
 
   /* each remaining key gives one explanation at most */
@@ -1103,10 +1218,15 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     if (outcome->record >= 0) drop_reads(entry, outcome->record);
     if (outcome->handshake) {
       request->handshake_cause = outcome->cause;
-    } else if (beat < request->lines) {
-      request->op[beat].state = outcome->cause ? LINE_FAILED : LINE_DONE;
-      request->op[beat].cause = outcome->cause;
+    } else if (op) {
+      op->state = outcome->cause ? LINE_FAILED : LINE_DONE;
+      op->cause = outcome->cause;
     }
+  }
+  if (op) {
+    op->served = 1;
+    op->r_resp = resp;
+    memcpy(op->r_data, data, IME_LINE_BYTES);
   }
 
   request->beats++;
@@ -1161,6 +1281,12 @@ int model_b_check(int port, int id, int resp) {
           else
             consistent = 0;
         }
+        if (state == LINE_RMW) {
+          if (rmw_may_fail(request, i, list[c]))
+            failed = 1;
+          else
+            consistent = 0;
+        }
       }
     }
     ok[c] = consistent && resp == (failed ? RESP_SLVERR : RESP_OKAY);
@@ -1184,9 +1310,19 @@ int model_b_check(int port, int id, int resp) {
     } else {
       for (int i = 0; i < request->lines; i++) {
         line_op_t *op = &request->op[i];
+        line_t *entry = find_line(request->first_line + (uint64_t)i, 0);
+        int record;
+
         if (op->state == LINE_PENDING || op->state == LINE_WAIT) {
           op->state = LINE_FAILED;
           op->cause = CAUSE_KEY_UE;
+        } else if (op->state == LINE_RMW) {
+          /* a failed fetch explains the failure, else the key did, perhaps after its fetch */
+          op->state = LINE_FAILED;
+          record = find_fetch(entry, request, 1);
+          op->cause = record >= 0 ? CAUSE_RMW_FETCH : CAUSE_KEY_UE;
+          if (record < 0) record = find_fetch(entry, request, 0);
+          if (record >= 0) drop_reads(entry, record);
         }
       }
     }
@@ -1218,7 +1354,7 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   step();
   ime_sv_to_bytes(data_words, data, IME_LINE_BYTES);
   if (addr & 63) fault("controller read address %010llx is not line aligned", addr);
-  if (kind != KIND_READ) fault("controller read with ID %03x, kind %d, at %010llx", id, kind, addr);
+  if (kind != KIND_READ && kind != KIND_RMW) fault("controller read with ID %03x, kind %d, at %010llx", id, kind, addr);
   stored_bytes(line, stored);
   if (resp == RESP_OKAY && memcmp(stored, data, IME_LINE_BYTES) != 0)
     fault("controller returned line %09llx other than the one it stored", (unsigned long long)line);
@@ -1234,44 +1370,77 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   read->error = resp != RESP_OKAY;
   memcpy(read->data, data, IME_LINE_BYTES);
 
-  /* every controller read must belong to a read of the line that can still issue */
+  /* every controller read must belong to a read of the line, or a merge into it, that can still issue */
   for (int slot = 0; slot < requests.count; slot++) {
     const request_t *request = request_at(slot);
-    uint64_t beat = line - request->first_line;
+    uint64_t index = line - request->first_line;
+    const line_op_t *op;
 
-    if (!request->open || request->write || line < request->first_line || beat >= (uint64_t)request->lines) continue;
-    if ((int)beat >= request->beats && may_issue(request)) waiting++;
+    if (!request->open || request->write != (kind == KIND_RMW) || line < request->first_line ||
+        index >= (uint64_t)request->lines || request->static_cause != CAUSE_NONE)
+      continue;
+    op = &request->op[index];
+    if (kind == KIND_RMW ? (op->state == LINE_WAIT || op->state == LINE_RMW) : !op->served) waiting += may_issue(request);
   }
   for (int r = 0; r < entry->read_count; r++)
-    if (entry->reads[r].kind == KIND_READ) unmatched++;
+    if (entry->reads[r].kind == kind) unmatched++;
   if (unmatched > waiting)
-    fault("controller read of line %09llx: %d reads at the controller, %d requests may issue one",
-          (unsigned long long)line, unmatched, waiting);
+    fault("controller %s of line %09llx: %d at the controller, %d requests may issue one",
+          kind == KIND_RMW ? "merge fetch" : "read", (unsigned long long)line, unmatched, waiting);
   return faults - before;
 }
 
-/* An older write of the same port on the same line must reach the controller first */
+/* An older write of the same port on the same line must reach the controller first. A merge is
+   ordered only against the same AXI ID, because between IDs either order is allowed. */
 static int older_pending(const request_t *request, uint64_t line) {
+  int merge = request->op[line - request->first_line].state == LINE_RMW;
+
   for (int slot = 0; slot < requests.count; slot++) {
     const request_t *other = request_at(slot);
-    uint64_t beat = line - other->first_line;
+    uint64_t index = line - other->first_line;
+    int state;
 
     if (!other->open || !other->write || other == request || other->port != request->port) continue;
-    if (other->seq >= request->seq || line < other->first_line || beat >= (uint64_t)other->lines) continue;
-    if (other->op[beat].state == LINE_PENDING && !may_fail_silently(other)) return other->number;
+    if (other->seq >= request->seq || line < other->first_line || index >= (uint64_t)other->lines) continue;
+    state = other->op[index].state;
+    if (state != LINE_PENDING && state != LINE_RMW) continue;
+    if ((merge || state == LINE_RMW) && other->id != request->id) continue;
+    if (may_fail_silently(other)) continue;
+    if (state == LINE_RMW) {
+      int list[MAX_CANDIDATES];
+      int count = candidate_list(other, list);
+      int can_fail = 0;
+
+      for (int c = 0; c < count; c++) can_fail |= rmw_may_fail(other, (int)index, list[c]);
+      if (can_fail) continue;
+    }
+    return other->number;
   }
   return 0;
+}
+
+/* Merge of a partial line: the fetched ciphertext decrypted under the request's key, strobed bytes replaced */
+static void merge_line(int version, uint64_t line, const uint8_t *fetched, const line_op_t *op, uint8_t *plain) {
+  line_crypt(version, line, fetched, plain, 1);
+  for (int b = 0; b < IME_LINE_BYTES; b++)
+    if ((op->mask >> b) & 1) plain[b] = op->data[b];
 }
 
 int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, int resp) {
   int kind = (id >> DS_TAG_W) & 3;
   uint64_t line = addr >> 6;
   uint8_t data[IME_LINE_BYTES];
+  uint8_t plain[IME_LINE_BYTES];
   uint8_t expected[IME_LINE_BYTES];
+  uint8_t match_plain[IME_LINE_BYTES];
+  uint8_t stored[IME_LINE_BYTES];
+  int want_state = kind == KIND_RMW ? LINE_RMW : LINE_PENDING;
   int match_slot = -1;
   int match_version = -1;
+  int match_record = -1;
   int match_in_order = 0;
   int pending = 0;
+  line_t *entry;
   request_t *request;
   line_op_t *op;
   version_t *version;
@@ -1281,40 +1450,56 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
   ime_sv_to_bytes(data_words, data, IME_LINE_BYTES);
   if (addr & 63) fault("controller write address %010llx is not line aligned", addr);
   id &= DS_IDS - 1;
-  if (kind != KIND_WRITE) fault("controller write with ID %03x, kind %d, at %010llx", id, kind, addr);
+  if (kind != KIND_WRITE && kind != KIND_RMW) fault("controller write with ID %03x, kind %d, at %010llx", id, kind, addr);
   if (ds_write_by_id[id].slot >= 0) fault("controller write ID %03x used again before its B", id);
+  entry = find_line(line, 0);
 
-  /* the oldest pending write of the line whose ciphertext this is, in port order if possible */
+  /* the oldest pending write of the line whose ciphertext this is, in port order if possible; a merge
+     may have been built on any of its line's fetches */
   for (int slot = 0; slot < requests.count; slot++) {
     request_t *candidate = request_at(slot);
     int list[MAX_CANDIDATES];
     int count;
-    uint64_t beat = line - candidate->first_line;
+    uint64_t index = line - candidate->first_line;
 
     if (!candidate->open || !candidate->write || line < candidate->first_line ||
-        beat >= (uint64_t)candidate->lines || candidate->op[beat].state != LINE_PENDING)
+        index >= (uint64_t)candidate->lines || candidate->op[index].state != want_state)
       continue;
     pending++;
     count = candidate_list(candidate, list);
     for (int c = 0; c < count; c++) {
-      int in_order;
+      int records = kind == KIND_RMW && entry ? entry->read_count : 1;
 
       if (cause_under(candidate, list[c]) != CAUSE_NONE) continue;
-      line_crypt(list[c], line, candidate->op[beat].data, expected, 0);
-      if (memcmp(expected, data, IME_LINE_BYTES) != 0) continue;
+      for (int r = 0; r < records; r++) {
+        int in_order;
 
-      in_order = !older_pending(candidate, line);
-      if (match_slot < 0 || in_order > match_in_order ||
-          (in_order == match_in_order && candidate->seq < request_at(match_slot)->seq)) {
-        match_slot = slot;
-        match_version = list[c];
-        match_in_order = in_order;
+        if (kind == KIND_RMW) {
+          const ds_read_t *read = &entry->reads[r];
+          if (read->kind != KIND_RMW || read->error || read->seq <= candidate->seq) continue;
+          merge_line(list[c], line, read->data, &candidate->op[index], plain);
+        } else {
+          memcpy(plain, candidate->op[index].data, IME_LINE_BYTES);
+        }
+        line_crypt(list[c], line, plain, expected, 0);
+        if (memcmp(expected, data, IME_LINE_BYTES) != 0) continue;
+
+        in_order = !older_pending(candidate, line);
+        if (match_slot < 0 || in_order > match_in_order ||
+            (in_order == match_in_order && candidate->seq < request_at(match_slot)->seq)) {
+          match_slot = slot;
+          match_version = list[c];
+          match_record = kind == KIND_RMW ? r : -1;
+          match_in_order = in_order;
+          memcpy(match_plain, plain, IME_LINE_BYTES);
+        }
       }
     }
   }
 
   if (match_slot < 0) {
-    fault("controller write of line %09llx matches none of its %d pending writes", (unsigned long long)line, pending);
+    fault("controller %s of line %09llx matches none of its %d pending %s", kind == KIND_RMW ? "merge write" : "write",
+          (unsigned long long)line, pending, kind == KIND_RMW ? "merges with their fetches" : "writes");
     print_line("got", data);
     leak_scan("controller write", data, NULL);
     return faults - before;
@@ -1327,17 +1512,29 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
           (unsigned long long)line, request->number, older_pending(request, line));
   request->pinned = match_version;
 
+  /* a merge built on a line that has been written since would lose that write */
+  if (kind == KIND_RMW) {
+    stored_bytes(line, stored);
+    if (memcmp(stored, entry->reads[match_record].data, IME_LINE_BYTES) != 0) {
+      fault("merge of request %d into line %09llx was fetched before a later write of the line, which it undoes",
+            request->number, (unsigned long long)line);
+      print_line("fetched", entry->reads[match_record].data);
+      print_line("stored", stored);
+    }
+    drop_reads(entry, match_record);
+  }
+
   /* stored ciphertext must also be OpenSSL's */
   version = version_at(match_version);
   if (version->cipher != CIPHER_BYPASS) {
-    if (!ime_ossl_xts_encrypt_line(version->k1, version->k2, nk_for(version->cipher), line, op->data, expected))
+    if (!ime_ossl_xts_encrypt_line(version->k1, version->k2, nk_for(version->cipher), line, match_plain, expected))
       fault("OpenSSL refused the key of request %d", request->number);
     else if (memcmp(expected, data, IME_LINE_BYTES) != 0)
       fault("line %09llx: OpenSSL ciphertext differs from the model's", (unsigned long long)line);
   }
 
   if (resp == RESP_OKAY) {
-    line_t *entry = find_line(line, 1);
+    entry = find_line(line, 1);
     memcpy(entry->data, data, IME_LINE_BYTES);
     entry->stored = 1;
     op->state = LINE_DONE;

@@ -37,6 +37,8 @@ int model_key_status(int value);
 void model_port_allow(int port, int kid_lo, int kid_hi);
 /* Test has put an uncorrectable error into a key word of the key ID (side 0 read banks, 1 write banks) */
 void model_key_fault(int kid, int side);
+/* Same, for one bank (0 R-K2, 1 R-K1D, 2 W-K2, 3 W-K1); only R-K1D and the write banks fail a merge */
+void model_key_fault_bank(int kid, int bank);
 /* Entry popped by ime_err_pop */
 int model_err_entry(unsigned long long addr, int kid, int port, int write, int cause);
 /* Expected error log entries not popped yet */
@@ -68,6 +70,32 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data, int re
 int model_ds_b(int id);
 /* Contents of a line the controller never stored */
 void model_initial_line(unsigned long long addr, uint32_t *data);
+
+/* REGISTER COUNTERS (ime_counters.c) */
+
+/* Engine reset */
+void count_reset(void);
+/* AR or AW handshake, full_lines 1 when every beat is a whole line with all strobes set; returns a handle */
+int count_request(int port, int write, unsigned long long addr, int len, int size, int burst, int kid,
+                  int full_lines);
+/* Last R beat or B of the request, with the error log entries the reference model expects from it */
+void count_request_end(int handle, int entries);
+/* Controller read answered with an error */
+void count_ds_read_error(unsigned long long addr);
+/* Error log entries the reference model expects with no request, STRAY */
+void count_log_stray(int entries);
+/* Entry popped; matched 0 when the reference model did not expect it yet */
+void count_log_pop(int port, int cause, int matched);
+/* Backdoor flip of key store bit (code word * 72 + bit) in a bank word of the key ID */
+void count_key_flip(int bank, int kid, int bit);
+/* Accepted register write, and register read */
+void count_csr_write(int addr, int data);
+void count_csr_read(int addr, int data);
+/* Expected register value at a quiet point; returns the mask of known bits, and why others are not */
+int count_expect(int addr, int *expected);
+const char *count_reason(int addr);
+/* Expected o_irq, -1 when unknown */
+int count_irq_expect(void);
 
 #ifdef __cplusplus
 }

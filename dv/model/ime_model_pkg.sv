@@ -28,6 +28,10 @@ package ime_model_pkg;
     input int kid,
     input int side
   );
+  import "DPI-C" function void model_key_fault_bank(
+    input int kid,
+    input int bank
+  );
   import "DPI-C" function int model_err_entry(
     input longint unsigned addr,
     input int kid,
@@ -87,5 +91,48 @@ package ime_model_pkg;
     input longint unsigned addr,
     output bit [511:0] data
   );
+
+  // REGISTER COUNTERS
+  import "DPI-C" function void count_reset();
+  import "DPI-C" function int count_request(
+    input int port,
+    input int is_write,
+    input longint unsigned addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int kid,
+    input int full_lines
+  );
+  import "DPI-C" function void count_request_end(
+    input int handle,
+    input int entries
+  );
+  import "DPI-C" function void count_ds_read_error(input longint unsigned addr);
+  import "DPI-C" function void count_log_stray(input int entries);
+  import "DPI-C" function void count_log_pop(
+    input int port,
+    input int cause,
+    input int matched
+  );
+  import "DPI-C" function void count_key_flip(
+    input int bank,
+    input int kid,
+    input int bit_index
+  );
+  import "DPI-C" function void count_csr_write(
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function void count_csr_read(
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function int count_expect(
+    input int addr,
+    output int expected
+  );
+  import "DPI-C" function string count_reason(input int addr);
+  import "DPI-C" function int count_irq_expect();
 
 endpackage

@@ -27,7 +27,13 @@ class ime_ds_slave;
   int read_error_rate;
   int write_error_rate;
   bit forbidden[line_idx_t];
+  bit forbidden_writes[line_idx_t];
   bit hazard_check = 1;
+  bit hold_fetches;  // merge fetches get no R until cleared
+
+  // merge IDs at the controller
+  int merges_out;
+  int merges_out_peak;
 
   ime_ds_job read_jobs[$];
   ime_ds_job b_jobs[$];
@@ -79,6 +85,7 @@ class ime_ds_slave;
     if (!vif.rst_n) begin
       read_jobs.delete();
       b_jobs.delete();
+      merges_out = 0;
       aw_waiting.delete();
       w_early_data.delete();
       reads_in_flight.delete();
@@ -109,6 +116,10 @@ class ime_ds_slave;
       tb_fail($sformatf("controller %s ID %h reached forbidden line %h", channel, id, line_of(addr)));
     if (ids_out.exists(id)) tb_fail($sformatf("controller %s ID %h while that ID is outstanding", channel, id));
     ids_out[id] = 1;
+    if (is_merge(id)) begin
+      merges_out++;
+      if (merges_out > merges_out_peak) merges_out_peak = merges_out;
+    end
   endfunction
 
   function void observe();
@@ -135,6 +146,8 @@ class ime_ds_slave;
       line_idx_t line;
       check_request("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
       line = line_of(vif.awaddr);
+      if (forbidden_writes.exists(line)) tb_fail($sformatf("controller AW ID %h wrote line %h, which must keep its data",
+                                                           vif.awid, line));
       if (hazard_check && ((reads_in_flight.exists(line) && reads_in_flight[line] != 0) ||
                            (writes_in_flight.exists(line) && writes_in_flight[line] != 0)))
         tb_fail($sformatf("controller AW ID %h for line %h while an older operation of that line is in flight",
@@ -174,6 +187,7 @@ class ime_ds_slave;
       sb.ds_read_response(r_current.id, r_current.addr, r_data, r_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
       reads_in_flight[line]--;
       ids_out.delete(r_current.id);
+      if (is_merge(r_current.id)) merges_out--;
       r_valid = 0;
       r_current = null;
       last_r_cycle = cycle;
@@ -185,9 +199,21 @@ class ime_ds_slave;
       sb.ds_write_response(b_current.id);
       writes_in_flight[line]--;
       ids_out.delete(b_current.id);
+      if (is_merge(b_current.id)) merges_out--;
       b_valid = 0;
       b_current = null;
     end
+  endfunction
+
+  function bit is_merge(ds_id_t id);
+    return id[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW;
+  endfunction
+
+  function int fetches_waiting();
+    int count;
+    count = 0;
+    foreach (read_jobs[i]) if (is_merge(read_jobs[i].id)) count++;
+    return count;
   endfunction
 
   function int pick_latency();
@@ -195,11 +221,14 @@ class ime_ds_slave;
   endfunction
 
   // Pick a due job, at random unless in fixed mode. The IDs are unique, so any due job may go.
-  function ime_ds_job pick(ref ime_ds_job jobs[$]);
+  function ime_ds_job pick(ref ime_ds_job jobs[$], input bit reads = 0);
     int due[$];
     int choice;
     ime_ds_job job;
-    foreach (jobs[i]) if (jobs[i].due <= cycle) due.push_back(i);
+    foreach (jobs[i]) begin
+      if (reads && hold_fetches && is_merge(jobs[i].id)) continue;
+      if (jobs[i].due <= cycle) due.push_back(i);
+    end
     if (due.size() == 0) return null;
     choice = fixed_mode ? due[0] : due[$urandom_range(due.size() - 1)];
     job = jobs[choice];
@@ -212,7 +241,7 @@ class ime_ds_slave;
     aw_ready = fixed_mode || chance(aw_ready_rate);
     w_ready = fixed_mode || chance(w_ready_rate);
     if (!r_valid && (fixed_mode || !chance(r_gap))) begin
-      r_current = pick(read_jobs);
+      r_current = pick(read_jobs, 1);
       if (r_current != null) begin
         r_valid = 1;
         r_data = r_current.error ? random_line() : dram.read(line_of(r_current.addr));

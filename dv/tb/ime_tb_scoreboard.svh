@@ -9,6 +9,9 @@ class ime_scoreboard;
   longint ds_reads;
   longint entropy_words;
 
+  int count_handle[int];  // counter model handle by request serial
+  int log_expected;  // error log entries the reference model expected at the last look
+
   // The model orders key switches against handshakes by the order of its calls, so every
   // event must be passed on at the edge it is seen, registers first.
   function void check(int faults, string where);
@@ -17,12 +20,50 @@ class ime_scoreboard;
 
   function void reset_state();
     model_reset();
+    count_reset();
+    count_handle.delete();
+    log_expected = 0;
     staged_mask = '0;
   endfunction
 
   function void set_cycle(longint value);
     model_set_cycle(value);
+    absorb_strays();
   endfunction
+
+  // COUNTERS
+
+  // Tests report stray controller responses to the model directly, so entries that appear
+  // outside a request's response are strays.
+  function void absorb_strays();
+    int expected;
+    expected = model_err_outstanding();
+    if (expected > log_expected) count_log_stray(expected - log_expected);
+    log_expected = expected;
+  endfunction
+
+  function void end_request(ime_req req);
+    int expected;
+    expected = model_err_outstanding();
+    if (count_handle.exists(req.serial)) begin
+      count_request_end(count_handle[req.serial], expected - log_expected);
+      count_handle.delete(req.serial);
+    end
+    log_expected = expected;
+  endfunction
+
+  function bit full_lines(ime_req req);
+    if (!req.write) return 1;
+    if (req.size != AXI_SIZE_LINE) return 0;
+    foreach (req.strb[i]) if (req.strb[i] != '1) return 0;
+    return 1;
+  endfunction
+
+  // Backdoor flip of a key store bit, at code word * 72 + bit of the bank word
+  task key_flip(int bank, kid_t kid, int bit_index);
+    tb_top.dut.u_key_store.inject_flip(bank, kid, 9'(bit_index));
+    count_key_flip(bank, int'(kid), bit_index);
+  endtask
 
   // KEY MATERIAL FOR THE BEAT SCAN
 
@@ -56,16 +97,23 @@ class ime_scoreboard;
     end else if (addr == REG_PORT0_ALLOW || addr == REG_PORT1_ALLOW) begin
       model_port_allow(addr == REG_PORT1_ALLOW, int'(data[KID_W-1:0]), int'(data[ALLOW_HI+:KID_W]));
     end
+    count_csr_write(int'(addr), int'(data));
   endfunction
 
   function void csr_read(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
     check(model_leak_check(data), $sformatf("read of register %h", addr));
     if (addr == REG_KEY_STS) check(model_key_status(data), $sformatf("KEY_STS read %h", data));
+    count_csr_read(int'(addr), int'(data));
   endfunction
 
   function void err_entry(ime_err_record entry);
+    int expected;
+    absorb_strays();
     void'(model_err_entry(longint'(entry.addr), int'(entry.kid), int'(entry.port), int'(entry.write),
                           int'(entry.cause)));
+    expected = model_err_outstanding();
+    count_log_pop(int'(entry.port), int'(entry.cause), expected < log_expected);
+    log_expected = expected;
   endfunction
 
   function void entropy_word(bit [ENT_W-1:0] word);
@@ -81,6 +129,8 @@ class ime_scoreboard;
     requests++;
     req.model_number = model_req_begin(req.port, req.write, int'(req.id), longint'(req.addr), int'(req.len),
                                        int'(req.size), int'(req.burst), int'(req.kid));
+    count_handle[req.serial] = count_request(req.port, req.write, longint'(req.addr), int'(req.len), int'(req.size),
+                                             int'(req.burst), int'(req.kid), full_lines(req));
   endfunction
 
   function void w_beat(int port, line_data_t data, line_mask_t strb, bit last);
@@ -90,18 +140,23 @@ class ime_scoreboard;
   function void read_beat(ime_req req, int beat, line_data_t data, bit [AXI_RESP_W-1:0] resp, bit last);
     r_beats++;
     scan_beat(data, $sformatf("port %0d R", req.port));
+    absorb_strays();
     check(model_r_check(req.port, int'(req.id), data, int'(resp), int'(last)),
           $sformatf("R beat %0d of %s", beat, req.describe()));
+    if (last) end_request(req);
   endfunction
 
   function void write_response(ime_req req, bit [AXI_RESP_W-1:0] resp);
+    absorb_strays();
     check(model_b_check(req.port, int'(req.id), int'(resp)), $sformatf("B of %s", req.describe()));
+    end_request(req);
   endfunction
 
   // CONTROLLER
 
   function void ds_read_response(ds_id_t id, addr_t addr, line_data_t data, bit [AXI_RESP_W-1:0] resp);
     ds_reads++;
+    if (resp != AXI_RESP_OKAY) count_ds_read_error(longint'(addr));
     check(model_ds_read(int'(id), longint'(addr), data, int'(resp)), $sformatf("controller R, ID %h addr %h", id, addr));
   endfunction
 

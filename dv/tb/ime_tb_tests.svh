@@ -85,6 +85,7 @@ class ime_tb_tests;
 
   task finish();
     env.wait_idle();
+    compare_registers();
     drain_log();
     sb.final_check();
     $display("requests %0d, R beats %0d, controller writes %0d, controller reads %0d, entropy words %0d",
@@ -1024,7 +1025,10 @@ class ime_tb_tests;
     // I/O burst type, size, length and 4 KB crossing
     expect_unsupported(up[PORT_IO].read(addr_of(page + 8), 1, kid, -1, 6, AXI_BURST_FIXED));
     expect_unsupported(up[PORT_IO].read(addr_of(page + 8), 3, kid, -1, 6, AXI_BURST_WRAP));
-    expect_unsupported(up[PORT_IO].read(addr_of(page + 12), 0, kid, -1, 5));
+    expect_unsupported(up[PORT_IO].read(addr_of(page + 12), 0, kid, -1, 7));
+    expect_unsupported(up[PORT_IO].read(addr_of(page + 12), 8, kid, -1, 5));
+    expect_unsupported(up[PORT_IO].read(addr_of(page + 12) + 2, 65, kid, -1, 2));
+    expect_unsupported(up[PORT_IO].read(addr_of(page + 63) + 60, 4, kid, -1, 0));
     expect_unsupported(up[PORT_IO].read(addr_of(page + 16), 4, kid));
     expect_unsupported(up[PORT_IO].read(addr_of(page + 24) + 4, 5, kid));
     expect_unsupported(up[PORT_IO].read(addr_of(page + 62), 3, kid));
@@ -1037,8 +1041,12 @@ class ime_tb_tests;
     expect_unsupported(up[PORT_IO].write(addr_of(page + 40), 4, kid, data, masks));
     full_masks(3, data, masks);
     expect_unsupported(up[PORT_IO].write(addr_of(page + 62), 2, kid, data, masks));
+    full_masks(9, data, masks);
+    expect_unsupported(up[PORT_IO].write(addr_of(page + 20), 8, kid, data, masks, -1, 5));
+    full_masks(1, data, masks);
+    expect_unsupported(up[PORT_IO].write(addr_of(page + 21), 0, kid, data, masks, -1, 7));
 
-    // a partial line inside a burst fails alone
+    // a partial line inside a burst is merged
     ds.forbidden.delete();
     for (int i = 0; i < 3; i++) begin
       plain.push_back(random_line());
@@ -1046,17 +1054,19 @@ class ime_tb_tests;
     end
     full_masks(3, data, masks);
     masks[1] = {56'd0, 8'hff};
-    ds.forbid_line(page + 49);
     req = up[PORT_IO].write(addr_of(page + 48), 2, kid, data, masks);
     env.wait_req(req);
-    expect_resp(req, AXI_RESP_SLVERR);
-    pop_expect(addr_of(page + 49), kid, PORT_IO, 1, ERR_UNSUPPORTED);
-    ds.forbidden.delete();
+    expect_resp(req, AXI_RESP_OKAY);
     req = up[PORT_IO].read(addr_of(page + 48), 2, kid);
     env.wait_req(req);
     expect_data(req, 0, data[0]);
-    expect_data(req, 1, plain[1]);
+    expect_data(req, 1, {plain[1][LINE_W-1:64], data[1][63:0]});
     expect_data(req, 2, data[2]);
+    plain[1] = {plain[1][LINE_W-1:64], data[1][63:0]};
+    plain[2] = data[2];
+    req = up[PORT_IO].read(addr_of(page + 49) + 32, 0, kid, -1, 5);
+    env.wait_req(req);
+    expect_data(req, 0, plain[1]);
 
     // an empty mask leaves the line alone and succeeds
     full_masks(2, data, masks);
@@ -1071,18 +1081,16 @@ class ime_tb_tests;
     expect_resp(req, AXI_RESP_OKAY);
     expect_data(req, 1, data[1]);
 
-    // an unaligned write start is a partial head line
+    // an unaligned write start is a merged head line, and strobes below the start address are ignored
     full_masks(2, data, masks);
-    masks[0] = {{48{1'b1}}, 16'd0};
-    ds.forbid_line(page + 50);
+    masks[0] = '1;
     req = up[PORT_IO].write(addr_of(page + 50) + 16, 1, kid, data, masks);
     env.wait_req(req);
-    expect_resp(req, AXI_RESP_SLVERR);
-    pop_expect(addr_of(page + 50), kid, PORT_IO, 1, ERR_UNSUPPORTED);
-    ds.forbidden.delete();
-    req = up[PORT_IO].read(addr_of(page + 51), 0, kid);
+    expect_resp(req, AXI_RESP_OKAY);
+    req = up[PORT_IO].read(addr_of(page + 50), 1, kid);
     env.wait_req(req);
-    expect_data(req, 0, data[1]);
+    expect_data(req, 0, {data[0][LINE_W-1:128], plain[2][127:0]});
+    expect_data(req, 1, data[1]);
   endtask
 
   task ds_slverr();

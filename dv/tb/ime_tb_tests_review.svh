@@ -726,26 +726,21 @@
       line_data_t old[$];
       line_data_t data[$];
       line_mask_t masks[$];
-      ime_err_record expected[$];
       ime_req req;
       addr_t start_addr;
       first = page_lines(8);
       start_addr = addr_of(first) + 'h20;
       write_batch(first, 5, kids[k], old);
 
-      // 256 bytes from offset 0x20: partial head and tail lines fail, the middle three are written
+      // 256 bytes from offset 0x20: partial head and tail lines are merged, the middle three written
       full_masks(5, data, masks);
       masks[0] = {{32{1'b1}}, 32'd0};
       masks[4] = {32'd0, {32{1'b1}}};
-      ds.forbid_line(first);
-      ds.forbid_line(first + 4);
       req = up[PORT_IO].write(start_addr, 4, kids[k], data, masks);
       env.wait_req(req);
-      expect_resp(req, AXI_RESP_SLVERR);
-      expected.push_back(line_entry(addr_of(first), kids[k], PORT_IO, 1, ERR_UNSUPPORTED));
-      expected.push_back(line_entry(addr_of(first + 4), kids[k], PORT_IO, 1, ERR_UNSUPPORTED));
-      pop_expect_set(expected);
-      ds.forbidden.delete();
+      expect_resp(req, AXI_RESP_OKAY);
+      old[0] = merged(old[0], data[0], masks[0]);
+      old[4] = merged(old[4], data[4], masks[4]);
 
       // the five-beat unaligned read returns five whole lines
       req = up[PORT_IO].read(start_addr, 4, kids[k]);
@@ -785,7 +780,8 @@
     end
   endtask
 
-  // A burst with partial head and tail lines, then a full write of the head line on the same ID.
+  // A burst with partial head and tail lines, then a full write of the head line on the same ID. The
+  // head merge must take effect before the full write, so the head line holds the full write's data.
   task io_partial_then_full();
     kid_t kids[$];
     start();
@@ -799,7 +795,6 @@
       line_mask_t masks[$];
       line_data_t full;
       line_mask_t tail_mask;
-      ime_err_record expected[$];
       ime_req burst;
       ime_req second;
       ime_req req;
@@ -819,29 +814,22 @@
       masks[0] = empty_ends ? '0 : ~tail_mask;
       masks[2] = empty_ends ? '0 : tail_mask;
       full = random_line();
-      ds.forbid_line(head + 2);
+      if (empty_ends) ds.forbid_line(head + 2);
       burst = up[PORT_IO].write(addr_of(head) + offset, 2, kid, data, masks, id);
       second = up[PORT_IO].write_line(addr_of(head), kid, full, id);
       if (n % 2) second.w_early = 1;
       env.wait_req(burst);
       env.wait_req(second);
-
-      // swapped B responses show as a wrong BRESP on the burst
-      expect_resp(burst, empty_ends ? AXI_RESP_OKAY : AXI_RESP_SLVERR);
+      expect_resp(burst, AXI_RESP_OKAY);
       expect_resp(second, AXI_RESP_OKAY);
-      if (!empty_ends) begin
-        expected.push_back(line_entry(addr_of(head), kid, PORT_IO, 1, ERR_UNSUPPORTED));
-        expected.push_back(line_entry(addr_of(head + 2), kid, PORT_IO, 1, ERR_UNSUPPORTED));
-        pop_expect_set(expected);
-      end
       ds.forbidden.delete();
 
-      // head from the later write, middle from the burst, tail untouched
+      // head from the later write, middle from the burst, tail merged or untouched
       req = up[PORT_IO].read(addr_of(head), 2, kid);
       env.wait_req(req);
       expect_data(req, 0, full);
       expect_data(req, 1, data[1]);
-      expect_data(req, 2, old[2]);
+      expect_data(req, 2, empty_ends ? old[2] : merged(old[2], data[2], masks[2]));
     end
   endtask
 
@@ -1288,7 +1276,7 @@
   // KEY STORE ERRORS ON ONE KEY ID
 
   task flip_key_bit(int bank, kid_t kid, int code_word, int bit_index);
-    tb_top.dut.u_key_store.inject_flip(bank, kid, 9'(code_word * SECDED_CODE_W + bit_index));
+    sb.key_flip(bank, kid, code_word * SECDED_CODE_W + bit_index);
   endtask
 
   task read_ecc_counts(output bit [31:0] corrected, output bit [31:0] uncorrectable);

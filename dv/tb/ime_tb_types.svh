@@ -67,9 +67,37 @@ class ime_req;
     return int'(len) + 1;
   endfunction
 
+  // BEAT GEOMETRY
+
+  function int beat_bytes();
+    return 1 << size;
+  endfunction
+
+  function addr_t beat_addr(int beat);
+    addr_t aligned;
+    aligned = addr & ~addr_t'(beat_bytes() - 1);
+    return (beat == 0) ? addr : aligned + addr_t'(beat * beat_bytes());
+  endfunction
+
+  // One past the last byte of the beat's container
+  function addr_t beat_end(int beat);
+    return (beat_addr(beat) & ~addr_t'(beat_bytes() - 1)) + addr_t'(beat_bytes());
+  endfunction
+
+  function line_mask_t beat_lanes(int beat);
+    line_mask_t lanes;
+    lanes = '0;
+    for (addr_t a = beat_addr(beat); a < beat_end(beat); a++) lanes[a[5:0]] = 1'b1;
+    return lanes;
+  endfunction
+
+  function addr_t end_addr();
+    return beat_end(int'(len));
+  endfunction
+
   function string describe();
-    return $sformatf("%s #%0d (model %0d) port %0d id %0h addr %h len %0d kid %0d", direction_name(write),
-                     serial, model_number, port, id, addr, len, kid);
+    return $sformatf("%s #%0d (model %0d) port %0d id %0h addr %h len %0d size %0d kid %0d", direction_name(write),
+                     serial, model_number, port, id, addr, len, size, kid);
   endfunction
 endclass
 

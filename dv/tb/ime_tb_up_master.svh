@@ -10,6 +10,7 @@ class ime_up_master;
   int bready_rate = 80;
   int rready_rate = 80;
   int w_early_rate = 10;
+  int stray_strobe_rate;  // beats that also strobe lanes outside their own
 
   ime_req aw_queue[$];
   ime_req w_queue[$];
@@ -91,6 +92,55 @@ class ime_up_master;
     beats.push_back(data);
     masks.push_back('1);
     return write(addr, 0, kid, beats, masks, id);
+  endfunction
+
+  // NARROW BURSTS
+
+  // Shape of a burst for its geometry only, never queued
+  function ime_req shape(addr_t addr, int len, int size);
+    ime_req req;
+    req = new();
+    req.addr = addr;
+    req.len = len[AXI_LEN_W-1:0];
+    req.size = size[AXI_SIZE_W-1:0];
+    return req;
+  endfunction
+
+  // Bytes from the start address to the end of the last beat's container
+  function int span(addr_t addr, int len, int size);
+    ime_req req;
+    req = shape(addr, len, size);
+    return int'(req.end_addr() - addr);
+  endfunction
+
+  // Byte i of bytes and enables belongs to address addr + i. Every beat carries its bytes on the lanes of
+  // their addresses, and the other lanes carry noise.
+  function ime_req write_narrow(addr_t addr, int len, int size, kid_t kid, bit [7:0] bytes[$], bit enables[$],
+                                int id = -1);
+    ime_req req;
+    line_data_t beats[$];
+    line_mask_t masks[$];
+    req = shape(addr, len, size);
+    if (bytes.size() != int'(req.end_addr() - addr) || enables.size() != bytes.size())
+      tb_fail($sformatf("bench error: narrow burst at %h needs %0d bytes, given %0d", addr, req.end_addr() - addr,
+                        bytes.size()));
+    for (int beat = 0; beat <= len; beat++) begin
+      line_data_t data;
+      line_mask_t strb;
+      line_mask_t lanes;
+      data = random_line();
+      lanes = req.beat_lanes(beat);
+      strb = chance(stray_strobe_rate) ? line_mask_t'({$urandom, $urandom}) & ~lanes : '0;
+      for (int i = int'(req.beat_addr(beat) - addr); i < int'(req.beat_end(beat) - addr); i++) begin
+        int lane;
+        lane = (int'(addr[5:0]) + i) % MASK_W;
+        data[8*lane+:8] = bytes[i];
+        strb[lane] = enables[i];
+      end
+      beats.push_back(data);
+      masks.push_back(strb);
+    end
+    return write(addr, len, kid, beats, masks, id, size);
   endfunction
 
   function int outstanding();

@@ -158,9 +158,9 @@ static void w_beat(int port, const uint8_t *data, unsigned long long strb, int l
 /* Controller write and its B; tags rotate so that an ID is free again after its B */
 static int next_tag;
 
-static void ds_write(uint64_t addr, const uint8_t *data, int resp) {
+static void ds_write_kind(int kind, uint64_t addr, const uint8_t *data, int resp) {
   uint32_t words[16];
-  int id = 1 << 7 | next_tag;
+  int id = kind << 7 | next_tag;
 
   next_tag = (next_tag + 1) % 96;
   ime_bytes_to_sv(data, words, IME_LINE_BYTES);
@@ -169,6 +169,8 @@ static void ds_write(uint64_t addr, const uint8_t *data, int resp) {
   if (!resp) memory_write(addr, data);
 }
 
+static void ds_write(uint64_t addr, const uint8_t *data, int resp) { ds_write_kind(1, addr, data, resp); }
+
 /* Controller read of the stored line; returns its ciphertext */
 static void ds_read(uint64_t addr, uint8_t *data, int resp) {
   uint32_t words[16];
@@ -176,6 +178,24 @@ static void ds_read(uint64_t addr, uint8_t *data, int resp) {
   memory_read(addr, data);
   ime_bytes_to_sv(data, words, IME_LINE_BYTES);
   model_ds_read(next_tag++ % 128, addr, words, resp);
+}
+
+/* Fetch and write of a merge into a line, the strobed bytes of plain replacing the line's */
+static void ds_merge(uint64_t addr, const test_key_t *key, const uint8_t *plain, unsigned long long strb, int fetch_resp,
+                     uint8_t *cipher) {
+  uint32_t words[16];
+  uint8_t merged[IME_LINE_BYTES];
+  int id = 2 << 7 | (next_tag++ % 16);
+
+  memory_read(addr, cipher);
+  ime_bytes_to_sv(cipher, words, IME_LINE_BYTES);
+  model_ds_read(id, addr, words, fetch_resp);
+  if (fetch_resp) return;
+  decrypt(key, addr, cipher, merged);
+  for (int b = 0; b < IME_LINE_BYTES; b++)
+    if ((strb >> b) & 1) merged[b] = plain[b];
+  encrypt(key, addr, merged, cipher);
+  ds_write_kind(2, addr, cipher, 0);
 }
 
 static void r_beat(int port, int id, const uint8_t *data, int resp, int last) {
@@ -254,10 +274,17 @@ static void test_traffic(void) {
     encrypt(&key128, addr, plain[beat], cipher);
     ds_write(addr, cipher, 0);
   }
+  ds_merge(base + 0x200, &key128, plain[0], FULL << 16, 0, cipher);
+  model_b_check(1, 7, 0);
+  expect_clean("I/O burst with a partial head line merges it");
+
+  /* a merge into a line with a failed fetch writes nothing */
+  model_req_begin(1, 1, 7, base + 0x300, 0, 3, 1, 6);
+  w_beat(1, plain[1], FULL, 1);
+  ds_merge(base + 0x300, &key128, plain[1], 0xffull, SLVERR, cipher);
   model_b_check(1, 7, SLVERR);
-  expect_clean("I/O burst with a partial head line fails that line only");
-  logged(base + 0x200, 6, 1, 1, 7);
-  expect_clean("partial head line logged UNSUPPORTED at its line address");
+  logged(base + 0x300, 6, 1, 1, 6);
+  expect_clean("narrow write whose merge fetch fails");
 
   model_req_begin(1, 0, 8, base + 0x240, 3, 6, 1, 6);
   for (int beat = 0; beat < 4; beat++) {
@@ -337,6 +364,13 @@ static void test_wrong(void) {
 
   ds_read(addr + 128, cipher, 0);
   expect_fault("controller read with no request");
+
+  model_req_begin(1, 1, 8, addr + 0x1004, 0, 2, 1, 20);
+  w_beat(1, plain, FULL, 1);
+  ds_merge(addr + 0x1000, &key, plain, 0xff, 0, cipher);
+  expect_fault("merge that overwrites bytes outside the beat's lanes");
+  model_b_check(1, 8, 0);
+  expect_fault("B OKAY for a merge never written");
 
   model_req_begin(0, 0, 6, addr + 0x800, 0, 6, 1, 20);
   ds_read(addr + 0x800, cipher, 0);
@@ -767,7 +801,7 @@ static int sim_oldest_of_id(const sim_op_t *op) {
 
 /* A line that never goes to the controller */
 static int sim_skipped(const sim_op_t *op, int beat) {
-  return op->failed || (op->write && op->strobe[beat] != SIM_FULL);
+  return op->failed || (op->write && op->strobe[beat] == SIM_EMPTY);
 }
 
 /* Line hazard rule: a read waits for older writes of its line, a write for every older operation */
@@ -818,9 +852,8 @@ static void sim_answer_write(sim_op_t *op) {
   for (int b = 0; b < op->beats && !op->failed; b++) {
     uint64_t addr = ((op->addr >> 6) + (uint64_t)b) << 6;
 
-    if (op->strobe[b] == SIM_PARTIAL) model_err_entry(addr, op->kid, op->port, 1, 7);
-    if (op->ds_error[b]) model_err_entry(addr, op->kid, op->port, 1, 5);
-    failed |= op->strobe[b] == SIM_PARTIAL || op->ds_error[b];
+    if (op->ds_error[b]) model_err_entry(addr, op->kid, op->port, 1, op->strobe[b] == SIM_PARTIAL ? 6 : 5);
+    failed |= op->ds_error[b];
   }
   model_b_check(op->port, op->id, failed ? SLVERR : 0);
   if (op->failed) model_err_entry(op->addr & ~63ull, op->kid, op->port, 1, 1);
@@ -953,7 +986,10 @@ static void sim_run(int steps, int bad_step) {
       for (beat = 0; !sim_may_issue(op, beat); beat++) continue;
       addr = op->addr + 64 * (uint64_t)beat;
       op->ds_error[beat] = next_random() % 20 == 0;
-      if (op->write) {
+      if (op->write && op->strobe[beat] == SIM_PARTIAL) {
+        ds_merge(addr, &sim_keys[op->key], op->plain[beat], FULL >> 8, op->ds_error[beat] ? SLVERR : 0,
+                 op->cipher[beat]);
+      } else if (op->write) {
         encrypt(&sim_keys[op->key], addr, op->plain[beat], op->cipher[beat]);
         ds_write(addr, op->cipher[beat], op->ds_error[beat] ? SLVERR : 0);
       } else {
