@@ -470,6 +470,28 @@ module tb_regulator;
     expect_true(total_rd[1] + total_wr[1] == 0, "a cap of zero let lines through");
   endtask
 
+  // One port capped and the other free, in both orders
+  task automatic test_cap_one();
+    for (int capped = 0; capped < NUM_PORTS; capped++) begin
+      int cap;
+      defaults();
+      cap = $urandom_range(200, 2000);
+      cfg[capped].cap = CAP_W'(cap);
+      rd_load = '{100, 100};
+      wr_load = '{100, 100};
+      lat_min = 20;
+      lat_max = 30;
+      run_cycle = 0;
+      cap_check[capped] = cap;
+      run(6 * WINDOW + 1);
+      if (cap_windows < 6) fail("cap windows missing");
+      expect_true(total_wr[1-capped] > total_wr[capped], $sformatf(
+                  "free port %0d wrote %0d lines, capped port %0d wrote %0d", 1 - capped,
+                  total_wr[1-capped], capped, total_wr[capped]));
+      do_reset();
+    end
+  endtask
+
   // With tags held for a long time the read quota and the write quotas bind
   task automatic test_quota();
     for (int round = 0; round < 6; round++) begin
@@ -556,6 +578,7 @@ module tb_regulator;
       "reg_share_1_1_tags": test_share(1, 1, 160);
       "reg_single":         test_single();
       "reg_cap":            test_cap();
+      "reg_cap_one":        test_cap_one();
       "reg_quota":          test_quota();
       "reg_mixed":          test_mixed();
       default:              fail($sformatf("unknown test %s", test_name));

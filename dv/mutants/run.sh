@@ -1,0 +1,118 @@
+#!/usr/bin/env bash
+set -u
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+build=${BUILD_DIR:-build}/mutants
+jobs=${JOBS:-$(nproc)}
+build_jobs=${BUILD_JOBS:-1}
+wall_limit=${WALL_LIMIT:-1800}
+want_id=${1:-}
+mkdir -p "$build"
+csrc=$(ls dv/model/*.c 2>/dev/null || true)
+
+verilate() {
+  local bench=$1 dir=$2
+  # shellcheck disable=SC2086
+  (cd "$dir" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-initial unique --x-assign unique -j "$build_jobs" \
+    -CFLAGS "-O1" -LDFLAGS "-lcrypto" -Idv/model \
+    -f rtl/ime.f -f "dv/bench/$bench/$bench.f" $csrc \
+    --top "tb_$bench" -Mdir obj -o "Vtb_$bench")
+}
+
+# Copy rtl/ and the benches so that a file edited mid-run cannot mix into a build
+snapshot() {
+  local dir=$1
+  rm -rf "$dir"
+  mkdir -p "$dir/dv"
+  cp -r rtl "$dir/"
+  cp -r dv/bench dv/model "$dir/dv/"
+}
+
+# A mutant that fails to build is only dropped when the same bench builds
+# without it. The unmutated build is made once per bench, when first needed.
+base_builds() {
+  local bench=$1 dir="$build/base_$1"
+  (
+    flock 9
+    if [[ ! -f "$dir/result" ]]; then
+      snapshot "$dir"
+      if verilate "$bench" "$dir" >"$dir/build.log" 2>&1; then echo ok >"$dir/result"; else echo failed >"$dir/result"; fi
+    fi
+  ) 9>"$build/base_$bench.lock"
+  [[ "$(cat "$dir/result")" == ok ]]
+}
+
+# ONE ROW
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 waiver=$9
+  local dir="$build/$id" where status args
+  snapshot "$dir"
+
+  # Apply by exact old text, at its line or once elsewhere in the file
+  where=$(OLD=$old awk -v at="$line" '$0 == ENVIRON["OLD"] { n++; last = NR; if (NR == at) hit = NR }
+    END { if (hit) print hit; else if (n == 1) print last; else print 0 }' "$dir/$file")
+  if [[ "$where" == 0 ]]; then
+    echo "LINE GONE" >"$dir/result"
+    return
+  fi
+  NEW=$new WHERE=$where perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{WHERE}' "$dir/$file"
+  [[ "$where" != "$line" ]] && echo "moved to line $where" >"$dir/note"
+
+  if ! verilate "$bench" "$dir" >"$dir/build.log" 2>&1; then
+    if base_builds "$bench"; then echo "NO BUILD" >"$dir/result"; else echo "NOT RUN (bench does not build)" >"$dir/result"; fi
+    return
+  fi
+
+  # Plusargs of the test come from its list line
+  if ! grep -q "^$test[[:space:]]\+$bench[[:space:]]" dv/tests/*.list; then
+    echo "NOT RUN ($test is not a $bench test)" >"$dir/result"
+    return
+  fi
+  args=$(awk -v t="$test" '$1 == t { $1 = $2 = $3 = ""; print; exit }' dv/tests/*.list)
+  # shellcheck disable=SC2086
+  (cd "$dir" && timeout "$wall_limit" obj/"Vtb_$bench" +TEST="$test" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 $args) >"$dir/run.log" 2>&1
+  status=$?
+  if [[ $status -eq 124 ]]; then
+    echo TIMEOUT >"$dir/result"
+  elif [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q 'TEST FAILED' "$dir/run.log"; then
+    if [[ "$waiver" != - ]]; then echo WAIVED >"$dir/result"; else echo SURVIVED >"$dir/result"; fi
+  else
+    echo KILLED >"$dir/result"
+  fi
+}
+
+# ROWS
+rm -f "$build"/base_*/result
+rows=()
+while IFS=$'\t' read -r id file line class operator old new bench test seed waiver; do
+  [[ "$id" =~ ^m[0-9]+$ ]] || continue
+  [[ -n "$want_id" && "$id" != "$want_id" ]] && continue
+  rows+=("$id")
+  rm -f "$build/$id/result" "$build/$id/note"
+  run_row "$id" "$file" "$line" "$old" "$new" "$bench" "$test" "$seed" "${waiver:--}" &
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
+done <"$table"
+wait
+if [[ ${#rows[@]} -eq 0 ]]; then
+  echo "no row matches '$want_id'"
+  exit 1
+fi
+
+# REPORT
+killed=0; survived=0; waived=0; not_run=0
+for id in "${rows[@]}"; do
+  result=$(cat "$build/$id/result" 2>/dev/null || echo "NOT RUN (no result)")
+  line="$id  $result"
+  [[ -f "$build/$id/note" ]] && line="$line, $(cat "$build/$id/note")"
+  case $result in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
+    WAIVED) waived=$((waived + 1)); line="$line: $(awk -F'\t' -v id="$id" '$1 == id { print $11 }' "$table")" ;;
+    *) not_run=$((not_run + 1)) ;;
+  esac
+  echo "$line"
+done
+echo "$killed killed, $survived survived, $waived waived, $not_run not run"
+[[ $survived -eq 0 && $not_run -eq 0 ]]
