@@ -7,7 +7,7 @@ TEST ?=
 SEED ?=
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab synth model clean
 
 all: lint elab test
 
@@ -22,7 +22,14 @@ elab:
 	mkdir -p $(BUILD_DIR)
 	yosys -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
 
-MODELS := line_order key_switch
+synth:
+	BUILD_DIR=$(BUILD_DIR) syn/run.sh
+
+.PHONY: mutants
+mutants:
+	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh $(MUTANT)
+
+MODELS := line_order rmw_order key_switch
 
 model:
 	mkdir -p $(BUILD_DIR)/model

@@ -1,0 +1,743 @@
+-- SIZES
+
+const
+  LINES: 1;
+  READ_TAGS: 2;
+  WRITE_TAGS: 1;
+  RMW_TAGS: 2;
+  WRITE_BASE: READ_TAGS;
+  RMW_BASE: READ_TAGS + WRITE_TAGS;
+  TAGS: RMW_BASE + RMW_TAGS;     -- read tags, then write tags, then RMW tags
+  ENTRIES: 1;
+  VALUES: WRITE_TAGS + RMW_TAGS + 1;  -- line contents, renamed when a line goes idle
+
+type
+  line_t: 0..LINES-1;
+  tag_t: 0..TAGS-1;
+  entry_t: 0..ENTRIES-1;
+  entry_find_t: 0..ENTRIES;      -- ENTRIES means no entry
+  value_t: 0..VALUES-1;
+  count_t: 0..READ_TAGS;
+
+  op_state_t: enum {
+    FREE,
+    WAITING,   -- on its line's wait list
+    GRANTED,   -- counted in its entry, request not yet sent
+    FETCH,     -- RMW fetch with the controller
+    MERGED,    -- RMW line merged, waits for lane entry
+    SENT,      -- AR or AW with the controller
+    ABORTED,   -- RMW failed after its grant, CAM completion pending
+    RESPOND    -- CAM done, read tag waits for its upstream R beat
+  };
+
+  admit_t: enum { NO_OP, GOOD_OP, RMW_OP, BAD_OP };
+
+  ds_state_t: enum { DS_IDLE, DS_AR, DS_AW, DS_R, DS_B };
+
+  op_t: record
+    state: op_state_t;
+    line: line_t;
+    entry: entry_t;
+    next: tag_t;          -- wait-list link
+    failed: boolean;      -- failed after admission
+    responded: boolean;   -- read whose upstream response has left
+    value: value_t;       -- data a write stores or a read must return
+    prev: value_t;        -- line contents before this write, what an RMW must fetch
+  end;
+
+  entry_rec_t: record
+    valid: boolean;
+    line: line_t;
+    reads: count_t;
+    writing: boolean;
+    head: tag_t;
+    tail: tag_t;
+  end;
+
+  ds_rec_t: record
+    state: ds_state_t;
+    line: line_t;
+    data: value_t;
+  end;
+
+var
+  op: array [tag_t] of op_t;
+  older: array [tag_t] of array [tag_t] of boolean;  -- [a][b]: a admitted before b, same line
+  cam: array [entry_t] of entry_rec_t;
+  ds: array [tag_t] of ds_rec_t;
+  mem: array [line_t] of value_t;
+  latest: array [line_t] of value_t;                  -- what a read admitted now must return
+
+-- HELPERS
+
+function is_read(t: tag_t): boolean;
+begin
+  return t < WRITE_BASE;
+end;
+
+function is_rmw(t: tag_t): boolean;
+begin
+  return t >= RMW_BASE;
+end;
+
+function on_line(t: tag_t; l: line_t): boolean;
+begin
+  return op[t].state != FREE & !isundefined(op[t].line) & op[t].line = l;
+end;
+
+function in_cam(t: tag_t): boolean;
+begin
+  return op[t].state = WAITING | op[t].state = GRANTED | op[t].state = FETCH |
+         op[t].state = MERGED | op[t].state = SENT | op[t].state = ABORTED;
+end;
+
+function at_controller(t: tag_t): boolean;
+begin
+  return op[t].state = FETCH | op[t].state = SENT;
+end;
+
+function find_entry(l: line_t): entry_find_t;
+begin
+  for e: entry_t do
+    if cam[e].valid & cam[e].line = l then
+      return e;
+    end;
+  end;
+  return ENTRIES;
+end;
+
+function free_read_tag(): tag_t;
+begin
+  for t: tag_t do
+    if is_read(t) & op[t].state = FREE then
+      return t;
+    end;
+  end;
+  error "no free read tag";
+end;
+
+function free_write_tag(rmw: boolean): tag_t;
+begin
+  for t: tag_t do
+    if !is_read(t) & is_rmw(t) = rmw & op[t].state = FREE then
+      return t;
+    end;
+  end;
+  error "no free write or RMW tag";
+end;
+
+function has_free_read_tag(): boolean;
+begin
+  return exists t: tag_t do is_read(t) & op[t].state = FREE end;
+end;
+
+function has_free_write_tag(rmw: boolean): boolean;
+begin
+  return exists t: tag_t do !is_read(t) & is_rmw(t) = rmw & op[t].state = FREE end;
+end;
+
+function value_in_use(l: line_t; v: value_t): boolean;
+begin
+  if mem[l] = v | latest[l] = v then
+    return true;
+  end;
+  for u: tag_t do
+    if on_line(u, l) then
+      if !isundefined(op[u].value) & op[u].value = v then
+        return true;
+      end;
+      if !isundefined(op[u].prev) & op[u].prev = v then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function fresh_value(l: line_t): value_t;
+begin
+  for v: value_t do
+    if !value_in_use(l, v) then
+      return v;
+    end;
+  end;
+  error "value space exhausted";
+end;
+
+-- ORDER CHECK
+
+-- Checked at grant and again at every request to the controller
+procedure check_order(t: tag_t);
+begin
+  for u: tag_t do
+    if u != t & on_line(u, op[t].line) & in_cam(u) then
+      if !is_read(t) | !is_read(u) then
+        assert older[t][u] & op[u].state = WAITING "write passes or overlaps another op on its line";
+      end;
+    end;
+  end;
+end;
+
+-- CAM ENTRY
+
+procedure release_if_empty(e: entry_t);
+begin
+  if cam[e].reads = 0 & !cam[e].writing & isundefined(cam[e].head) then
+    undefine cam[e];
+    cam[e].valid := false;
+  end;
+end;
+
+procedure append(e: entry_t; t: tag_t);
+begin
+  if isundefined(cam[e].head) then
+    cam[e].head := t;
+  else
+    op[cam[e].tail].next := t;
+  end;
+  cam[e].tail := t;
+  op[t].state := WAITING;
+end;
+
+procedure grant(t: tag_t);
+var e: entry_t;
+begin
+  e := op[t].entry;
+  check_order(t);
+  if is_read(t) then
+    assert !cam[e].writing "read granted with a write in flight";
+    cam[e].reads := cam[e].reads + 1;
+  else
+    assert cam[e].reads = 0 & !cam[e].writing "write granted with an op in flight";
+    cam[e].writing := true;
+  end;
+  op[t].state := GRANTED;
+end;
+
+procedure cam_complete(t: tag_t);
+var e: entry_t;
+begin
+  e := op[t].entry;
+  assert cam[e].valid & cam[e].line = op[t].line "completion hits a stale entry";
+  if is_read(t) then
+    assert cam[e].reads > 0 "read completion with no read in flight";
+    cam[e].reads := cam[e].reads - 1;
+  else
+    assert cam[e].writing "write completion with no write in flight";
+    cam[e].writing := false;
+  end;
+  undefine op[t].entry;
+  release_if_empty(e);
+end;
+
+-- TAGS
+
+-- Drop an op from the ordering and data ghosts once the CAM is done with it.
+procedure leave_line(t: tag_t);
+var l: line_t;
+begin
+  for u: tag_t do
+    older[t][u] := false;
+    older[u][t] := false;
+  end;
+  if !isundefined(op[t].line) then
+    l := op[t].line;
+    undefine op[t].line;
+    undefine op[t].value;
+    undefine op[t].prev;
+
+    -- Rename the contents of an idle line to 0 so equal histories give one state
+    if forall u: tag_t do !on_line(u, l) end then
+      assert latest[l] = mem[l] "idle line does not hold its last write";
+      mem[l] := 0;
+      latest[l] := 0;
+    end;
+  end;
+end;
+
+procedure free_tag(t: tag_t);
+begin
+  assert isundefined(op[t].entry) "tag freed while it holds a CAM place";
+  assert !is_read(t) | op[t].responded "read tag freed before its upstream R beat";
+  leave_line(t);
+  undefine op[t];
+  op[t].state := FREE;
+end;
+
+procedure respond_later(t: tag_t);
+begin
+  leave_line(t);
+  op[t].state := RESPOND;
+end;
+
+-- A failed write never reaches memory, so everything that expected its data
+-- falls back to what the line held before it.
+procedure forget_write(t: tag_t);
+var l: line_t;
+var v: value_t;
+var p: value_t;
+begin
+  l := op[t].line;
+  v := op[t].value;
+  p := op[t].prev;
+  for u: tag_t do
+    if u != t & on_line(u, l) then
+      if is_read(u) & !isundefined(op[u].value) & op[u].value = v then
+        op[u].value := p;
+      end;
+      if !is_read(u) & !isundefined(op[u].prev) & op[u].prev = v then
+        op[u].prev := p;
+      end;
+    end;
+  end;
+  if latest[l] = v then
+    latest[l] := p;
+  end;
+  undefine op[t].value;
+  undefine op[t].prev;
+end;
+
+-- ADMISSION
+
+procedure admit(t: tag_t; l: line_t; bad: boolean);
+var e: entry_find_t;
+begin
+  assert op[t].state = FREE "admission to a busy tag";
+  op[t].failed := false;
+  op[t].responded := false;
+
+  -- Failed at admission: tag only, no CAM entry
+  if bad then
+    op[t].state := RESPOND;
+    return;
+  end;
+
+  op[t].line := l;
+  for u: tag_t do
+    if u != t & on_line(u, l) then
+      older[u][t] := true;
+    end;
+  end;
+
+  -- Data ghost
+  if is_read(t) then
+    op[t].value := latest[l];
+  else
+    op[t].prev := latest[l];
+    op[t].value := fresh_value(l);
+    latest[l] := op[t].value;
+  end;
+
+  -- CAM insert
+  e := find_entry(l);
+  if e = ENTRIES then
+    for f: entry_t do
+      if e = ENTRIES & !cam[f].valid then
+        e := f;
+      end;
+    end;
+    assert e != ENTRIES "CAM full";
+    cam[e].valid := true;
+    cam[e].line := l;
+    cam[e].reads := 0;
+    cam[e].writing := false;
+  end;
+  op[t].entry := e;
+
+  if is_read(t) then
+    if !cam[e].writing & isundefined(cam[e].head) then
+      grant(t);
+    else
+      append(e, t);
+    end;
+  else
+    if cam[e].reads = 0 & !cam[e].writing & isundefined(cam[e].head) then
+      grant(t);
+    else
+      append(e, t);
+    end;
+  end;
+end;
+
+-- RULES
+
+startstate
+begin
+  for t: tag_t do
+    undefine op[t];
+    op[t].state := FREE;
+    undefine ds[t];
+    ds[t].state := DS_IDLE;
+    for u: tag_t do
+      older[t][u] := false;
+    end;
+  end;
+  for e: entry_t do
+    undefine cam[e];
+    cam[e].valid := false;
+  end;
+  for l: line_t do
+    mem[l] := 0;
+    latest[l] := 0;
+  end;
+end;
+
+-- One admission cycle: at most one write line and one read line, write first.
+-- An RMW uses the write admission point.
+ruleset write_line: line_t; write_kind: admit_t; read_line: line_t; read_kind: admit_t do
+  rule "admit"
+    (write_kind != NO_OP | read_kind != NO_OP) &
+    write_kind != BAD_OP &
+    read_kind != RMW_OP &
+    (write_kind = NO_OP -> write_line = 0) &
+    (read_kind = NO_OP -> read_line = 0) &
+    (write_kind = NO_OP | has_free_write_tag(write_kind = RMW_OP)) &
+    (read_kind = NO_OP | has_free_read_tag())
+  ==>
+  begin
+    if write_kind != NO_OP then
+      admit(free_write_tag(write_kind = RMW_OP), write_line, false);
+    end;
+    if read_kind != NO_OP then
+      admit(free_read_tag(), read_line, read_kind = BAD_OP);
+    end;
+  end;
+end;
+
+-- Uncorrectable k2 word found behind admission, before any request is sent.
+ruleset t: tag_t do
+  rule "fail after admission"
+    (op[t].state = WAITING | op[t].state = GRANTED) & !op[t].failed
+  ==>
+  begin
+    op[t].failed := true;
+    if is_read(t) then
+      undefine op[t].value;
+    else
+      forget_write(t);
+    end;
+
+    -- Granted but never sent: its CAM completion is the failure itself
+    if op[t].state = GRANTED then
+      cam_complete(t);
+      if is_read(t) then
+        respond_later(t);
+      else
+        free_tag(t);
+      end;
+    end;
+  end;
+end;
+
+-- A failed read may send its SLVERR while it still waits in the CAM.
+ruleset t: tag_t do
+  rule "early SLVERR"
+    is_read(t) & op[t].state = WAITING & op[t].failed & !op[t].responded
+  ==>
+  begin
+    op[t].responded := true;
+  end;
+end;
+
+ruleset e: entry_t do
+  rule "wake head"
+    cam[e].valid & !isundefined(cam[e].head) &
+    (is_read(cam[e].head) -> !cam[e].writing) &
+    (!is_read(cam[e].head) -> cam[e].reads = 0 & !cam[e].writing)
+  ==>
+  var t: tag_t;
+  begin
+    t := cam[e].head;
+    assert op[t].state = WAITING & op[t].entry = e "wait list names a tag that is not waiting here";
+
+    -- Pop
+    if t = cam[e].tail then
+      undefine cam[e].head;
+      undefine cam[e].tail;
+    else
+      cam[e].head := op[t].next;
+    end;
+    undefine op[t].next;
+
+    -- Failed ops complete here without a request
+    if op[t].failed then
+      undefine op[t].entry;
+      if !is_read(t) | op[t].responded then
+        free_tag(t);
+      else
+        respond_later(t);
+      end;
+      release_if_empty(e);
+    else
+      grant(t);
+    end;
+  end;
+end;
+
+ruleset t: tag_t do
+  rule "send request"
+    !is_rmw(t) & op[t].state = GRANTED
+  ==>
+  begin
+    assert ds[t].state = DS_IDLE "tag reused while the controller holds it";
+    check_order(t);
+    ds[t].line := op[t].line;
+    if is_read(t) then
+      ds[t].state := DS_AR;
+    else
+      ds[t].state := DS_AW;
+      ds[t].data := op[t].value;
+    end;
+    op[t].state := SENT;
+  end;
+end;
+
+-- RMW
+
+ruleset t: tag_t do
+  rule "send fetch"
+    is_rmw(t) & op[t].state = GRANTED
+  ==>
+  begin
+    assert ds[t].state = DS_IDLE "tag reused while the controller holds it";
+    check_order(t);
+    ds[t].line := op[t].line;
+    ds[t].state := DS_AR;
+    op[t].state := FETCH;
+  end;
+end;
+
+-- A fetch error and an uncorrectable R-K1D word end the op alike.
+ruleset t: tag_t; fetch_ok: boolean do
+  rule "fetch return"
+    is_rmw(t) & ds[t].state = DS_R
+  ==>
+  begin
+    assert op[t].state = FETCH & op[t].line = ds[t].line "unexpected fetch return";
+    assert ds[t].data = op[t].prev "fetch misses bytes of an older write";
+    undefine ds[t];
+    ds[t].state := DS_IDLE;
+    if fetch_ok then
+      op[t].state := MERGED;
+    else
+      op[t].failed := true;
+      op[t].state := ABORTED;
+    end;
+  end;
+end;
+
+-- Lane entry, where an uncorrectable W-K1 word stops the write before its AW
+ruleset t: tag_t; key_ok: boolean do
+  rule "merged line enters the lanes"
+    is_rmw(t) & op[t].state = MERGED
+  ==>
+  begin
+    if key_ok then
+      assert ds[t].state = DS_IDLE "tag reused while the controller holds it";
+      check_order(t);
+      ds[t].line := op[t].line;
+      ds[t].state := DS_AW;
+      ds[t].data := op[t].value;
+      op[t].state := SENT;
+    else
+      op[t].failed := true;
+      op[t].state := ABORTED;
+    end;
+  end;
+end;
+
+-- The failure is the CAM completion of a granted RMW, and the tag goes only after it.
+ruleset t: tag_t do
+  rule "abort completes"
+    op[t].state = ABORTED
+  ==>
+  begin
+    assert mem[op[t].line] = op[t].prev "line changed under a granted RMW";
+    forget_write(t);
+    cam_complete(t);
+    free_tag(t);
+  end;
+end;
+
+-- CONTROLLER
+
+-- Requests are served in any order, as a controller that reorders across IDs.
+ruleset t: tag_t do
+  rule "controller read"
+    ds[t].state = DS_AR
+  ==>
+  begin
+    ds[t].data := mem[ds[t].line];
+    ds[t].state := DS_R;
+  end;
+
+  rule "controller write"
+    ds[t].state = DS_AW
+  ==>
+  begin
+    assert !op[t].failed "failed op writes the line";
+    mem[ds[t].line] := ds[t].data;
+    undefine ds[t].data;
+    ds[t].state := DS_B;
+  end;
+end;
+
+-- RESPONSES
+
+ruleset t: tag_t do
+  rule "R beat"
+    !is_rmw(t) & ds[t].state = DS_R
+  ==>
+  begin
+    assert is_read(t) & op[t].state = SENT & op[t].line = ds[t].line "unexpected R beat";
+    assert ds[t].data = op[t].value "read returns stale or future data";
+    cam_complete(t);
+    respond_later(t);
+    undefine ds[t];
+    ds[t].state := DS_IDLE;
+  end;
+
+  rule "B"
+    ds[t].state = DS_B
+  ==>
+  begin
+    assert !is_read(t) & op[t].state = SENT & op[t].line = ds[t].line "unexpected B";
+    cam_complete(t);
+    free_tag(t);
+    undefine ds[t];
+    ds[t].state := DS_IDLE;
+  end;
+
+  rule "upstream R beat"
+    op[t].state = RESPOND
+  ==>
+  begin
+    assert is_read(t) "write tag held for an upstream response";
+    op[t].responded := true;
+    free_tag(t);
+  end;
+end;
+
+-- INVARIANTS
+
+function reads_in_flight(e: entry_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for t: tag_t do
+    if is_read(t) & in_cam(t) & op[t].state != WAITING & op[t].entry = e then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function writes_in_flight(e: entry_t): 0..WRITE_TAGS + RMW_TAGS;
+var n: 0..WRITE_TAGS + RMW_TAGS;
+begin
+  n := 0;
+  for t: tag_t do
+    if !is_read(t) & in_cam(t) & op[t].state != WAITING & op[t].entry = e then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- Walk the list from its head and match it against the waiting ops.
+function list_sound(e: entry_t): boolean;
+var t: tag_t;
+var steps: 0..TAGS;
+var seen: array [tag_t] of boolean;
+begin
+  for u: tag_t do
+    seen[u] := false;
+  end;
+  steps := 0;
+  if !isundefined(cam[e].head) then
+    t := cam[e].head;
+    while true do
+      if seen[t] | op[t].state != WAITING | op[t].entry != e then
+        return false;
+      end;
+      seen[t] := true;
+      steps := steps + 1;
+      if t = cam[e].tail then
+        if !isundefined(op[t].next) then
+          return false;
+        end;
+        return forall u: tag_t do (op[u].state = WAITING & op[u].entry = e) -> seen[u] end;
+      end;
+      if isundefined(op[t].next) then
+        return false;
+      end;
+      t := op[t].next;
+    end;
+  end;
+  return forall u: tag_t do !(op[u].state = WAITING & op[u].entry = e) end;
+end;
+
+-- Bounded walk, so a broken list cannot loop
+function listed(e: entry_t; t: tag_t): boolean;
+var u: tag_t;
+begin
+  if isundefined(cam[e].head) then
+    return false;
+  end;
+  u := cam[e].head;
+  for steps: 0..TAGS-1 do
+    if u = t then
+      return true;
+    end;
+    if u = cam[e].tail | isundefined(op[u].next) then
+      return false;
+    end;
+    u := op[u].next;
+  end;
+  return false;
+end;
+
+invariant "one entry per line"
+  forall e: entry_t do forall f: entry_t do
+    (e != f & cam[e].valid & cam[f].valid) -> cam[e].line != cam[f].line
+  end end;
+
+invariant "entry counts match the ops"
+  forall e: entry_t do
+    cam[e].valid ->
+      (cam[e].reads = reads_in_flight(e) &
+       (cam[e].writing -> writes_in_flight(e) = 1) &
+       (!cam[e].writing -> writes_in_flight(e) = 0))
+  end;
+
+invariant "no op outside a valid entry"
+  forall t: tag_t do
+    in_cam(t) -> (cam[op[t].entry].valid & cam[op[t].entry].line = op[t].line)
+  end;
+
+invariant "wait lists sound"
+  forall e: entry_t do
+    cam[e].valid -> list_sound(e)
+  end;
+
+invariant "controller holds exactly the sent ops"
+  forall t: tag_t do
+    (ds[t].state != DS_IDLE) = at_controller(t)
+  end;
+
+invariant "one write-type op of a line at the controller"
+  forall t: tag_t do forall u: tag_t do
+    (t != u & at_controller(t) & at_controller(u) & (!is_read(t) | !is_read(u))) ->
+      ds[t].line != ds[u].line
+  end end;
+
+invariant "a free tag is referenced nowhere"
+  forall t: tag_t do
+    op[t].state = FREE ->
+      (ds[t].state = DS_IDLE &
+       forall e: entry_t do !cam[e].valid | !listed(e, t) end &
+       forall u: tag_t do isundefined(op[u].next) | op[u].next != t end)
+  end;
+
+liveness "every op completes"
+  forall t: tag_t do op[t].state = FREE end;
