@@ -181,6 +181,9 @@ module ime_tracker
   // TAG POOLS
   // ---------------------------------------------------------------------------
 
+  // Write and RMW tags are freed straight from the completion pick, so their pools refill late.
+  // The regulator sees those releases through a register and grants no sooner than the refill.
+
   ime_tag_pool #(
       .N(RD_TAGS),
       .FREES(NUM_PORTS)
@@ -196,7 +199,8 @@ module ime_tracker
 
   ime_tag_pool #(
       .N(WR_TAGS),
-      .FREES(WR_FREES)
+      .FREES(WR_FREES),
+      .LATE_REFILL(1'b1)
   ) u_wr_pool (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -209,7 +213,8 @@ module ime_tracker
 
   ime_tag_pool #(
       .N(RMW_TAGS),
-      .FREES(WR_FREES)
+      .FREES(WR_FREES),
+      .LATE_REFILL(1'b1)
   ) u_rmw_pool (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

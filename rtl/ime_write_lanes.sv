@@ -103,6 +103,8 @@ module ime_write_lanes
   logic launch;
   wr_tag_t launch_tag;
   tag_info_t launch_info;
+  tag_info_t fresh_info;
+  tag_info_t stored_info;
 
   // FETCH AND WHITENING
   logic fetch_valid_r;
@@ -281,7 +283,11 @@ module ime_write_lanes
   assign launch_fresh  = can_launch && fresh_ok && !launch_stored;
   assign launch        = launch_stored || launch_fresh;
   assign launch_tag    = launch_fresh ? i_wt_soon_tag : cand_tag_r;
-  assign launch_info   = tag_info_r[launch_tag];
+
+  // Both key records are read beside the launch decision, so it only picks one of them.
+  assign fresh_info    = tag_info_r[i_wt_soon_tag];
+  assign stored_info   = tag_info_r[cand_tag_r];
+  assign launch_info   = launch_fresh ? fresh_info : stored_info;
 
   assign o_wk1_req     = launch;
   assign o_wk1_kid     = launch_info.kid;

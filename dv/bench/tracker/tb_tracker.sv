@@ -298,6 +298,8 @@ module tb_tracker;
   int held_rd;
   int held_wr;
   int held_rmw;
+  int wr_rel_late;  // releases seen last cycle, applied now as the regulator's registered flag does
+  int rmw_rel_late;
 
   // Expected completions and log entries
   err_entry_t log_expect[$];
@@ -720,9 +722,13 @@ module tb_tracker;
       if (close_valid[i]) close_seen[close_epoch[i]]++;
     end
     if (ds_err_valid) see_log(ds_err);
+    held_wr -= wr_rel_late;
+    held_rmw -= rmw_rel_late;
+    wr_rel_late = 0;
+    rmw_rel_late = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      held_wr -= int'(wr_rel_cnt[p]);
-      held_rmw -= int'(rmw_rel_cnt[p]);
+      wr_rel_late += int'(wr_rel_cnt[p]);
+      rmw_rel_late += int'(rmw_rel_cnt[p]);
       if (wr_rel_cnt[p] > 1) cov_rel_two++;
     end
     if (held_wr < 0 || held_rmw < 0) fail_test("more tags released than held");
@@ -1181,6 +1187,8 @@ module tb_tracker;
     held_rd = 0;
     held_wr = 0;
     held_rmw = 0;
+    wr_rel_late = 0;
+    rmw_rel_late = 0;
     stall_left = 0;
     stall_gap = 0;
     w_valid = 1'b0;
