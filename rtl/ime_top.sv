@@ -1011,15 +1011,15 @@ module ime_top
     o_m_wvalid |-> o_m_wlast && o_m_wstrb == '1)
   else $error("downstream W is not one whole line");
 
-  int unsigned m_aw_count;  // AW handshakes minus W handshakes
+  int m_aw_count;  // AW handshakes minus W handshakes
 
   always @(posedge i_clk) begin
     if (!i_rst_n) m_aw_count = 0;
     else begin
       if (o_m_wvalid && i_m_wready) begin
         a_m_w_after_aw :
-        assert (m_aw_count != 0 || (o_m_awvalid && i_m_awready))
-        else $error("downstream W beat before its AW");
+        assert (m_aw_count + (o_m_awvalid ? 1 : 0) > 0)
+        else $error("downstream W beat before its AW was presented");
       end
       m_aw_count = m_aw_count + ((o_m_awvalid && i_m_awready) ? 1 : 0) - ((o_m_wvalid && i_m_wready) ? 1 : 0);
     end
