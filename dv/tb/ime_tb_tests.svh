@@ -819,7 +819,9 @@ class ime_tb_tests;
     for (int i = 0; i < 8; i++) begin
       ds.forbid_line(lines[0] + 200 + i);
       void'(up[i%2].read(addr_of(lines[0] + 200 + i), 0, unused_kid()));
-      void'(up[i%2].read(addr_of(lines[0] + 200 + i), 0, pool[i], -1, 5));
+      // AxSIZE 5 on the coherent port and a FIXED burst on the I/O port are unsupported
+      void'(up[i%2].read(addr_of(lines[0] + 200 + i), 0, pool[i], -1, (i % 2) ? 6 : 5,
+                         (i % 2) ? AXI_BURST_FIXED : AXI_BURST_INCR));
     end
 
     // every offset of the map, with key words staged in KEY_DATA
