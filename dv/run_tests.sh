@@ -6,6 +6,33 @@ cd "$(dirname "$0")/.."
 build=${BUILD_DIR:-build}
 jobs=${JOBS:-$(nproc)}
 xfail_list=${XFAIL_LIST:-dv/tests/known_failures.txt}
+
+# ONE RUN
+# Called back from the generated makefile, so every run shares the build's job slots.
+if [[ "${1:-}" == --run ]]; then
+  name=$2 bench=$3 seed=$4 args=${5:-}
+  log="$build/logs/${name}_$seed.log"
+  start=$SECONDS
+  if [[ "$bench" == cmodel ]]; then
+    # shellcheck disable=SC2086
+    timeout 1800 "$build/cmodel/Vtb_cmodel" $args >"$log" 2>&1
+  else
+    # shellcheck disable=SC2086
+    timeout 1800 "$build/$bench/Vtb_$bench" +TEST="$name" +SEED="$seed" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 $args >"$log" 2>&1
+  fi
+  status=$?
+  echo "$name $seed $((SECONDS - start))" >>"$build/logs/run_times.txt"
+  if [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
+    echo PASSED >"$log.result"
+  elif [[ "$bench" == cmodel && $status -eq 0 ]] && ! grep -q 'FAIL' "$log"; then
+    echo PASSED >"$log.result"
+  else
+    echo FAILED >"$log.result"
+  fi
+  exit 0
+fi
+
 want_test=${1:-}
 want_seed=${2:-}
 mkdir -p "$build/logs"
@@ -24,82 +51,82 @@ if [[ ${#runs[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# BENCH BUILDS (in parallel, the top bench dominates)
-benches=$(printf '%s\n' "${runs[@]}" | cut -d'|' -f2 | sort -u)
-csrc=$(ls dv/model/*.c 2>/dev/null || true)
-build_bench() {
-  local bench=$1 log="$build/logs/build_$1.log"
-  if [[ "$bench" == cmodel ]]; then
-    mkdir -p "$build/cmodel"
-    cc -O2 -Idv/model -o "$build/cmodel/Vtb_cmodel" dv/model/test/*.c dv/model/*.c -lcrypto >"$log" 2>&1
-    return
-  fi
-  # shellcheck disable=SC2086
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-initial unique --x-assign unique -j "$jobs" \
-    -CFLAGS "-O1" -LDFLAGS "-lcrypto" -Idv/model \
-    -f rtl/ime.f -f "dv/bench/$bench/$bench.f" $csrc \
-    --top "tb_$bench" -Mdir "$build/$bench" -o "Vtb_$bench" >"$log" 2>&1
-}
-declare -A build_pid
-for bench in $benches; do
-  build_bench "$bench" &
-  build_pid[$bench]=$!
-done
-failed_builds=""
-for bench in $benches; do
-  if ! wait "${build_pid[$bench]}"; then
-    echo "BUILD FAILED: $bench (see $build/logs/build_$bench.log)"
-    failed_builds="$failed_builds $bench"
-  fi
-done
-
-# RUNS (in parallel, reported in list order)
-run_one() {
-  local name=$1 bench=$2 seed=$3 args=$4 log="$build/logs/${1}_$3.log" status
-  if [[ " $failed_builds " == *" $bench "* ]]; then
-    echo "bench $bench did not build" >"$log"
-    echo FAILED >"$log.result"
-    return
-  fi
-  if [[ "$bench" == cmodel ]]; then
-    # shellcheck disable=SC2086
-    timeout 1800 "$build/cmodel/Vtb_cmodel" $args >"$log" 2>&1
-  else
-    # shellcheck disable=SC2086
-    timeout 1800 "$build/$bench/Vtb_$bench" +TEST="$name" +SEED="$seed" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 $args >"$log" 2>&1
-  fi
-  status=$?
-  if [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
-    echo PASSED >"$log.result"
-  elif [[ "$bench" == cmodel && $status -eq 0 ]] && ! grep -q 'FAIL' "$log"; then
-    echo PASSED >"$log.result"
-  else
-    echo FAILED >"$log.result"
-  fi
-}
-running=0
+# RUN ORDER
+# Longest first by the times of an earlier run in this folder, if there was one. The top bench
+# always leads because its build and its runs are the longest.
+declare -A last_time
+if [[ -f "$build/logs/run_times.txt" ]]; then
+  while read -r name seed seconds; do last_time["$name|$seed"]=$seconds; done <"$build/logs/run_times.txt"
+fi
+order=()
 for run in "${runs[@]}"; do
   IFS='|' read -r name bench seed args <<<"$run"
-  rm -f "$build/logs/${name}_$seed.log.result"
-  run_one "$name" "$bench" "$seed" "$args" &
-  running=$((running + 1))
-  if [[ $running -ge $jobs ]]; then wait -n; running=$((running - 1)); fi
+  weight=${last_time["$name|$seed"]:--1}
+  [[ "$bench" == top ]] && weight=$((weight + 100000))
+  order+=("$weight|$run")
 done
-wait
+mapfile -t order < <(printf '%s\n' "${order[@]}" | sort -t'|' -k1,1nr -s | cut -d'|' -f2-)
 
+# GENERATED MAKEFILE
+# Builds and runs go through one make so that they share one pool of job slots. Verilation and
+# the C++ compile are separate steps, which frees the memory of the verilator process before the
+# compile starts. Slow-path code (initial settle, constructors) is compiled without optimisation
+# because it runs once.
+benches=$(printf '%s\n' "${runs[@]}" | cut -d'|' -f2 | sort -u)
+csrc=$(ls dv/model/*.c 2>/dev/null | tr '\n' ' ')
+mk="$build/logs/tests.mk"
+{
+  echo ".PHONY: all"
+  echo "all:"
+  for run in "${order[@]}"; do
+    IFS='|' read -r name bench seed args <<<"$run"
+    rm -f "$build/logs/${name}_$seed.log.result"
+    target="$build/logs/${name}_$seed.log.result"
+    echo "all: $target"
+    echo "$target: $build/$bench/Vtb_$bench"
+    printf '\t@BUILD_DIR=%s dv/run_tests.sh --run %s %s %s '\''%s'\''\n' "$build" "$name" "$bench" "$seed" \
+      "${args//\$/\$\$}"
+  done
+  for bench in $benches; do
+    log="$build/logs/build_$bench.log"
+    echo ".PHONY: $build/$bench/Vtb_$bench"
+    echo "$build/$bench/Vtb_$bench:"
+    printf '\t@rm -f $@\n'
+    if [[ "$bench" == cmodel ]]; then
+      printf '\t@mkdir -p %s/cmodel\n' "$build"
+      printf '\t@cc -O2 -Idv/model -o $@ dv/model/test/*.c dv/model/*.c -lcrypto >%s 2>&1\n' "$log"
+      continue
+    fi
+    printf '\t@verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \\\n'
+    printf '\t  --x-initial unique --x-assign unique -j %s -LDFLAGS -lcrypto -Idv/model \\\n' "$jobs"
+    printf '\t  -f rtl/ime.f -f dv/bench/%s/%s.f %s \\\n' "$bench" "$bench" "$csrc"
+    printf '\t  --top tb_%s -Mdir %s/%s -o Vtb_%s >%s 2>&1\n' "$bench" "$build" "$bench" "$bench" "$log"
+    printf '\t@$(MAKE) -s -C %s/%s -f Vtb_%s.mk OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 Vtb_%s >>%s 2>&1\n' \
+      "$build" "$bench" "$bench" "$bench" "$log"
+  done
+} >"$mk"
+
+# BUILDS AND RUNS
+make -k -j "$jobs" -f "$mk" all >"$build/logs/make.log" 2>&1
+for bench in $benches; do
+  [[ -x "$build/$bench/Vtb_$bench" ]] || echo "BUILD FAILED: $bench (see $build/logs/build_$bench.log)"
+done
+
+# SUMMARY (in list order)
 pass=0; fail=0; known=0
 for run in "${runs[@]}"; do
   IFS='|' read -r name bench seed args <<<"$run"
   log="$build/logs/${name}_$seed.log"
+  if [[ ! -f "$log.result" && ! -x "$build/$bench/Vtb_$bench" ]]; then
+    echo "bench $bench did not build" >"$log"
+  fi
   if [[ "$(cat "$log.result" 2>/dev/null)" == PASSED ]]; then
     pass=$((pass + 1)); echo "PASS  $name seed=$seed"
     grep -h '^FIGURE' "$log" | sed 's/^/      /'
   elif grep -qx "$name" <(cut -d' ' -f1 "$xfail_list" 2>/dev/null); then
     known=$((known + 1)); echo "KNOWN $name seed=$seed (listed in $xfail_list)"
   else
-    fail=$((fail + 1)); echo "FAIL  $name seed=$seed ($log)"; tail -n 5 "$log" | sed 's/^/      /'
+    fail=$((fail + 1)); echo "FAIL  $name seed=$seed ($log)"; tail -n 5 "$log" 2>/dev/null | sed 's/^/      /'
   fi
 done
 echo "known failures: $known"
