@@ -77,7 +77,13 @@ run_row() {
   if [[ $status -eq 124 ]]; then
     echo TIMEOUT >"$dir/result"
   elif [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q 'TEST FAILED' "$dir/run.log"; then
-    if [[ "$waiver" != - ]]; then echo WAIVED >"$dir/result"; else echo SURVIVED >"$dir/result"; fi
+    if [[ "$waiver" == proved:* ]]; then
+      echo EQUIVALENT >"$dir/result"
+    elif [[ "$waiver" != - ]]; then
+      echo WAIVED >"$dir/result"
+    else
+      echo SURVIVED >"$dir/result"
+    fi
   else
     echo KILLED >"$dir/result"
   fi
@@ -101,7 +107,7 @@ if [[ ${#rows[@]} -eq 0 ]]; then
 fi
 
 # REPORT
-killed=0; survived=0; waived=0; not_run=0
+killed=0; equivalent=0; survived=0; waived=0; not_run=0
 for id in "${rows[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "NOT RUN (no result)")
   line="$id  $result"
@@ -109,10 +115,13 @@ for id in "${rows[@]}"; do
   case $result in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED) survived=$((survived + 1)) ;;
-    WAIVED) waived=$((waived + 1)); line="$line: $(awk -F'\t' -v id="$id" '$1 == id { print $11 }' "$table")" ;;
+    EQUIVALENT | WAIVED)
+      if [[ $result == WAIVED ]]; then waived=$((waived + 1)); else equivalent=$((equivalent + 1)); fi
+      line="$line: $(awk -F'\t' -v id="$id" '$1 == id { print $11 }' "$table")" ;;
     *) not_run=$((not_run + 1)) ;;
   esac
   echo "$line"
 done
-echo "$killed killed, $survived survived, $waived waived, $not_run not run"
+echo "$killed killed, $equivalent equivalent, $survived survived, $waived waived, $not_run not run"
+if [[ $waived -gt 2 ]]; then echo "more than two waivers"; exit 1; fi
 [[ $survived -eq 0 && $not_run -eq 0 ]]
