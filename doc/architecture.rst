@@ -50,14 +50,16 @@ Unit                         Module                           Owns
 ============================ ================================ =====================================================================
 Port intake, two instances   ime_intake                       AXI slave channels, request checks, burst split into line ops, W join, key flags and epoch latched at the handshake, per-ID R and B order, B merge
 Share regulator              ime_regulator                    read and write admission picks, weighted deficit round-robin, token buckets, tracker quotas
-Tracker                      ime_tracker, ime_tag_pool        tag pools, per-tag state, AR issue, completion routing
-Line-hazard CAM              ime_hazard_cam                   one entry per busy line, read counts, write flags, wait lists, wake-ups
+Tracker                      ime_tracker, ime_tracker_ar,     tag pools, per-tag state, AR issue with the fetch, completion routing
+                             ime_tracker_done, ime_tag_pool
+Line-hazard CAM              ime_hazard_cam and its array,    one entry per busy line, read counts, write flags, wait lists, wake-ups
+                             spare, tags and wake units
 Key store                    ime_key_store                    four SECDED key banks, valid and mode flags, global epoch bit, two in-flight counters, retiring-key shadow, scrub
 Key unit                     ime_key_unit, ime_key_expander   KEY_DATA staging, command sequencing, entropy draw, forward key expansion, switch request
 Tweak engine                 ime_tweak_engine                 read-side and write-side AES encrypt pipes, GF(2^128) doubling
 Write lanes                  ime_write_lanes                  WDB, WTB, lane entry scheduler, four encrypt lanes with one shared key schedule, write output buffer and its credits
 Read lanes                   ime_read_lanes, ime_read_pipe    RTB, four inverse lanes with one shared reverse key schedule, RDB and its read arbiter
-RMW engine                   not built                        merge buffer, fetch, merge and re-encrypt
+RMW engine                   ime_rmw_engine                   16 RMW contexts with the merge buffer, fetch pick, merge, merged line for lane entry
 Downstream port              ime_ds_port                      AXI master, AR and AW/W issue, R and B decode by ID, stray responses
 CSR block                    ime_csr                          registers, error log FIFO, interrupts, per-port counters
 ============================ ================================ =====================================================================
@@ -68,6 +70,8 @@ Tags
 ----
 
 A line op holds a tag from admission until the engine is done with it. There are 128 read tags, 96 write tags and 16 RMW tags. The downstream ID is ``{kind, tag}`` (kind 0 read, 1 write, 2 RMW), so the controller sees at most one request per ID and can return R and B in any order. The CAM links its wait lists through one 8-bit tag space in which read tag t is t, write tag t is 128 + t and RMW tag t is 224 + t.
+
+Write and RMW tags are freed straight from the tracker's completion pick. A freed tag joins its pool's free vector and can be handed out from the second cycle after the free, which keeps the free decode and the pool's pick in separate cycles. The regulator sees each release through a register and its tag flags are registered too, so it never grants a tag sooner than that. Read tags are freed by the intakes and can be handed out in the next cycle.
 
 Each port also has 128 B slots. A write burst takes one slot at its AW handshake, the slot collects the results of the burst's lines, and B leaves from the slot in per-ID order. This keeps upstream B backpressure away from the write tags.
 
@@ -96,9 +100,49 @@ On the I/O port a full mask is a write and an empty mask is a no-op that succeed
 Read-modify-write
 -----------------
 
-The RMW engine is planned and not built yet. Until it exists a partial-mask line fails with cause UNSUPPORTED, nothing is written for that line, and the burst's other lines are written.
+A partial-mask line from the I/O port is fetched, decrypted, merged and encrypted again by ``ime_rmw_engine``. The engine has 16 contexts, one per RMW tag, and each holds the line index, the new data with its byte mask (16 x 576 flops) and T0 (16 x 128 flops). Contexts run independently, so all 16 can be in flight, and a fetch can issue and a merged line can launch in the cycle where other contexts wait on DRAM.
 
-The planned engine takes an RMW tag and holds the line in the CAM as a write from admission to the controller's B. Its tweak is computed once, on the write side, and serves both the fetch decrypt and the re-encrypt. The fetch shares the AR channel with reads in round-robin and goes through the read lanes. The lane output is merged into the merge buffer (bytes whose mask bit is clear take the fetched data), and the merged line asks the lane entry scheduler for a slot like any write. A fetch error or an uncorrectable key word aborts it with nothing written. Its key reads are W-K2, R-K1D and W-K1, and W-K1 is the last one for the epoch counter.
+RMW tag t is CAM tag 224 + t and write-side index 96 + t. The write-side index is the tag that the tweak pipe, the write lanes and the downstream port carry, and the tracker's write records use it too. The downstream port turns an index of 96 or more into the ID {2, t}.
+
+1. At admission the line takes an RMW tag and enters the CAM as a write. Its data and mask go to the engine, not to the WDB, and its kid, mode and epoch are written into a 16-entry table in the read lanes and into the write lanes' tag table.
+2. The write tweak pipe reads W-K2 and computes T0 once. T0 goes to the engine and serves both passes.
+3. A context asks for a fetch once its CAM grant and its T0 are both in. A round-robin pick over the 16 contexts is registered a cycle ahead of the AR stage. The AR stage alternates priority between the read queue and the fetch when both wait, so neither can hold the channel.
+4. The controller's R beat goes through the read lanes with the RMW's own kid, mode and epoch and with T0 from the engine. Its R-K1D lookup has close 0, because the fetch is not the op's last key read. The fetched line goes to the engine and never to the RDB or an intake.
+5. The engine registers the fetched line and merges it in place. Bytes whose mask bit is set keep the new data and the rest take the decrypted line.
+6. The merged line is ready for the lane entry scheduler. At lane entry the plaintext and T0 come from the engine in the cycle where a write would read the WDB and WTB, and the W-K1 lookup closes the epoch count.
+7. The write lanes send the ciphertext to the downstream port with the write-side index. The controller's B completes the op in the CAM and reports to the burst's B slot, and the tag and its context are freed once the completion and any log entry are out.
+
+The inverse pipe carries only a read tag, so the read lanes run a copy of its valid bits, its cipher bits and its tap rule beside it with one fetch mark per stage. XTS-128 lines leave out of order at the tap, and the copy follows them exactly (an assertion compares the two).
+
+Lane entry
+~~~~~~~~~~
+
+The stored candidate of the lane entry scheduler is picked by one round-robin pointer over 112 positions, the 96 write tags and the 16 RMW contexts. A write is a candidate once its grant and T0 are in, and an RMW once its line is merged. A stored candidate that loses to a fresh write wins the next cycle, so stored candidates launch at least every other cycle in which a launch is possible. With one pointer over both classes, a waiting position is served within 111 stored launches, so neither woken writes nor merged lines can starve the other.
+
+Failures
+~~~~~~~~
+
+=============== ================ ===========================================================================================================================
+Cause           Found            Handling
+=============== ================ ===========================================================================================================================
+KEY_UE on W-K2  write tweak pipe no fetch, the CAM completes the op at its wake-up (or at the failure if it was granted), the tracker closes the epoch count
+RMW_FETCH       fetched line     no AW and no W, the failure is the op's CAM completion, the tracker closes the epoch count
+KEY_UE on R-K1D fetched line     as for RMW_FETCH
+KEY_UE on W-K1  lane entry       no AW and no W, the W-K1 lookup closes the epoch count
+DS_WR           controller B     the B is the op's CAM completion
+=============== ================ ===========================================================================================================================
+
+Every failure makes the burst's B SLVERR and pushes {line address, kid, port 1, write, cause} into the error log. The tag is freed only after the CAM completion, as the line ordering rule for failed ops requires. A fetch that returns SLVERR and also meets a bad R-K1D word reports RMW_FETCH.
+
+Key commands
+~~~~~~~~~~~~
+
+An RMW keeps the epoch latched at its AW handshake for all three key reads, and its count is closed only at W-K1 or at its failure. An RMW handshaken before a program or zeroize of its kid therefore decrypts and encrypts with the old key from the shadow. The command waits for it like any other old op, and other kids keep the 4-cycle limit.
+
+Timing
+~~~~~~
+
+The fetch pick and the lane entry pick are registered. The merge writes each context from its own mask and data, so the merge path has no 16-way read. The 16-way reads of T0 and of the merged line are registered at their outputs, like a RAM read.
 
 Line ordering
 -------------
@@ -214,9 +258,12 @@ RTB (read lanes)                    128 x 128     1R1W  2 fakeregfile_128x64
 RDB (read lanes)                    128 x 512     1R1W  8 fakeregfile_128x64
 WDB (write lanes)                   96 x 512      1R1W  8 fakeregfile_128x64
 WTB (write lanes)                   96 x 128      1R1W  2 fakeregfile_128x64
+Tag place RAM (read lanes)          128 x 35      1R1W  1 fakeregfile_128x64
 =================================== ============= ===== ===========================================
 
-The write output buffer (20 lines), the error log (16 entries), the small per-tag tables and the planned RMW merge buffer (16 x 576) stay in flops.
+The write output buffer (20 lines), the error log (16 entries), the small per-tag tables and the RMW merge buffer (16 x 576 and 16 x 128 for T0) stay in flops.
+
+The macro mapping is selected by the define ``IME_SYNTH_MACROS``, which only ``make synth`` sets, and simulation uses the flop model of each wrapper. A macro's read data is not held after a write or an idle cycle, so each wrapper keeps its last read word in a register and muxes it out, which matches the flop model. Note that the register file's Liberty view says nothing about a read and a write of one address in the same cycle, so the wrapper's old-data behaviour for that case holds for the flop model only.
 
 Share regulator
 ---------------
@@ -251,7 +298,7 @@ There is one clock domain, and the controller and both upstream masters are rese
 Protocol models
 ---------------
 
-The line ordering and the key switch were model-checked in Murphi with rumur before their RTL was written. ``make model`` runs both, outside CI. Each model is message-level and atomic per step. Steps interleave in every order, which covers every relative timing of the real pipeline but not its exact cycles.
+The line ordering, the read-modify-write and the key switch are model-checked in Murphi with rumur. ``make model`` runs all three models, outside CI. Each model is message-level and atomic per step. Steps interleave in every order, which covers every relative timing of the real pipeline but not its exact cycles.
 
 ``line_order.m`` follows line ops from admission through the CAM, the controller and the upstream response. It checks the following:
 
@@ -261,6 +308,13 @@ The line ordering and the key switch were model-checked in Murphi with rumur bef
 - every read returns the last successful write admitted before it,
 - the CAM counts and wait lists match the ops, and no stale tag is completed or woken,
 - every op completes exactly once, there is no deadlock, and from every state all ops can complete.
+
+``rmw_order.m`` has the same rules with RMW tags added. An RMW enters the CAM as a write at admission, sends its fetch at its grant, merges the fetched line and sends the write of the merged line at lane entry, and the controller's B completes it. A fetch error or a bad R-K1D word at the fetch return, or a bad W-K1 word at lane entry, aborts it. The abort is its CAM completion, taken as a separate step, and the tag is freed after it. A bad W-K2 word is handled as for a write. Every write and RMW gets a fresh line value at admission, and for an RMW that value stands for its bytes merged into the line that the older ops left. Besides the checks above, the model checks the following:
+
+- every fetch returns exactly the line that the writes and RMWs admitted before it left, and an RMW never loses bytes of an older one,
+- a failed RMW sends no write, the line is unchanged at its abort, and younger reads and fetches see the line as it was before it,
+- a write-type op never has its fetch or its write at the controller together with another op of its line,
+- a free tag is named by no wait list, no link and no controller request.
 
 ``key_switch.m`` follows requests from their handshake through every key read of every line, against PROGRAM, RANDOM and ZEROIZE commands and an entropy source that can stop for good. It checks the following:
 
@@ -273,16 +327,27 @@ The line ordering and the key switch were model-checked in Murphi with rumur bef
 Model            Size                                                                              States    CPU time
 ================ ================================================================================= ========= ==========
 ``line_order.m`` 2 lines, 2 read and 2 write tags, 2 CAM entries, 4 line values                    953,757   about 2 min
+``rmw_order.m``  1 line, 2 read, 1 write and 2 RMW tags, 1 CAM entry, 4 line values                1,009,845 about 3 min
 ``key_switch.m`` 2 key IDs, 3 requests of 1 or 2 lines, 2 key reads per line, 4 key values         2,299,336 about 2 min
 ================ ================================================================================= ========= ==========
 
-Both models found no error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. With a third read tag the line-order model had passed 6.4 million states after 12 CPU minutes without finishing, so it stays at two read tags.
+No model found an error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. With a third read tag the line-order model had passed 6.4 million states after 12 CPU minutes without finishing, so it stays at two read tags. The RMW model is the smallest in which an RMW meets a read, a write and another RMW on one line. Larger sizes did not finish inside five minutes:
+
+- 2 lines with 2 read, 2 write and 1 RMW tag had passed 4.4 million states after 14 minutes on two threads,
+- 2 lines with 1 read, 1 write and 2 RMW tags had passed 1.8 million states after 8 minutes,
+- 1 line with 2 read, 2 write and 2 RMW tags had passed 1.8 million states after 4 minutes.
+
+With the RMW tags set to zero, the rules of ``rmw_order.m`` give the 953,757 states of ``line_order.m``.
 
 The models leave out the following:
 
-- Port identity. The CAM sees only the two admission points, so the line-order model has one read and one write admission per step from either port.
+- Port identity. The CAM sees only the two admission points, so the line-order models have one read and one write admission per step from either port.
 - The CAM's pipeline (lookup, compare and update stages, forwarding, the two wake slots). The CAM testbench covers it cycle by cycle.
-- The RMW engine, which is not built. An RMW would be a write-type CAM op with three key reads.
+- A second line in the RMW model. The RMW does not change how entries are taken and freed, and ``line_order.m`` covers two lines. There the wait list check also rejects a tag that sits in two lists, because every listed op must name its own entry.
+- The byte mask. The merge is a fresh value, so the RMW model checks that the fetch sees the right line but not which bytes survive. The RMW engine tests check the merge itself.
+- The RMW engine's fetch pick, the AR stage alternation and the lane entry pointer, which decide only when an op moves.
+- B slots, the upstream B and the log entry of a failed RMW.
+- The three key reads of an RMW against key commands. ``key_switch.m`` has two key reads per line.
 - KEY_DATA staging, the k1 equal to k2 check and the WORDS_MISSING check. Directed tests cover them.
 - Key ID 0, the ALLOW range check and reset.
 - The real bank timing. In the model S and S+1 are atomic steps, and a variant without the handshake block and lookup pause also passed (2,299,336 states). The stall is there for the single-port banks and the registered flags, not for the protocol.
@@ -295,10 +360,21 @@ Writing the models forced a few decisions, and the design follows them:
 - A read ordered after a failed write returns the last write before it that succeeded.
 - A request that fails at its handshake is not counted in an epoch counter. A k2 failure closes the line at once, and a k1 failure counts as the last key read.
 - k2 reads follow line order within a request (lines are admitted in order), while k1 reads may come in any order.
+- An RMW holds the write flag of its entry from its grant to its B or its abort. A read admitted behind it waits through the fetch and the merge and returns the merged line, although DRAM still holds the old line until the write.
+- The fetch must return exactly the line that the older ops left. An RMW never fetches early and patches in the bytes of an older write later.
+- A younger RMW merges into the line as it was before a failed RMW, and a younger read returns that line.
+- The log push may delay the CAM completion of an aborted RMW, because nothing else on its line moves before that completion.
+- The write of an RMW is sent only after the R beat of its fetch has been taken, because both use the ID {2, t}.
+- An RMW and a read admitted in the same cycle are ordered RMW first, as for a write, because the RMW uses the write admission point.
 
 With a review fix undone, each model fails in a few steps. The cases below are the traces in short, with the tests that cover them.
 
 - Failed op freed at once. W1 and W2 to line L are admitted and W2 waits. W1 fails after its grant and completes. W2 fails and frees its tag. L's next wake-up finds a head tag that is not waiting. (CAM testbench: ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``.)
+- RMW tag freed at the fetch error. M is admitted, granted and fetched, the fetch returns an error, and the tag is freed at once. The entry keeps its write flag with no op behind it and the line stays locked. (Top-level test ``rmw_fetch_slverr`` reads the failed lines back and would hang. A tracker test that checks the tag is freed only after the CAM completion is still needed.)
+- Fetch before the grant. R is admitted and granted, and M is admitted behind it and waits. M sends its fetch as soon as its T0 is in, while R is still at the controller. (RMW engine testbench ``rmw_engine_order``, which fails a fetch that comes before its tweak and grant.)
+- Fetch R beat taken as the completion. M's fetch returns and clears the write flag of its entry, as a read's R beat would. The entry then shows the line free while M's write is still to come, and a read admitted next would be granted ahead of it. (Test needed: a top-level read handshaken while an RMW's fetch is out, with the controller holding the RMW's B, must reach the controller only after that B.)
+- Write after a W-K1 failure. M is fetched and merged, its W-K1 word fails at lane entry, and its write is still sent. (Top-level test ``rmw_ue`` with the fault in W-K1 reads the line back and expects the old data.)
+- Waiting RMW freed at its W-K2 failure. R is in flight and M waits behind it. M's W-K2 word fails and M frees its tag at once. The wait list then names a free tag. (The CAM testbench cases of the first trace cover the rule for plain writes. A test with a failed RMW waiting behind a read in flight is still needed.)
 - Key flags latched per line instead of per request. A one-line request for kid K is handshaken, kid K is reprogrammed, and the line is admitted after the switch. It reads the new key although the request preceded the command. (Top-level test not written yet.)
 - Second command before done. A request is handshaken after one switch, two more switches follow before it reads its key, and the single epoch bit makes it look current. It reads the newest key. (Key store testbench ``ku_refuse`` and top-level test ``key_data_busy`` check that a command written while busy is refused.)
 - No cancel on ZEROIZE. A RANDOM command waits for entropy, the source stops, and no command can ever run again. (Top-level test ``key_data_busy``, key store testbench ``ku_cancel``.)
