@@ -26,6 +26,8 @@ Not built or not run
 - ``make pnr``, ``make coverage`` and ``make formal`` do not exist yet. The hazard CAM carries one-expression properties for SymbiYosys, but no proof has been run.
 - ``make synth`` times each unit on its own with 30% of the period as input and output delay. The whole top has not been synthesized in one run, and no unit has been placed, so the figures have no wire load and no buffering of high-fanout nets.
 - The synthesis runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
+- The 2-core time of ``.ci/run`` has not been measured. The 8-core run takes about 18 minutes and about 120 CPU minutes.
+- ``make mutants`` has no rows for ``ime_rmw_engine`` yet, because every draw so far came before the engine's own tests passed. The next draw adds them.
 - A gate-level simulation of a synthesized unit needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
 
 Weaknesses found by probes and by reasoning

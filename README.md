@@ -22,8 +22,13 @@ Guiro-IME is a multi-key inline memory encryption engine for one DDR5-6400 subch
             |          |  read   |  |   write     |<-+       |
             |          |  lanes  |<-+---lanes     |          |
             |          | 4 x inv |  |  4 x enc    |          |
-            |          +----^----+  +------+------+          |
-            |               |              |                 |
+            |          +--+-^----+  +--^---+------+          |
+            |             |  \        |   |                 |
+            |             |  +v-------+-+ |                 |
+            |             |  | RMW      | |                 |
+            |             |  | engine   | |                 |
+            |             |  +----------+ |                 |
+            |             |                |                 |
       +-----v---------------+--------------v-----+           |
       |        downstream port (AXI4 master)     |      APB4 CSR block
       +-------------------+----------------------+
@@ -35,7 +40,8 @@ Guiro-IME is a multi-key inline memory encryption engine for one DDR5-6400 subch
 
 The list below says what the current RTL does. Features not built yet are in the known-issues list.
 
-- Two AXI4 slave ports with 512-bit data and the key ID in AxUSER[8:0]. The coherent port takes whole lines. The I/O port takes INCR bursts of 64-byte beats up to 256 bytes at any alignment, splits them into lines and returns R and B in per-ID order.
+- Two AXI4 slave ports with 512-bit data and the key ID in AxUSER[8:0]. The coherent port takes whole lines. The I/O port takes INCR bursts of any beat size up to 256 bytes of beats at any alignment, with any WSTRB, joins the beats of each line, and returns R and B in per-ID order.
+- Read-modify-write for partial lines on the I/O port: 16 contexts that fetch, decrypt, merge and re-encrypt in parallel while the line is held in the hazard CAM. A failed fetch or a bad key word writes nothing.
 - One AXI4 master with ID remap, accepting R and B out of order.
 - AES-XTS-128 and AES-XTS-256 on every line with 512 key IDs, and key ID 0 as bypass. The tweak is the line index.
 - Four encrypt lanes and four inverse lanes, each with an on-the-fly key schedule, and two tweak pipes, at one line per cycle.
@@ -52,15 +58,19 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make elab` | Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | builds every bench and runs every test list in `dv/tests/` |
 | `make test TEST=name SEED=n` | runs one test with one seed |
+| `make synth` | synthesizes each unit to ASAP7 and times it with OpenSTA at the slow corner (outside CI) |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
-The CI command is `.ci/run`, which runs `make lint`, `make elab` and `make test`.
+The CI command is `.ci/run`, which runs `make lint`, `make elab`, `make test` and `make mutants`. The rows of `dv/mutants/mutants.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, and the design review `doc/design_review.rst`.
 
 ## Measured results
 
-All figures are from the simulation tests named in the table, run by `make test` (`make test TEST=name SEED=n` repeats one). The controller model runs at a fixed 60-cycle latency without backpressure for the throughput figures. A full `.ci/run` (lint, elab and 204 test runs) took about 24 minutes on 8 cores. No synthesis or layout has been run, so there is no clock, area or slack figure yet.
+### Simulation
+
+The figures below are from the tests named in the table, run by `make test` (`make test TEST=name SEED=n` repeats one), on seed 1 unless a range is given. The controller model runs at a fixed 60-cycle latency without backpressure for the throughput figures. A full `.ci/run` on 8 cores took 18 min 12 s. Lint, elab and the 251 test runs took about 10 minutes of it and the 30 mutants about 8. The run used about 120 CPU minutes, so a 2-core machine needs at least an hour, but the 2-core time has not been measured.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -70,12 +80,33 @@ All figures are from the simulation tests named in the table, run by `make test`
 | Added read latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 24 / 24 / 32 | `latency_idle` |
 | Added write latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 25 / 25 / 33 | `latency_idle` |
 | Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.51% and 0.15% | `fair_share` |
+| Median coherent read latency (AR to last R), I/O port idle and running pure RMW | rise of at most 25% | 99 and 99 cycles, +0.0% | `rmw_share_latency` |
+| Longest stall of another key ID during a key command, seeds 1 and 2 | at most 4 cycles | 2 and 3 | `key_isolation` |
+| Port 0 lines per 4,096-cycle window at CAP 3,500, weight 3, both ports saturated | at most 3,500, at least 3,484 | 3,499 to 3,501 (fails, see known issues) | `port_cap` |
 | Coherent read rate while the I/O master stalls RREADY at 3:1 | (design review) at least 0.9 line/cycle | 0.94 | `rready_stall_share` |
-| Longest stall of another key ID during a key command | at most 4 cycles | 3 | `key_isolation` |
-| Median coherent read latency with I/O RMW traffic | at most +25% | not measured, RMW not built | |
-| Read lane latency, R beat to plaintext, XTS-128 / XTS-256 | | 22 / 30 cycles | `read_lanes_idle` |
-| Write path, admission to ciphertext out, idle, XTS-128 / XTS-256 | | 23 / 31 cycles | `wl_idle` |
+| RMWs in flight under a pure RMW stream, and its line rate | 16 contexts | 16, 0.086 line/cycle | `rmw_occupancy` |
+
+### Synthesis
+
+`make synth` synthesizes each unit on its own at full size with Yosys (`read_slang`) onto the ASAP7 RVT cells and the platform's RAM macros, and times it with OpenSTA at the slow corner against one 2,353 ps clock (425 MHz), with 30% of the period as input and output delay on every port. The whole top has not been synthesized in one run. The figures below are from that target on the RTL of this release. There is no placement, so wires and buffering of high-fanout nets are not in them.
+
+| Unit | Cells | Area (um2) | Worst setup slack (ps) |
+|---|---|---|---|
+| `ime_intake` (coherent) | 97,115 | 14,165 | +185.9 |
+| `ime_intake` (I/O) | 97,866 | 14,215 | +69.8 |
+| `ime_regulator` | 4,476 | 514 | +292.4 |
+| `ime_tracker` with the hazard CAM | 260,059 | 35,682 | -274.5 |
+| `ime_key_store` (16 RAM macros) | 42,210 | 30,397 | +294.5 |
+| `ime_key_unit` | 6,872 | 913 | +729.9 |
+| `ime_tweak_engine` | 142,101 | 20,195 | +252.0 |
+| `ime_write_lanes` (10 register files) | 317,425 | 47,740 | -179.5 |
+| `ime_read_lanes` (11 register files) | 305,097 | 48,673 | +316.8 |
+| `ime_rmw_engine` | 66,721 | 9,928 | +1152.2 |
+| `ime_ds_port` | 11,199 | 1,693 | +578.3 |
+| `ime_csr` | 11,279 | 1,408 | +390.0 |
+
+The two negative figures are listed in the known issues. In the tracker every one of the ten worst paths runs from the completion pick into the write tag pool or the release counts. In the write lanes they run from the tweak pipe's early-launch tag input to the W-K1 lookup outputs, a path that crosses the unit with the port delays on both ends.
 
 ## Known issues
 
-See `doc/known_issues.rst`. In short: the read-modify-write engine is not built, so partial-strobe lines on the I/O port fail with SLVERR; narrow I/O transfers are not supported; there is no synthesis, layout, coverage, formal or mutation run yet.
+See `doc/known_issues.rst`. In short: `port_cap` fails by one line in a window, two units miss the clock in unit synthesis (tracker by 275 ps, write lanes by 180 ps), and there is no layout, coverage or formal run yet.
