@@ -328,4 +328,8 @@ These are the targets of the block, measured by the tests named in the README.
 Sharing between ports
 ---------------------
 
-The two ports share admission by weighted deficit round-robin with the PORTn_SHARE weights, one unit per line. A port's admissions are also capped at CAP lines per 4,096 cycles by a token bucket that holds at most 16 lines and is empty after reset. Every line costs one token and one unit of deficit, including lines that fail or have an empty byte mask. A CAP of 0 stops the port. The tracker has 128 read, 96 write and 16 read-modify-write entries. A port may hold at most its weighted share of the read entries (128 x WEIGHTp / (WEIGHT0 + WEIGHT1)) at any time, and 8 read entries are always kept for each port. A read entry is held from admission until the last R beat has left, so a master that stalls RREADY holds only its own share. Write entries are freed at the controller's B. A port may take more than its share of the write entries while the other port has no write waiting.
+The two ports share admission by weighted deficit round-robin with the PORTn_SHARE weights, one unit per line. Every admitted line costs one unit of deficit and counts against its port's cap, including lines that fail or have an empty byte mask. Reads and writes of a port count against one cap.
+
+The cap is a ceiling over any window. Port p admits at most CAP lines in any 4,096 consecutive cycles, whether or not the window is aligned to anything. A port that has a line waiting in every cycle of a window, and that is not held back by its weight, its tracker quota or a full tag pool, admits at least CAP - 16 lines in that window. A CAP of 0 stops the port, and a CAP of 4,096 removes the cap. A port that is held back by its cap loses its turn, and the other port takes the slot. After reset no line has been admitted and the bounds hold from the first cycle. A write of PORTn_SHARE takes effect two cycles after its APB access phase ends, and both bounds hold with the new CAP and WEIGHT for every window that starts at or after that cycle.
+
+The tracker has 128 read, 96 write and 16 read-modify-write entries. A port may hold at most its weighted share of the read entries (128 x WEIGHTp / (WEIGHT0 + WEIGHT1)) at any time, and 8 read entries are always kept for each port. A read entry is held from admission until the last R beat has left, so a master that stalls RREADY holds only its own share. Write entries are freed at the controller's B. A port may take more than its share of the write entries while the other port has no write waiting.
