@@ -7,6 +7,14 @@ TEST ?=
 SEED ?=
 export TMPDIR ?= /tmp
 
+# Verilator's C++ builds go through ccache where it is installed. A mutant changes one module,
+# so its build recompiles only that module's files.
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+
 .PHONY: all lint test elab synth model clean
 
 all: lint elab test
