@@ -71,7 +71,7 @@ Tags
 
 A line op holds a tag from admission until the engine is done with it. There are 128 read tags, 96 write tags and 16 RMW tags. The downstream ID is ``{kind, tag}`` (kind 0 read, 1 write, 2 RMW), so the controller sees at most one request per ID and can return R and B in any order. The CAM links its wait lists through one 8-bit tag space in which read tag t is t, write tag t is 128 + t and RMW tag t is 224 + t.
 
-Write and RMW tags are freed straight from the tracker's completion pick. A freed tag joins its pool's free vector and can be handed out from the second cycle after the free, which keeps the free decode and the pool's pick in separate cycles. The regulator sees each release through a register and its tag flags are registered too, so it never grants a tag sooner than that. Read tags are freed by the intakes and can be handed out in the next cycle.
+Write and RMW tags are freed by the tracker's completion pick. The freed tag is registered first, which keeps the free decode and the pool's refill out of the pick's cycle. In the next cycle the pool takes the tag and can hand it out from the second cycle after the pick. The release counts to the regulator are formed from the same register, and the regulator registers its tag flags, so it never grants a tag sooner than the pool has it. Read tags are freed by the intakes and can be handed out in the next cycle.
 
 Each port also has 128 B slots. A write burst takes one slot at its AW handshake, the slot collects the results of the burst's lines, and B leaves from the slot in per-ID order. This keeps upstream B backpressure away from the write tags.
 

@@ -2,7 +2,6 @@
 module ime_tag_pool #(
     parameter int N = 128,
     parameter int FREES = 2,
-    parameter bit LATE_REFILL = 0,  // refill the head only from tags freed in earlier cycles
     localparam int TAG_W = $clog2(N)
 ) (
     input  logic                        i_clk,
@@ -26,9 +25,7 @@ module ime_tag_pool #(
 
   // FREES
   // Tags freed this cycle can refill the head at once, so a tag freed in one cycle can be handed
-  // out in the next. With LATE_REFILL a freed tag joins the free vector first and refills a cycle
-  // later, which takes the free decode out of the pick's cycle. The pool that uses it must not
-  // be asked for a tag earlier than that.
+  // out in the next.
   always_comb begin
     freed = '0;
     for (int k = 0; k < FREES; k++) begin
@@ -42,7 +39,7 @@ module ime_tag_pool #(
   ime_pick_first #(
       .N(N)
   ) u_pick (
-      .i_req(LATE_REFILL ? free_r : avail),
+      .i_req(avail),
       .o_valid(pick_valid),
       .o_onehot(pick_onehot),
       .o_idx(pick_idx)

@@ -181,8 +181,7 @@ module ime_tracker
   // TAG POOLS
   // ---------------------------------------------------------------------------
 
-  // Write and RMW tags are freed straight from the completion pick, so their pools refill late.
-  // The regulator sees those releases through a register and grants no sooner than the refill.
+  // Write and RMW frees reach their pools and the regulator a cycle after the completion pick.
 
   ime_tag_pool #(
       .N(RD_TAGS),
@@ -199,8 +198,7 @@ module ime_tracker
 
   ime_tag_pool #(
       .N(WR_TAGS),
-      .FREES(WR_FREES),
-      .LATE_REFILL(1'b1)
+      .FREES(WR_FREES)
   ) u_wr_pool (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -213,8 +211,7 @@ module ime_tracker
 
   ime_tag_pool #(
       .N(RMW_TAGS),
-      .FREES(WR_FREES),
-      .LATE_REFILL(1'b1)
+      .FREES(WR_FREES)
   ) u_rmw_pool (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

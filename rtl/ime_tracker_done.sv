@@ -127,16 +127,16 @@ module ime_tracker_done
   logic                                 adm_log;
   logic          [   WR_FREES-1:0]      frees;
   logic          [       WT_W-1:0]      free_wt                         [WR_FREES];
+  logic          [   WR_FREES-1:0]      frees_r;
+  logic          [       WT_W-1:0]      free_wt_r                       [WR_FREES];
   logic          [            1:0]      wr_done_valid_r;
   logic          [            1:0]      wr_done_port_r;
   bslot_t        [            1:0]      wr_done_bslot_r;
   logic          [            1:0]      wr_done_err_r;
   logic                                 wr_err_valid_r;
   err_entry_t                           wr_err_r;
-  logic          [  NUM_PORTS-1:0][1:0] wr_rel_nxt;
-  logic          [  NUM_PORTS-1:0][1:0] rmw_rel_nxt;
-  logic          [  NUM_PORTS-1:0][1:0] wr_rel_r;
-  logic          [  NUM_PORTS-1:0][1:0] rmw_rel_r;
+  logic          [  NUM_PORTS-1:0][1:0] wr_rel;
+  logic          [  NUM_PORTS-1:0][1:0] rmw_rel;
 
   // CLOSES
   logic          [CLOSE_CNT_W-1:0]      close_cnt_r                     [       2];
@@ -329,29 +329,49 @@ module ime_tracker_done
 
   // Tags freed this cycle
   always_comb begin
-    frees[0] = done0_valid && (!wt_log_r[done0_wt] || (log_take && log_wt == done0_wt));
+    frees[0] = done0_valid && (!(|(wt_log_r & done0_onehot)) ||
+        (log_take && |(log_onehot & done0_onehot)));
     free_wt[0] = done0_wt;
-    frees[1] = done1_valid && (!wt_log_r[done1_wt] || (log_take && log_wt == done1_wt));
+    frees[1] = done1_valid && (!(|(wt_log_r & done1_onehot)) ||
+        (log_take && |(log_onehot & done1_onehot)));
     free_wt[1] = done1_wt;
-    frees[2] = log_take && !wt_done_r[log_wt];
+    frees[2] = log_take && !(|(wt_done_r & log_onehot));
     free_wt[2] = log_wt;
+  end
 
+  // The frees are registered ahead of their decode, the pool refill and the release counts, which
+  // keeps those off the completion pick's path. The release counts are not registered again, so
+  // the pool and the regulator both see a free in the cycle after the pick.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frees_r <= '0;
+    end else begin
+      frees_r <= frees;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_wt_r <= free_wt;
+  end
+
+  // Free decode and release counts
+  always_comb begin
     o_wt_freed = '0;
-    wr_rel_nxt = '0;
-    rmw_rel_nxt = '0;
+    wr_rel = '0;
+    rmw_rel = '0;
     for (int k = 0; k < WR_FREES; k++) begin
       logic is_rmw;
       logic port;
-      is_rmw = free_wt[k] >= WT_W'(WR_TAGS);
-      port = wt_port_r[free_wt[k]];
-      o_wr_free_valid[k] = frees[k] && !is_rmw;
-      o_wr_free_tag[k] = wr_tag_t'(free_wt[k]);
-      o_rmw_free_valid[k] = frees[k] && is_rmw;
-      o_rmw_free_tag[k] = rmw_tag_t'(free_wt[k] - WT_W'(WR_TAGS));
-      if (frees[k]) begin
-        o_wt_freed[free_wt[k]] = 1'b1;
-        if (is_rmw) rmw_rel_nxt[port] = rmw_rel_nxt[port] + 2'd1;
-        else wr_rel_nxt[port] = wr_rel_nxt[port] + 2'd1;
+      is_rmw = free_wt_r[k] >= WT_W'(WR_TAGS);
+      port = wt_port_r[free_wt_r[k]];
+      o_wr_free_valid[k] = frees_r[k] && !is_rmw;
+      o_wr_free_tag[k] = wr_tag_t'(free_wt_r[k]);
+      o_rmw_free_valid[k] = frees_r[k] && is_rmw;
+      o_rmw_free_tag[k] = rmw_tag_t'(free_wt_r[k] - WT_W'(WR_TAGS));
+      if (frees_r[k]) begin
+        o_wt_freed[free_wt_r[k]] = 1'b1;
+        if (is_rmw) rmw_rel[port] = rmw_rel[port] + 2'd1;
+        else wr_rel[port] = wr_rel[port] + 2'd1;
       end
     end
   end
@@ -360,13 +380,9 @@ module ime_tracker_done
     if (!i_rst_n) begin
       wr_done_valid_r <= '0;
       wr_err_valid_r  <= 1'b0;
-      wr_rel_r        <= '0;
-      rmw_rel_r       <= '0;
     end else begin
       wr_done_valid_r <= {done1_valid || wr_no_tag, done0_valid};
       wr_err_valid_r  <= adm_log || log_valid;
-      wr_rel_r        <= wr_rel_nxt;
-      rmw_rel_r       <= rmw_rel_nxt;
     end
   end
 
@@ -402,8 +418,8 @@ module ime_tracker_done
   assign o_wr_done_port  = wr_done_port_r;
   assign o_wr_done_bslot = wr_done_bslot_r;
   assign o_wr_done_err   = wr_done_err_r;
-  assign o_wr_rel_cnt    = wr_rel_r;
-  assign o_rmw_rel_cnt   = rmw_rel_r;
+  assign o_wr_rel_cnt    = wr_rel;
+  assign o_rmw_rel_cnt   = rmw_rel;
 
   assign o_err_valid     = {wr_err_valid_r, rd_err_valid_r};
   assign o_err           = {wr_err_r, rd_err_r};

@@ -316,6 +316,10 @@ module tb_tracker;
   int cov_two_wr_done;
   int cov_ar_stall;
   int cov_rel_two;
+  int cov_wr_refill;  // write tag taken in the first cycle the release allows
+  int cov_rmw_refill;
+  bit wr_reopen;
+  bit rmw_reopen;
   int cov_rmw_written;
   int cov_rmw_fetch_fail;
   int reads_done;
@@ -531,6 +535,8 @@ module tb_tracker;
     end else begin
       if (op_rmw[op]) held_rmw++;
       else held_wr++;
+      if (op_rmw[op] && rmw_reopen) cov_rmw_refill++;
+      if (!op_rmw[op] && wr_reopen) cov_wr_refill++;
       line_ops[op_line[op]].push_back(op);
       op_k2_ue[op] = ($urandom % 100) < pct_k2_ue;
       op_k1_ue[op] = !op_rmw[op] && !op_k2_ue[op] && (($urandom % 100) < pct_k1_ue);
@@ -722,6 +728,8 @@ module tb_tracker;
       if (close_valid[i]) close_seen[close_epoch[i]]++;
     end
     if (ds_err_valid) see_log(ds_err);
+    wr_reopen = held_wr >= WR_TAGS && wr_rel_late != 0;
+    rmw_reopen = held_rmw >= RMW_TAGS && rmw_rel_late != 0;
     held_wr -= wr_rel_late;
     held_rmw -= rmw_rel_late;
     wr_rel_late = 0;
@@ -1364,8 +1372,15 @@ module tb_tracker;
         cov_reads_together, cov_r_held, cov_ar_stall, cov_stray_r, cov_stray_b, cov_two_wr_done,
         cov_rel_two);
     $display("coverage rmw_written %0d rmw_fetch_fail %0d", cov_rmw_written, cov_rmw_fetch_fail);
+    $display("coverage wr_refill %0d rmw_refill %0d", cov_wr_refill, cov_rmw_refill);
     if (test_name == "trk_failed_lines" && (cov_rmw_written == 0 || cov_rmw_fetch_fail == 0)) begin
       fail_test("no RMW was written or no fetch failed");
+    end
+    if (test_name == "trk_failed_lines" && cov_rmw_refill == 0) begin
+      fail_test("no RMW tag was taken as soon as its release allowed");
+    end
+    if (test_name == "trk_mixed" && cov_wr_refill == 0) begin
+      fail_test("no write tag was taken as soon as its release allowed");
     end
     if (test_name == "trk_mixed" && (cov_reads_together == 0 || cov_r_held == 0 ||
                                  errors_logged == 0)) begin
