@@ -25,6 +25,10 @@ elab:
 synth:
 	BUILD_DIR=$(BUILD_DIR) syn/run.sh
 
+.PHONY: formal
+formal:
+	BUILD_DIR=$(BUILD_DIR) formal/run.sh
+
 .PHONY: mutants
 mutants:
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh $(MUTANT)
