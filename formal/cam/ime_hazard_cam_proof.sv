@@ -1,0 +1,174 @@
+// Proof harness of the hazard CAM at reduced sizes, with the tracker's protocol as assumptions.
+module ime_hazard_cam_proof #(
+    parameter int NUM_READ_TAGS = 4,
+    parameter int NUM_WRITE_TAGS = 3,
+    parameter int NUM_RMW_TAGS = 2,
+    parameter int LINE_BITS = 2,
+    parameter int NUM_CPL = 4,
+    parameter int NUM_FAIL = 2,
+    parameter int COMPLETE_WITHIN = 2,
+    parameter int WAIT_BASE = 4,
+    parameter int WAIT_PER_OP = 4,
+    parameter int FAIL_DROP = 2,
+    localparam int NUM_TAGS = NUM_READ_TAGS + NUM_WRITE_TAGS + NUM_RMW_TAGS,
+    localparam int TAG_W = $clog2(NUM_TAGS),
+    localparam int NUM_ENTRIES = NUM_TAGS + 2,
+    localparam int NUM_GRANTS = 4,
+    localparam int NUM_DROPS = 2 + NUM_FAIL
+) (
+    input logic i_clk,
+
+    // FREE INPUTS
+    input logic                            i_wr_lk_valid,
+    input logic [    TAG_W-1:0]            i_wr_lk_tag,
+    input logic [LINE_BITS-1:0]            i_wr_lk_line,
+    input logic                            i_rd_lk_valid,
+    input logic [    TAG_W-1:0]            i_rd_lk_tag,
+    input logic [LINE_BITS-1:0]            i_rd_lk_line,
+    input logic [  NUM_CPL-1:0]            i_cpl_valid,
+    input logic [  NUM_CPL-1:0][TAG_W-1:0] i_cpl_tag,
+    input logic [ NUM_FAIL-1:0]            i_fail_valid,
+    input logic [ NUM_FAIL-1:0][TAG_W-1:0] i_fail_tag
+);
+
+  logic first_r = 1'b1;
+  logic rst_n;
+
+  logic [NUM_GRANTS-1:0] grant_valid;
+  logic [NUM_GRANTS-1:0][TAG_W-1:0] grant_tag;
+  logic [NUM_DROPS-1:0] drop_valid;
+  logic [NUM_DROPS-1:0][TAG_W-1:0] drop_tag;
+
+  logic [NUM_TAGS-1:0] live;
+  logic [NUM_TAGS-1:0] granted;
+  logic [NUM_TAGS-1:0] failed;
+  logic [NUM_TAGS-1:0] settled;
+  logic [NUM_TAGS-1:0] due;
+
+  // RESET IN THE FIRST CYCLE ONLY
+  always_ff @(posedge i_clk) first_r <= 1'b0;
+  assign rst_n = !first_r;
+
+  ime_hazard_cam #(
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_READ_TAGS(NUM_READ_TAGS),
+      .TAG_W(TAG_W),
+      .LINE_BITS(LINE_BITS),
+      .NUM_CPL(NUM_CPL),
+      .NUM_FAIL(NUM_FAIL)
+  ) u_cam (
+      .i_clk(i_clk),
+      .i_rst_n(rst_n),
+      .i_wr_lk_valid(i_wr_lk_valid),
+      .i_wr_lk_tag(i_wr_lk_tag),
+      .i_wr_lk_line(i_wr_lk_line),
+      .i_rd_lk_valid(i_rd_lk_valid),
+      .i_rd_lk_tag(i_rd_lk_tag),
+      .i_rd_lk_line(i_rd_lk_line),
+      .i_cpl_valid(i_cpl_valid),
+      .i_cpl_tag(i_cpl_tag),
+      .i_fail_valid(i_fail_valid),
+      .i_fail_tag(i_fail_tag),
+      .o_grant_valid(grant_valid),
+      .o_grant_tag(grant_tag),
+      .o_drop_valid(drop_valid),
+      .o_drop_tag(drop_tag)
+  );
+
+  ime_hazard_cam_check #(
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_READ_TAGS(NUM_READ_TAGS),
+      .TAG_W(TAG_W),
+      .LINE_BITS(LINE_BITS),
+      .NUM_CPL(NUM_CPL),
+      .NUM_FAIL(NUM_FAIL),
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .COMPLETE_WITHIN(COMPLETE_WITHIN),
+      .WAIT_BASE(WAIT_BASE),
+      .WAIT_PER_OP(WAIT_PER_OP),
+      .FAIL_DROP(FAIL_DROP)
+  ) u_check (
+      .i_clk(i_clk),
+      .i_rst_n(rst_n),
+      .i_wr_lk_valid(i_wr_lk_valid),
+      .i_wr_lk_tag(i_wr_lk_tag),
+      .i_wr_lk_line(i_wr_lk_line),
+      .i_rd_lk_valid(i_rd_lk_valid),
+      .i_rd_lk_tag(i_rd_lk_tag),
+      .i_rd_lk_line(i_rd_lk_line),
+      .i_cpl_valid(i_cpl_valid),
+      .i_cpl_tag(i_cpl_tag),
+      .i_fail_valid(i_fail_valid),
+      .i_fail_tag(i_fail_tag),
+      .i_grant_valid(grant_valid),
+      .i_grant_tag(grant_tag),
+      .i_drop_valid(drop_valid),
+      .i_drop_tag(drop_tag),
+      .i_tag_wait(u_cam.tag_wait),
+      .i_tag_live(u_cam.tag_live),
+      .i_tag_entry(u_cam.tag_entry),
+      .i_valid(u_cam.valid),
+      .i_writing(u_cam.writing),
+      .i_reads(u_cam.reads),
+      .o_live(live),
+      .o_granted(granted),
+      .o_failed(failed),
+      .o_settled(settled),
+      .o_due(due)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PROTOCOL
+  // ---------------------------------------------------------------------------
+
+  // Lookups take a free tag of their kind (RMW tags use the write lookup)
+  logic lookup_ok;
+  assign lookup_ok =
+      (!i_wr_lk_valid || (32'(i_wr_lk_tag) >= NUM_READ_TAGS && 32'(i_wr_lk_tag) < NUM_TAGS &&
+                          !live[i_wr_lk_tag])) &&
+      (!i_rd_lk_valid || (32'(i_rd_lk_tag) < NUM_READ_TAGS && !live[i_rd_lk_tag]));
+
+  // Completions name granted ops, failures inserted ops, each tag once per cycle
+  logic [ NUM_CPL-1:0] cpl_ok;
+  logic [NUM_FAIL-1:0] fail_ok;
+  logic [NUM_TAGS-1:0] due_ok;
+
+  always_comb begin
+    for (int j = 0; j < NUM_CPL; j++) begin
+      cpl_ok[j] = !i_cpl_valid[j] || (32'(i_cpl_tag[j]) < NUM_TAGS && live[i_cpl_tag[j]] &&
+                                      granted[i_cpl_tag[j]] && !failed[i_cpl_tag[j]]);
+      for (int m = j + 1; m < NUM_CPL; m++) begin
+        if (i_cpl_valid[j] && i_cpl_valid[m] && i_cpl_tag[j] == i_cpl_tag[m]) cpl_ok[j] = 1'b0;
+      end
+      for (int m = 0; m < NUM_FAIL; m++) begin
+        if (i_cpl_valid[j] && i_fail_valid[m] && i_cpl_tag[j] == i_fail_tag[m]) cpl_ok[j] = 1'b0;
+      end
+    end
+    for (int j = 0; j < NUM_FAIL; j++) begin
+      fail_ok[j] = !i_fail_valid[j] || (32'(i_fail_tag[j]) < NUM_TAGS &&
+                                        settled[i_fail_tag[j]] && !failed[i_fail_tag[j]]);
+      for (int m = j + 1; m < NUM_FAIL; m++) begin
+        if (i_fail_valid[j] && i_fail_valid[m] && i_fail_tag[j] == i_fail_tag[m]) fail_ok[j] = 1'b0;
+      end
+    end
+
+    // A granted op completes within COMPLETE_WITHIN cycles, or fails
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      due_ok[t] = !due[t];
+      for (int j = 0; j < NUM_CPL; j++) begin
+        if (i_cpl_valid[j] && i_cpl_tag[j] == TAG_W'(t)) due_ok[t] = 1'b1;
+      end
+      for (int j = 0; j < NUM_FAIL; j++) begin
+        if (i_fail_valid[j] && i_fail_tag[j] == TAG_W'(t)) due_ok[t] = 1'b1;
+      end
+    end
+  end
+
+  assume property (@(posedge i_clk) first_r || lookup_ok);
+  assume property (@(posedge i_clk) first_r || &cpl_ok);
+  assume property (@(posedge i_clk) first_r || &fail_ok);
+`ifdef CHECK_BOUND
+  assume property (@(posedge i_clk) first_r || &due_ok);
+`endif
+
+endmodule
