@@ -379,3 +379,51 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 - Second command before done. A request is handshaken after one switch, two more switches follow before it reads its key, and the single epoch bit makes it look current. It reads the newest key. (Key store testbench ``ku_refuse`` and top-level test ``key_data_busy`` check that a command written while busy is refused.)
 - No cancel on ZEROIZE. A RANDOM command waits for entropy, the source stops, and no command can ever run again. (Top-level test ``key_data_busy``, key store testbench ``ku_cancel``.)
 - Done without draining. The command ends right after S+1 and clears the shadow. An op of kid K handshaken before the switch then makes a key read with no shadow to serve it. (Key store testbench ``ks_traffic``.)
+
+Formal checks
+-------------
+
+The line-hazard CAM is checked with SymbiYosys at reduced sizes. ``make formal`` runs every task of ``formal/*/*.sby`` and then every planted fault of ``formal/*/faults.tsv``. None of the CAM properties is proved yet. Each is a bounded check, which covers every input sequence of up to its depth in cycles from reset.
+
+The harness ``ime_hazard_cam_proof`` drives the CAM's inputs freely under the tracker's protocol:
+
+- a write or RMW lookup takes a free write-side tag and a read lookup a free read tag, and a tag is free from the cycle after its completion or its drop,
+- a completion names a granted op that has not failed, and a failure names an op whose insert is done (three cycles after its lookup) and that has not failed before,
+- no tag appears twice among the completions and failures of one cycle,
+- for the wait bound only, every granted op completes or fails within 2 cycles of its grant.
+
+The checker ``ime_hazard_cam_check`` keeps shadow state per tag (admitted, granted, failed, line, admission order against every other tag) and asserts the properties below. Every property has a one-expression form for Yosys and concurrent twins. The checker is bound into every CAM of the CAM testbench, so all hazard_cam tests check the twins at full size.
+
+=========== ==========================================================================================
+Property    Statement
+=========== ==========================================================================================
+grant       A grant names an admitted op that was not granted before and did not fail two or more cycles earlier. No tag is granted twice in one cycle.
+drop        A drop names an admitted op that failed. No tag is dropped twice in one cycle.
+order       A read is never granted while an older write or RMW of its line has not left, and a write or RMW is never granted while any older op of its line has not left. A failed op that was never granted is dropped under the same rule.
+held        From its insert until it leaves, an op is waiting or live in the CAM on a valid entry, and a granted op that has not failed is counted in its entry's read count or write flag. So no completion or failure releases the place of another op.
+bound       An op admitted behind K ops of its line is granted or dropped at most 5 + 6K cycles after its lookup. A failed op that was granted is dropped at most 3 cycles after its failure.
+internal    The CAM's own invariants (entry counts, free and candidate entries, wait list heads and links, grant conditions).
+=========== ==========================================================================================
+
+The sizes are 4 read, 3 write and 2 RMW tags, a 2-bit line index, 11 entries (one per tag and two spares), 4 completion ports and 2 failure ports. Every run uses abc bmc3, and the planted faults are deliberate test bugs applied to a copy of the RTL.
+
+=========== ============== ================== ======== ============================ ====================
+Property    Unit           Result             CPU (s)  Planted fault                Outcome
+=========== ============== ================== ======== ============================ ====================
+grant       ime_hazard_cam bounded, depth 10  5.2      ``grant_failed_waiter``      killed at frame 9
+drop        ime_hazard_cam bounded, depth 10  4.6      ``drop_every_pop``           killed at frame 9
+order       ime_hazard_cam bounded, depth 8   5.7      ``read_passes_write``        killed at frame 6
+\                                                      ``write_passes_read``        killed at frame 6
+held        ime_hazard_cam bounded, depth 8   5.0      ``release_busy_entry``       killed at frame 6
+\                                                      ``release_stale_event_tag``  killed at frame 7
+bound       ime_hazard_cam bounded, depth 10  6.3      ``keep_failed_granted``      killed at frame 9
+internal    ime_hazard_cam bounded, depth 8   7.5      none
+=========== ============== ================== ======== ============================ ====================
+
+The whole of ``make formal``, faults included, took 83 CPU seconds (``/usr/bin/time``, user and system), which is under the five CPU minutes allowed for CI.
+
+We stopped at these depths because the next frame costs about five times the last one. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested. A fault that loses an op appended in the cycle its line's only op is woken (``slot_head_ok`` without the same-cycle inserts) is not caught by held at depth 8, so it is not in the table.
+
+Proofs were tried with abc pdr in prove mode, on a copy of the CAM cut to 6 entries. After 11 minutes grant, order, held and bound had reached frames 7, 5, 6 and 7, and the CAM's own invariants reached frame 12 after 10 minutes. At 2 read, 1 write and 1 RMW tag, a 1-bit line index and 4 entries, order and bound reached frame 8 after 15 minutes. None closed. k-induction would need invariants on the wait lists (every waiting tag is reached from its entry's head exactly once, in admission order), which are not written yet.
+
+In the testbench the checker uses the full sizes and the bound 9 + 16K, armed until a granted op is first left incomplete for more than 8 cycles. Each run prints how many cycles and grants the bound was armed for.
