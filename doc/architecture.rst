@@ -410,17 +410,17 @@ The sizes are 4 read, 3 write and 2 RMW tags, a 2-bit line index, 11 entries (on
 =========== ============== ================== ======== ============================ ====================
 Property    Unit           Result             CPU (s)  Planted fault                Outcome
 =========== ============== ================== ======== ============================ ====================
-grant       ime_hazard_cam bounded, depth 10  5.2      ``grant_failed_waiter``      killed at frame 9
-drop        ime_hazard_cam bounded, depth 10  4.6      ``drop_every_pop``           killed at frame 9
-order       ime_hazard_cam bounded, depth 8   5.7      ``read_passes_write``        killed at frame 6
+grant       ime_hazard_cam bounded, depth 10  4.6      ``grant_failed_waiter``      killed at frame 9
+drop        ime_hazard_cam bounded, depth 10  5.0      ``drop_every_pop``           killed at frame 9
+order       ime_hazard_cam bounded, depth 8   6.2      ``read_passes_write``        killed at frame 6
 \                                                      ``write_passes_read``        killed at frame 6
-held        ime_hazard_cam bounded, depth 8   5.0      ``release_busy_entry``       killed at frame 6
+held        ime_hazard_cam bounded, depth 8   6.0      ``release_busy_entry``       killed at frame 6
 \                                                      ``release_stale_event_tag``  killed at frame 7
-bound       ime_hazard_cam bounded, depth 10  6.3      ``keep_failed_granted``      killed at frame 9
-internal    ime_hazard_cam bounded, depth 8   7.5      none
+bound       ime_hazard_cam bounded, depth 10  6.8      ``keep_failed_granted``      killed at frame 9
+internal    ime_hazard_cam bounded, depth 8   8.1      none
 =========== ============== ================== ======== ============================ ====================
 
-The whole of ``make formal``, faults included, took 83 CPU seconds (``/usr/bin/time``, user and system), which is under the five CPU minutes allowed for CI.
+The whole of ``make formal``, faults included, took 78 CPU seconds (``/usr/bin/time``, user and system), which is under the five CPU minutes allowed for CI.
 
 We stopped at these depths because the next frame costs about five times the last one. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested. A fault that loses an op appended in the cycle its line's only op is woken (``slot_head_ok`` without the same-cycle inserts) is not caught by held at depth 8, so it is not in the table.
 

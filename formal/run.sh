@@ -8,7 +8,8 @@
 #            the name alone when that file has no tasks
 # Lines starting with # are comments, and the first line must be one saying that the rows are
 # deliberate test bugs. Tabs and line breaks cannot occur inside a field. A fault is applied to a
-# copy of rtl/ and formal/ under the build folder and never to the product.
+# copy of rtl/, dv/ and formal/ under the build folder and never to the product. A header row
+# (file, old and new as its second to fourth fields) is skipped.
 #
 # A proof passes only when sby reports PASS. FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status is
 # a failure. A task in bmc mode is a bounded check of a property whose proof did not close. It is
@@ -36,14 +37,15 @@ for tool in sby yosys yosys-abc yosys-smtbmc python3; do
 done
 
 # ONE SBY RUN
-# Writes "<status> <cpu seconds>" to the result file. The status is sby's own, or ERROR.
+# Runs in the tree given (the product or a fault's copy), since sby takes [files] relative to the
+# folder it runs in. Writes "<status> <cpu seconds> <failing frame>" to the result file.
 run_sby() {
-  local sby=$1 task=$2 dir=$3 result=$4
+  local tree=$1 sby=$2 task=$3 dir=$4 result=$5
   local cpu_file="$dir.cpu"
   rm -rf "$dir" "$result"
-  (cd "$(dirname "$sby")" &&
+  (cd "$tree" &&
     /usr/bin/time -f "%U %S" -o "$cpu_file" timeout "$limit" \
-      sby -f -d "$dir" "$(basename "$sby")" $task >"$dir.log" 2>&1)
+      sby -f -d "$dir" "$sby" $task >"$dir.log" 2>&1)
   local status=ERROR
   if [[ -f "$dir/status" ]]; then
     status=$(awk 'NR == 1 { print $1 }' "$dir/status")
@@ -97,7 +99,7 @@ for proof in "${proofs[@]}"; do
   IFS='|' read -r name sby task <<<"$proof"
   tag=${name//[\/:]/_}
   wait_slot
-  run_sby "$root/$sby" "${task/#-/}" "$out/proof_$tag" "$out/proof_$tag.result" &
+  run_sby "$root" "$sby" "${task/#-/}" "$out/proof_$tag" "$out/proof_$tag.result" &
 done
 wait
 
@@ -134,18 +136,18 @@ for table in formal/*/faults.tsv; do
     continue
   fi
   while IFS= read -r row; do
-    [[ -z "$row" || "$row" == \#* ]] && continue
+    [[ -z "$row" || "$row" == \#* || "$row" == *$'\t'file$'\t'old$'\t'* ]] && continue
     faults+=("$folder"$'\t'"$row")
   done <"$table"
 done
 
-# Each fault gets its own copy of rtl/ and formal/, so the runs are independent
+# Each fault gets its own copy of rtl/, dv/ and formal/, so the runs are independent
 for fault in "${faults[@]}"; do
   IFS=$'\t' read -r folder name file old new proof extra <<<"$fault"
   copy="$out/fault_${folder}_$name"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl formal "$copy/"
+  cp -r rtl formal dv "$copy/"
   if [[ -z "$proof" || -n "${extra:-}" ]] ||
     ! python3 - "$copy/$file" "$old" "$new" >"$copy.apply" 2>&1 <<'EOF'
 import sys
@@ -160,11 +162,16 @@ EOF
     echo "ERROR 0" >"$copy.result"
     continue
   fi
-  sby_file="$copy/formal/$folder/${proof%%:*}.sby"
+  sby_file="formal/$folder/${proof%%:*}.sby"
   task=""
   [[ "$proof" == *:* ]] && task=${proof#*:}
+  if [[ ! -f "$copy/$sby_file" ]]; then
+    echo "no $sby_file for proof $proof" >>"$copy.apply"
+    echo "ERROR 0" >"$copy.result"
+    continue
+  fi
   wait_slot
-  run_sby "$sby_file" "$task" "$copy/run" "$copy.result" &
+  run_sby "$copy" "$sby_file" "$task" "$copy/run" "$copy.result" &
 done
 wait
 

@@ -38,12 +38,12 @@ internal: read_slang -D FORMAL -D SYNTHESIS --top ime_hazard_cam_proof ime_pkg.s
 prep -top ime_hazard_cam_proof
 
 [files]
-../../rtl/ime_pkg.sv
-../../rtl/ime_pick_first.sv
-../../rtl/ime_hazard_cam_array.sv
-../../rtl/ime_hazard_cam_spare.sv
-../../rtl/ime_hazard_cam_tags.sv
-../../rtl/ime_hazard_cam_wake.sv
-../../rtl/ime_hazard_cam.sv
-ime_hazard_cam_check.sv
-ime_hazard_cam_proof.sv
+rtl/ime_pkg.sv
+rtl/ime_pick_first.sv
+rtl/ime_hazard_cam_array.sv
+rtl/ime_hazard_cam_spare.sv
+rtl/ime_hazard_cam_tags.sv
+rtl/ime_hazard_cam_wake.sv
+rtl/ime_hazard_cam.sv
+formal/cam/ime_hazard_cam_check.sv
+formal/cam/ime_hazard_cam_proof.sv
