@@ -330,6 +330,6 @@ Sharing between ports
 
 The two ports share admission by weighted deficit round-robin with the PORTn_SHARE weights, one unit per line. Every admitted line costs one unit of deficit and counts against its port's cap, including lines that fail or have an empty byte mask. Reads and writes of a port count against one cap.
 
-The cap is a ceiling over any window. Port p admits at most CAP lines in any 4,096 consecutive cycles, whether or not the window is aligned to anything. A port that has a line waiting in every cycle of a window, and that is not held back by its weight, its tracker quota or a full tag pool, admits at least CAP - 16 lines in that window. A CAP of 0 stops the port, and a CAP of 4,096 removes the cap. A port that is held back by its cap loses its turn, and the other port takes the slot. After reset no line has been admitted and the bounds hold from the first cycle. A write of PORTn_SHARE takes effect two cycles after its APB access phase ends, and both bounds hold with the new CAP and WEIGHT for every window that starts at or after that cycle.
+The cap is a ceiling over any window. Port p admits at most CAP lines in any 4,096 consecutive cycles, whether or not the window is aligned to anything. A port that has a line waiting in every cycle of a window, and that is not held back by its weight, its tracker quota or a full tag pool, admits at least CAP - 16 lines in that window. A CAP of 0 stops the port, and a CAP of 4,096 removes the cap. A port that is held back by its cap loses its turn, and the other port takes the slot. After reset no line has been admitted and the bounds hold from the first cycle. A write of PORTn_SHARE takes effect in the second cycle after its APB access phase, and both bounds hold with the new CAP and WEIGHT for every window that starts in that cycle or later.
 
 The tracker has 128 read, 96 write and 16 read-modify-write entries. A port may hold at most its weighted share of the read entries (128 x WEIGHTp / (WEIGHT0 + WEIGHT1)) at any time, and 8 read entries are always kept for each port. A read entry is held from admission until the last R beat has left, so a master that stalls RREADY holds only its own share. Write entries are freed at the controller's B. A port may take more than its share of the write entries while the other port has no write waiting.

@@ -1,7 +1,10 @@
 // Admission arbiter: weighted deficit round-robin, token buckets and tracker quotas.
 module ime_regulator
   import ime_pkg::*;
-(
+#(
+    parameter int WINDOW    = CAP_WINDOW,  // cap window in cycles, a power of two
+    parameter int TOKEN_MAX = 8            // deepest bucket in lines, a power of two
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -38,9 +41,9 @@ module ime_regulator
   localparam int HELD_W = $clog2(RD_TAGS + 1);
   localparam int SUM_W = WEIGHT_W + 1;
   localparam int PROD_W = HELD_W + SUM_W;
-  localparam int FRAC_W = $clog2(CAP_WINDOW);
-  localparam int TOKEN_MAX = 16;  // bucket depth in lines
+  localparam int FRAC_W = $clog2(WINDOW);
   localparam int TOKEN_W = $clog2(TOKEN_MAX + 1);
+  localparam int STEP_W = $clog2(TOKEN_MAX);
   localparam int RD_POOL = 0;
   localparam int WR_POOL = 1;
   localparam int RMW_POOL = 2;
@@ -87,15 +90,20 @@ module ime_regulator
   logic    [NUM_PORTS-1:0][  POOLS-1:0][1:0] release_cnt;
 
   // TOKEN BUCKETS
+  logic    [NUM_PORTS-1:0][  CAP_W-1:0]      cap_r;
+  logic    [NUM_PORTS-1:0]                   cap_change;
+  logic    [NUM_PORTS-1:0][TOKEN_W-1:0]      depth;
+  logic    [NUM_PORTS-1:0][ FRAC_W-1:0]      rate_r;
   logic    [NUM_PORTS-1:0][ FRAC_W-1:0]      frac_r;
   logic    [NUM_PORTS-1:0][TOKEN_W-1:0]      tokens_r;
+  logic    [NUM_PORTS-1:0]                   full_r;
 
   // WEIGHTS
   // A weight of zero counts as one, so that a port is never locked out.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       weight[p] = (i_cfg[p].weight == '0) ? weight_t'(1) : i_cfg[p].weight;
-      no_cap[p] = (i_cfg[p].cap >= CAP_W'(CAP_WINDOW));
+      no_cap[p] = (i_cfg[p].cap >= CAP_W'(WINDOW));
     end
   end
   assign weight_sum = sum_t'(weight[0]) + sum_t'(weight[1]);
@@ -256,27 +264,56 @@ module ime_regulator
   end
 
   // TOKEN BUCKETS
-  // Cap is added to a 12-bit fraction every cycle and each carry is one line.
+  // A bucket of depth D refills CAP - D + 1 lines per window and stops its
+  // fraction while it is full. A window then never sees more than CAP lines,
+  // because a full bucket restarts just after a carry. A CAP change clears
+  // the fraction and cuts the bucket to the new depth for the same reason.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cap_change[p] = (i_cfg[p].cap != cap_r[p]);
+      if (no_cap[p]) depth[p] = TOKEN_W'(TOKEN_MAX);
+      else if (i_cfg[p].cap == '0) depth[p] = '0;
+      else depth[p] = TOKEN_W'(i_cfg[p].cap[FRAC_W-1-:STEP_W]) + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      cap_r       <= '0;
+      rate_r      <= '0;
       frac_r      <= '0;
       tokens_r    <= '0;
+      full_r      <= '1;
       token_ge1_r <= '0;
       token_ge2_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic [FRAC_W:0] frac_sum;
-        logic [TOKEN_W+1:0] tokens_nxt;
-        frac_sum = {1'b0, frac_r[p]} + {1'b0, i_cfg[p].cap[FRAC_W-1:0]};
-        tokens_nxt = (TOKEN_W + 2)'(tokens_r[p]) - (TOKEN_W + 2)'(o_rd_grant[p])
-                   - (TOKEN_W + 2)'(o_wr_grant[p]);
-        if (no_cap[p]) tokens_nxt = (TOKEN_W + 2)'(TOKEN_MAX);
-        else if (frac_sum[FRAC_W]) tokens_nxt += 1'b1;
-        if (tokens_nxt > (TOKEN_W + 2)'(TOKEN_MAX)) tokens_nxt = (TOKEN_W + 2)'(TOKEN_MAX);
-        frac_r[p] <= frac_sum[FRAC_W-1:0];
-        tokens_r[p] <= tokens_nxt[TOKEN_W-1:0];
-        token_ge1_r[p] <= (tokens_nxt >= (TOKEN_W + 2)'(1));
-        token_ge2_r[p] <= (tokens_nxt >= (TOKEN_W + 2)'(2));
+        logic [TOKEN_W-1:0] tokens_left;
+        logic [TOKEN_W-1:0] tokens_nxt;
+        logic [FRAC_W-1:0] frac_nxt;
+        frac_sum = {1'b0, frac_r[p]} + {1'b0, rate_r[p]};
+        tokens_left = tokens_r[p] - TOKEN_W'(o_rd_grant[p]) - TOKEN_W'(o_wr_grant[p]);
+        if (no_cap[p]) begin
+          tokens_nxt = TOKEN_W'(TOKEN_MAX);
+          frac_nxt   = '0;
+        end else if (cap_change[p]) begin
+          tokens_nxt = (tokens_left > depth[p]) ? depth[p] : tokens_left;
+          frac_nxt   = '0;
+        end else if (full_r[p] && !o_rd_grant[p] && !o_wr_grant[p]) begin
+          tokens_nxt = tokens_r[p];
+          frac_nxt   = frac_r[p];
+        end else begin
+          tokens_nxt = tokens_left + TOKEN_W'(frac_sum[FRAC_W]);
+          frac_nxt   = frac_sum[FRAC_W-1:0];
+        end
+        cap_r[p] <= i_cfg[p].cap;
+        rate_r[p] <= i_cfg[p].cap[FRAC_W-1:0] - FRAC_W'(i_cfg[p].cap[FRAC_W-1-:STEP_W]);
+        frac_r[p] <= frac_nxt;
+        tokens_r[p] <= tokens_nxt;
+        full_r[p] <= (tokens_nxt == depth[p]);
+        token_ge1_r[p] <= (tokens_nxt >= TOKEN_W'(1));
+        token_ge2_r[p] <= (tokens_nxt >= TOKEN_W'(2));
       end
     end
   end
@@ -331,6 +368,20 @@ module ime_regulator
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_grant[p] && !$changed(
         weight
     ) |-> int'(held_r[p][RD_POOL]) * int'(weight_sum) < RD_TAGS * int'(weight[p]));
+
+    a_wr_quota_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[p][WR_POOL] && i_wr_valid[1-p] && !$changed(
+        weight
+    ) |-> int'(held_r[p][WR_POOL]) * int'(weight_sum) < WR_TAGS * int'(weight[p]));
+
+    a_grant_has_token :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !no_cap[p] |-> int'(o_rd_grant[p]) + int'(o_wr_grant[p]) <= int'(tokens_r[p]));
+
+    a_bucket_depth :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !no_cap[p] && !cap_change[p] |-> tokens_r[p] <= depth[p]);
 
     a_credit_nonzero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_credit_r != '0 && wr_credit_r != '0);

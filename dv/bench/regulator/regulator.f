@@ -1,1 +1,2 @@
+dv/bench/regulator/regulator_checker.sv
 dv/bench/regulator/tb_regulator.sv

@@ -6,6 +6,7 @@ module tb_regulator;
   localparam int CLK_HALF = 5;
   localparam int WINDOW = CAP_WINDOW;
   localparam int TOKEN_BURST = 16;  // lines a full bucket may send ahead of the cap
+  localparam int CAP_SLACK = 16;  // lines a saturated port may fall short of its cap
 
   typedef enum int {
     POOL_RD,
@@ -73,6 +74,19 @@ module tb_regulator;
   logic [NUM_PORTS-1:0] rd_taken;
   logic [NUM_PORTS-1:0] wr_taken;
 
+  // SLIDING WINDOWS
+  int slide_lines[NUM_PORTS][WINDOW];  // lines admitted per cycle, by cycle modulo the window
+  bit slide_busy[NUM_PORTS][WINDOW];  // a line was waiting
+  int slide_sum[NUM_PORTS];
+  int slide_busy_sum[NUM_PORTS];
+  int slide_cap[NUM_PORTS];  // CAP seen at the input in this cycle
+  int slide_from[NUM_PORTS];  // first cycle under the current CAP
+  bit slide_floor[NUM_PORTS];  // the test keeps this port free of weight and quota limits
+  int slide_max[NUM_PORTS];
+  int slide_min[NUM_PORTS];
+  int slide_checks;
+  int floor_checks;
+
   // RUN STATE
   string test_name;
   int seed;
@@ -110,6 +124,47 @@ module tb_regulator;
       .i_rd_rel      (rd_rel),
       .i_wr_rel_cnt  (wr_rel_cnt),
       .i_rmw_rel_cnt (rmw_rel_cnt)
+  );
+
+  bind ime_regulator regulator_checker #(
+      .WINDOW   (WINDOW),
+      .TOKEN_MAX(TOKEN_MAX)
+  ) u_checker (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_rd_valid   (i_rd_valid),
+      .i_wr_valid   (i_wr_valid),
+      .i_wr_line    (i_wr_line),
+      .i_rd_grant   (o_rd_grant),
+      .i_wr_grant   (o_wr_grant),
+      .i_rd_rel     (i_rd_rel),
+      .i_wr_rel_cnt (i_wr_rel_cnt),
+      .i_rmw_rel_cnt(i_rmw_rel_cnt),
+      .i_no_cap     (no_cap),
+      .i_cap_change (cap_change),
+      .i_tokens     (tokens_r),
+      .i_depth      (depth),
+      .i_rd_eligible(rd_eligible),
+      .i_wr_eligible(wr_eligible),
+      .i_weight     (weight),
+      .i_rd_turn    (rd_turn_r),
+      .i_rd_credit  (rd_credit_r),
+      .i_wr_turn    (wr_turn_r),
+      .i_wr_credit  (wr_credit_r),
+      .i_held       (held_r),
+      .i_prod       (prod_r),
+      .i_rd_tag_ok  (rd_tag_ok_r),
+      .i_rd_quota_ok(rd_quota_ok_r),
+      .i_wr_tag_ok  (wr_tag_ok_r),
+      .i_rmw_tag_ok (rmw_tag_ok_r),
+      .i_wr_quota_ok(wr_quota_ok_r),
+      .i_rmw_quota_ok(rmw_quota_ok_r),
+      .i_frac       (frac_r),
+      .i_rate       (rate_r),
+      .i_full       (full_r),
+      .i_token_ge1  (token_ge1_r),
+      .i_token_ge2  (token_ge2_r)
   );
 
   // CHECKING
@@ -309,10 +364,48 @@ module tb_regulator;
     end
     rd_taken = rd_grant;
     wr_taken = wr_grant;
+    slide_step();
 
     // Windows
     run_cycle++;
     if (run_cycle % WINDOW == 0) check_window();
+  endtask
+
+  // A CAP seen first in cycle c was written in cycle c - 1, so it binds
+  // every window that starts in cycle c + 1 or later.
+  task automatic slide_step();
+    int slot;
+    slot = cycle % WINDOW;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int lines;
+      int cap;
+      cap = int'(cfg[p].cap);
+      if (cap != slide_cap[p]) begin
+        slide_cap[p]  = cap;
+        slide_from[p] = cycle + 1;
+        slide_max[p]  = 0;
+        slide_min[p]  = WINDOW * 2;
+      end
+      lines = int'(rd_grant[p]) + int'(wr_grant[p]);
+      slide_sum[p] += lines - slide_lines[p][slot];
+      slide_busy_sum[p] += int'(rd_valid[p] || wr_valid[p]) - int'(slide_busy[p][slot]);
+      slide_lines[p][slot] = lines;
+      slide_busy[p][slot] = rd_valid[p] || wr_valid[p];
+      if (cycle - WINDOW + 1 >= slide_from[p] && slide_cap[p] < CAP_WINDOW) begin
+        slide_checks++;
+        if (slide_sum[p] > slide_max[p]) slide_max[p] = slide_sum[p];
+        expect_true(slide_sum[p] <= slide_cap[p], $sformatf(
+                    "port %0d admitted %0d lines in the window ending here, CAP %0d", p,
+                    slide_sum[p], slide_cap[p]));
+      end
+      if (cycle - WINDOW + 1 >= slide_from[p] && slide_floor[p] && slide_busy_sum[p] == WINDOW) begin
+        floor_checks++;
+        if (slide_sum[p] < slide_min[p]) slide_min[p] = slide_sum[p];
+        expect_true(slide_sum[p] >= slide_cap[p] - CAP_SLACK, $sformatf(
+                    "saturated port %0d admitted only %0d lines in the window ending here, CAP %0d",
+                    p, slide_sum[p], slide_cap[p]));
+      end
+    end
   endtask
 
   task automatic check_window();
@@ -377,6 +470,7 @@ module tb_regulator;
       total_rd[p] = 0;
       total_wr[p] = 0;
       cap_check[p] = -1;
+      slide_floor[p] = 1'b0;
       for (int k = 0; k < 3; k++) begin
         held[p][k] = 0;
         max_held[p][k] = 0;
@@ -406,6 +500,16 @@ module tb_regulator;
     rmw_rel_cnt = '0;
     rd_taken = '0;
     wr_taken = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        slide_lines[p][i] = 0;
+        slide_busy[p][i]  = 1'b0;
+      end
+      slide_sum[p] = 0;
+      slide_busy_sum[p] = 0;
+      slide_cap[p] = -1;
+      slide_from[p] = 0;
+    end
     repeat (3) @(negedge clk);
     run_cycle = 0;
     rst_n = 1'b1;
@@ -492,6 +596,73 @@ module tb_regulator;
     end
   endtask
 
+  // Sliding windows over a list of caps, each set in mid-traffic
+  // The floor is checked only for a saturated capped port with short tag
+  // latencies, and with the other port idle or at most a third of its weight.
+  task automatic test_cap_window();
+    int caps[$];
+    caps = '{0, 1, 8, 15, 16, 17, 3500, 4095, 4096};
+    repeat (4) caps.push_back($urandom_range(0, 4096));
+    caps.shuffle();
+    lat_min = 20;
+    lat_max = 30;
+    foreach (caps[i]) begin
+      int p;
+      int q;
+      int mode;
+      p = $urandom_range(1);
+      q = 1 - p;
+      mode = $urandom_range(3);
+
+      // Some phases start from an idle port with a full bucket
+      if (mode == 3) begin
+        rd_load[p] = 0;
+        wr_load[p] = 0;
+        run($urandom_range(50, 400));
+      end
+
+      cfg[p].cap = CAP_W'(caps[i]);
+      cfg[q].cap = CAP_W'($urandom_range(0, 4096));
+      rd_load[p] = 100;
+      wr_load[p] = 100;
+      case (mode)
+        0, 3: begin
+          int heavy;
+          heavy = $urandom_range(1, 15);
+          if (p == 0) set_weights(heavy, $urandom_range(1, heavy));
+          else set_weights($urandom_range(1, heavy), heavy);
+          rd_load[q] = 0;
+          wr_load[q] = 0;
+        end
+        1: begin
+          int light;
+          light = $urandom_range(1, 5);
+          if (p == 0) set_weights(3 * light, light);
+          else set_weights(light, 3 * light);
+          rd_load[q] = 100;
+          wr_load[q] = 100;
+        end
+        default: begin
+          set_weights($urandom_range(1, 15), $urandom_range(1, 15));
+          rd_load[q] = $urandom_range(0, 100);
+          wr_load[q] = $urandom_range(0, 100);
+        end
+      endcase
+      slide_floor[p] = (mode != 2);
+      slide_floor[q] = 1'b0;
+      $display("phase %0d: port %0d CAP %0d, port %0d CAP %0d, weights %0d:%0d, mode %0d", i, p,
+               caps[i], q, cfg[q].cap, weight[0], weight[1], mode);
+      run(3 * WINDOW);
+      $display("phase %0d: port %0d windows held %0d to %0d lines", i, p, slide_min[p],
+               slide_max[p]);
+      if (caps[i] < CAP_WINDOW) begin
+        expect_true(slide_max[p] <= caps[i], "window maximum");
+      end
+    end
+    expect_true(slide_checks > 20 * WINDOW, $sformatf("only %0d window checks", slide_checks));
+    expect_true(floor_checks > WINDOW, $sformatf("only %0d floor checks", floor_checks));
+  endtask
+
   // With tags held for a long time the read quota and the write quotas bind
   task automatic test_quota();
     for (int round = 0; round < 6; round++) begin
@@ -568,6 +739,8 @@ module tb_regulator;
     void'($urandom(seed));
     cycle  = 0;
     checks = 0;
+    slide_checks = 0;
+    floor_checks = 0;
     defaults();
     do_reset();
     case (test_name)
@@ -581,10 +754,11 @@ module tb_regulator;
       "reg_cap_one":        test_cap_one();
       "reg_quota":          test_quota();
       "reg_mixed":          test_mixed();
+      "reg_cap_window":     test_cap_window();
       default:              fail($sformatf("unknown test %s", test_name));
     endcase
     if (checks < 1000) fail($sformatf("only %0d checks", checks));
-    $display("checks: %0d", checks);
+    $display("checks: %0d, sliding windows: %0d, floors: %0d", checks, slide_checks, floor_checks);
     $display("TEST PASSED");
     $finish;
   end
