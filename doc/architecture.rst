@@ -272,7 +272,7 @@ Share regulator
 - Each port has a token bucket that both admission points draw on, and a line is admitted only against a token. For CAP from 1 to 4,095 the bucket holds D = 1 + floor(CAP / 512) lines (1 to 8) and refills CAP - D + 1 lines per 4,096 cycles. The refill is added every cycle to a 12-bit fraction and each carry is one line, so no divide is needed. A CAP of 0 gives an empty bucket with no refill, and a CAP of 4,096 bypasses the bucket.
 - The fraction stands still while the bucket is full and the port admits nothing. A full bucket therefore always refills again from just after a carry, and any 4,096 consecutive cycles hold at most D lines from the bucket and D - 1 less than the refill, which is CAP. With a constant increment every 4,096 advancing cycles give exactly CAP - D + 1 carries, so a port that is admitted whenever it has a token keeps at most one token and admits at least CAP - D lines in any window. CAP below the old bucket depth of 16 needs no special case, because D is 1 for every CAP below 512.
 - The regulator keeps the CAP of the previous cycle. In the cycle in which a new CAP is first seen, which is the first cycle after the APB access phase, the bucket is cut to the new depth and the fraction is cleared, and the refill registered for the next cycle uses the new CAP. Every window that starts in the second cycle after the access phase then obeys the new CAP, whatever the old CAP left behind.
-- We chose a small depth because it is paid for in the floor of a saturated port. The depth still covers a port that waits for its turn for a few cycles, and in ``reg_cap_window`` a capped port of weight 3w against w admitted no fewer than CAP - 9 lines in any window.
+- We chose a small depth because it is paid for in the floor of a saturated port. The depth still covers a port that waits for its turn for a few cycles, and over seeds 1 to 40 of ``reg_cap_window`` (``make test TEST=reg_cap_window SEED=n``) a saturated capped port admitted no fewer than CAP - 8 lines in any window with the other port idle, and no fewer than CAP - 9 against a port of a third of its weight.
 - The read-tag quota applies at all times. Port p is not admitted for a read while held_rd[p] x (w0 + w1) >= 128 x w_p. The left side is a running register stepped by w0 + w1 on each allocation and free, so the admission cycle holds only a compare.
 - Each port keeps 8 read tags that the other port cannot take, because read tags are held until the upstream R beat and a master that holds RREADY low must not starve the other port.
 - Write and RMW quotas apply only while the other port has a line waiting at that admission point. One port alone can then fill the write pool, which the single-port write throughput target needs. Write tags are freed at the controller's B, so they need no reserve.
@@ -289,7 +289,7 @@ An eligible port is admitted within 16 cycles                   arbiter        a
 Read quota, read reserve of 8, write and RMW quotas, pool sizes quota          k-induction, depth 4
 =============================================================== ============== =====================
 
-The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property has a planted fault in ``formal/regulator/faults.tsv``, and ``formal/regulator/faults.sh`` applies each fault to a copy of the sources and expects its property to fail.
+The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``formal/regulator/faults.sh`` applies each fault to a copy of the sources and expects its property to fail. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
 
 Flow control
 ------------
