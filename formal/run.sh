@@ -15,6 +15,8 @@
 # a failure. A task in bmc mode is a bounded check of a property whose proof did not close. It is
 # reported as BOUNDED with its depth and counted as not proved. A fault is killed only when its
 # proof reports FAIL, that is an assertion failure within the depth.
+# A folder with an executable faults.sh runs its own faults through it, and its CAUGHT, MISSED and
+# NOT SHOWN lines are counted here.
 # Variables: BUILD_DIR, FORMAL_JOBS (parallel sby runs, default 2), FORMAL_TIMEOUT (seconds of
 # wall time per run, default 900), FORMAL_ONLY (a folder name, to run one folder).
 set -u
@@ -130,6 +132,8 @@ for table in formal/*/faults.tsv; do
   [[ -f "$table" ]] || continue
   folder=$(basename "$(dirname "$table")")
   [[ -n "$only" && "$folder" != "$only" ]] && continue
+  # A folder with its own faults.sh runs its faults itself, further down
+  [[ -x "formal/$folder/faults.sh" ]] && continue
   if ! head -n 1 "$table" | grep -qi '^#.*deliberate'; then
     failed=$((failed + 1))
     echo "FAIL      $table does not begin with its deliberate test bug comment"
@@ -188,6 +192,28 @@ for fault in "${faults[@]}"; do
     survived=$((survived + 1))
     printf 'SURVIVED  %-28s %8s s CPU  (%s from %s, see %s)\n' "$folder/$name" "${cpu:-0}" \
       "$status" "$proof" "$copy"
+  fi
+done
+
+# Folders whose faults keep one property each and need their own engine settings
+for script in formal/*/faults.sh; do
+  [[ -x "$script" ]] || continue
+  folder=$(basename "$(dirname "$script")")
+  [[ -n "$only" && "$folder" != "$only" ]] && continue
+  BUILD_DIR=$build/formal/$folder LIMIT=$limit "$script" >"$out/faults_$folder.log" 2>&1
+  while read -r name verdict rest; do
+    case $verdict in
+      CAUGHT)
+        killed=$((killed + 1))
+        printf 'KILLED    %-28s %s\n' "$folder/$name" "$rest" ;;
+      MISSED | NOT)
+        survived=$((survived + 1))
+        printf 'SURVIVED  %-28s %s %s\n' "$folder/$name" "$verdict" "$rest" ;;
+    esac
+  done < <(grep -E '^[A-Za-z0-9_]+  (CAUGHT|MISSED|NOT) ' "$out/faults_$folder.log")
+  if ! grep -qE '^[0-9]+ caught, 0 missed, 0 not shown or not applied$' "$out/faults_$folder.log"; then
+    failed=$((failed + 1))
+    echo "FAIL      $script (see $out/faults_$folder.log)"
   fi
 done
 

@@ -5,12 +5,17 @@ table=dv/mutants/mutants.tsv
 seed=${1:-1}
 control_rows=${2:-15}
 data_rows=${3:-$control_rows}
+only=${DRAW_UNITS:-}
 
 # RTL FILE, UNIT BENCH, TEST AND SEED
 units="
 ime_aes_pkg       aes           aes_fips              1
 ime_csr           csr           csr_registers         1
 ime_hazard_cam    hazard_cam    cam_rand_few_lines    1
+ime_hazard_cam_array  hazard_cam  cam_rand_few_lines  1
+ime_hazard_cam_spare  hazard_cam  cam_rand_few_lines  1
+ime_hazard_cam_tags   hazard_cam  cam_rand_few_lines  1
+ime_hazard_cam_wake   hazard_cam  cam_rand_few_lines  1
 ime_pick_first    hazard_cam    cam_rand_few_lines    1
 ime_rr_pick       hazard_cam    cam_rand_few_lines    1
 ime_intake        intake        intake_random         1
@@ -38,6 +43,8 @@ ime_tweak_engine  tweak_engine  tweak_mix             1
 ime_aes_enc_pipe  tweak_engine  tweak_mix             1
 ime_write_lanes   write_lanes   wl_errors_stalls      9
 ime_fifo          write_lanes   wl_errors_stalls      9
+ime_rmw_engine    rmw_engine    rmw_engine_merge      1
+ime_rr_candidate  rmw_engine    rmw_engine_merge      1
 "
 
 random_source() {
@@ -50,7 +57,8 @@ if [[ -f "$table" ]] && grep -q "^# draw $seed\b" "$table"; then
 fi
 
 # CANDIDATE LINES
-candidates=$(echo "$units" | awk 'NF { print "rtl/" $1 ".sv" }' | xargs dv/mutants/mutate.pl scan |
+# DRAW_UNITS limits a draw to the units it names, such as units added since the last draw.
+candidates=$(echo "$units" | awk -v only=" $only " 'NF && (only == "  " || index(only, " " $1 " ")) { print "rtl/" $1 ".sv" }' | xargs dv/mutants/mutate.pl scan |
   awk -F'\t' 'NR == FNR { if ($1 ~ /^m[0-9]+$/) taken[$2 FS $3] = 1; next } !(($1 FS $2) in taken)' \
     <(cat "$table" 2>/dev/null) -)
 
