@@ -8,6 +8,7 @@ rtl/ime_secded_enc.sv
 rtl/ime_secded_dec.sv
 rtl/ime_pick_first.sv
 rtl/ime_rr_pick.sv
+rtl/ime_rr_candidate.sv
 rtl/ime_key_expander.sv
 rtl/ime_key_store.sv
 rtl/ime_key_unit.sv

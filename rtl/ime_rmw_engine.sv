@@ -68,12 +68,8 @@ module ime_rmw_engine
 
   // FETCH PICK
   logic [RMW_TAGS-1:0] fetch_req;
-  logic [RMW_TAGS-1:0] pick_avail;
-  logic pick_found;
-  rmw_tag_t pick_tag;
-  logic cand_load;
-  logic cand_valid_r;
-  rmw_tag_t cand_tag_r;
+  logic cand_valid;
+  rmw_tag_t cand_tag;
 
   // MERGE STAGE
   logic ret_valid_r;
@@ -123,7 +119,7 @@ module ime_rmw_engine
     end else begin
       go_r <= go_r | i_go;
       if (wt_rmw && !i_wt_ue) t0_ok_r[wt_tag] <= 1'b1;
-      if (cand_valid_r && i_fetch_take) sent_r[cand_tag_r] <= 1'b1;
+      if (cand_valid && i_fetch_take) sent_r[cand_tag] <= 1'b1;
       if (merge) merged_r[ret_tag_r] <= 1'b1;
 
       // Admission last, a new op starts clean
@@ -140,41 +136,20 @@ module ime_rmw_engine
   // The candidate is registered one cycle ahead of the AR stage, as in the lane entry scheduler.
   assign fetch_req = t0_ok_r & go_r & ~sent_r;
 
-  always_comb begin
-    pick_avail = fetch_req;
-    if (cand_valid_r) pick_avail[cand_tag_r] = 1'b0;
-  end
-
-  assign cand_load = !cand_valid_r || i_fetch_take;
-
-  ime_rr_pick #(
+  ime_rr_candidate #(
       .N(RMW_TAGS)
   ) u_fetch_pick (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_req(pick_avail),
-      .i_take(cand_load),
-      .o_valid(pick_found),
-      // verilator lint_off PINCONNECTEMPTY
-      // The candidate is kept as an index.
-      .o_onehot(),
-      // verilator lint_on PINCONNECTEMPTY
-      .o_idx(pick_tag)
+      .i_req(fetch_req),
+      .i_take(i_fetch_take),
+      .o_valid(cand_valid),
+      .o_idx(cand_tag)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_valid_r <= 1'b0;
-      cand_tag_r   <= '0;
-    end else if (cand_load) begin
-      cand_valid_r <= pick_found;
-      cand_tag_r   <= pick_tag;
-    end
-  end
-
-  assign o_fetch_valid = cand_valid_r;
-  assign o_fetch_tag   = cand_tag_r;
-  assign o_fetch_line  = line_r[cand_tag_r];
+  assign o_fetch_valid = cand_valid;
+  assign o_fetch_tag   = cand_tag;
+  assign o_fetch_line  = line_r[cand_tag];
 
   // FETCH TWEAK
   always_ff @(posedge i_clk) begin
