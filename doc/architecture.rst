@@ -91,7 +91,7 @@ Write path
 1. The intake takes the AW, checks it and latches the key flags and epoch as for a read. W beats are joined into line ops with a 64-bit byte mask.
 2. The regulator admits at most one write line per cycle. The line takes a write tag, its plaintext goes into the WDB, and it enters the CAM.
 3. The write tweak pipe looks up k2 in bank W-K2 and writes T0 into the WTB.
-4. The lane entry scheduler starts one line per cycle whose tweak is done, whose CAM grant has arrived and for which an output credit is free. It starts the WDB, WTB and W-K1 reads two cycles ahead, so key, data and tweak meet at the first round. A fresh write in an idle engine takes T0 straight from the tweak pipe.
+4. The lane entry scheduler starts one line per cycle whose tweak is done, whose CAM grant has arrived and for which an output credit is free. The launch is decided a cycle before the W-K1 lookup, and the lookup then leaves from a register. The WDB and WTB reads follow a cycle after the lookup, so key, data and tweak meet at the first round. A fresh write in an idle engine takes T0 straight from the tweak pipe.
 5. Four encrypt lanes produce the ciphertext, which is XORed with the tweaks and goes into the write output buffer. The downstream port sends the AW and the W beat, never the W before its AW.
 6. The controller's B completes the write for the CAM and frees the tag. The result goes to the burst's B slot.
 
@@ -119,6 +119,17 @@ Lane entry
 
 The stored candidate of the lane entry scheduler is picked by one round-robin pointer over 112 positions, the 96 write tags and the 16 RMW contexts. A write is a candidate once its grant and T0 are in, and an RMW once its line is merged. A stored candidate that loses to a fresh write wins the next cycle, so stored candidates launch at least every other cycle in which a launch is possible. With one pointer over both classes, a waiting position is served within 111 stored launches, so neither woken writes nor merged lines can starve the other.
 
+The launch decision in cycle D sends the W-K1 lookup in D+1, reads the WDB and WTB in D+2 and whitens in D+3. It uses only registered inputs:
+
+- the stored candidate and the per-tag go and tweak flags (go and tweak flags exist for the 96 write tags only),
+- the output credit count, which takes a credit at the decision,
+- the early stall flag of the key store, which is high in the cycle before each of the two switch stall cycles,
+- the tweak pipe's notice of a fresh T0, which is registered and comes three cycles before the T0 leaves the pipe.
+
+The pipe's own exit notice comes only two cycles ahead, so the tweak engine keeps a copy of the write pipe's valid bits, XTS-256 bits and tags beside it with the same tap rule, and an assertion compares the copy with the pipe. A fresh write must have its grant by its notice cycle to launch fresh. A stored candidate launches two cycles after it is picked, one more than before the decision was registered. Idle latency is unchanged because an idle write always launches fresh.
+
+A credit is held from the decision to the output handshake, 19 cycles for an XTS-256 line at line rate, and the output buffer has 20 entries.
+
 Failures
 ~~~~~~~~
 
@@ -142,7 +153,7 @@ An RMW keeps the epoch latched at its AW handshake for all three key reads, and 
 Timing
 ~~~~~~
 
-The fetch pick and the lane entry pick are registered. The merge writes each context from its own mask and data, so the merge path has no 16-way read. The 16-way reads of T0 and of the merged line are registered at their outputs, like a RAM read.
+The fetch pick and the lane entry pick are registered, and both are the same unit (``ime_rr_candidate``), a round-robin pick whose result is held in a register until it is taken. The W-K1 lookup leaves the write lanes from a register, so its path to the key store's RAM address starts at a flop. The merge writes each context from its own mask and data, so the merge path has no 16-way read. The 16-way reads of T0 and of the merged line are registered at their outputs, like a RAM read.
 
 Line ordering
 -------------

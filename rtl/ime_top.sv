@@ -595,7 +595,7 @@ module ime_top
     .o_rmw_read_tag(merged_read_tag),
     .i_rmw_data(merged_data),
     .i_rmw_t0(merged_t0),
-    .i_bank_stall(bank_stall),
+    .i_bank_stall_early(bank_stall_early),
     .o_wk1_req(lk_req[BANK_WK1]),
     .o_wk1_kid(lk_kid[BANK_WK1]),
     .o_wk1_epoch(lk_epoch[BANK_WK1]),

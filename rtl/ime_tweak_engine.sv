@@ -45,7 +45,7 @@ module ime_tweak_engine
     output logic    o_rt_ue,
 
     // WRITE TWEAKS
-    output logic o_wt_soon,  // o_wt_valid without ue follows for this tag in exactly two cycles
+    output logic o_wt_soon,  // o_wt_valid without ue follows for this tag in exactly three cycles
     output wr_tag_t o_wt_soon_tag,
     output logic o_wt_valid,
     output wr_tag_t o_wt_tag,
@@ -54,6 +54,11 @@ module ime_tweak_engine
 );
 
   localparam int LOOKUP_CYCLES = 2;
+  localparam int STAGES = NR_XTS256;
+  localparam int TAP = NR_XTS128;
+  localparam int NOTICE_LEAD = 3;  // cycles from the notice stage to the pipe exit
+  localparam int LATE_AT = STAGES - 1 - NOTICE_LEAD;
+  localparam int EARLY_AT = TAP - 1 - NOTICE_LEAD;
 
   typedef struct packed {
     rd_tag_t   tag;
@@ -107,6 +112,16 @@ module ime_tweak_engine
   logic                           wr_soon_valid;
   wr_side_t                       wr_soon_side;
   block_t     [       BLOCKS-1:0] wr_tweaks;
+
+  // EXIT NOTICE
+  logic       [       STAGES-1:1] copy_valid_r;
+  logic       [          TAP-1:1] copy_xts256_r;
+  wr_side_t   [        LATE_AT:1] copy_side_r;
+  logic                           copy_early;
+  logic                           notice_late;
+  wr_side_t                       notice_side;
+  logic                           wt_soon_r;
+  wr_tag_t                        wt_soon_tag_r;
 
   // OUTPUT REGISTERS
   logic                           rt_valid_r;
@@ -199,6 +214,33 @@ module ime_tweak_engine
       .o_exit_side(wr_exit_side)
   );
 
+  // EXIT NOTICE
+  // The write lanes decide a launch a cycle before its W-K1 lookup, so they need the notice
+  // three cycles ahead of the tweak and from a register. The pipe's own notice comes only two
+  // cycles ahead, so valid, mode and side run in a copy beside the pipe with the same tap rule.
+  assign copy_early = copy_valid_r[TAP-1] && !copy_xts256_r[TAP-1] && !copy_valid_r[STAGES-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_valid_r <= '0;
+      wt_soon_r    <= 1'b0;
+    end else begin
+      copy_valid_r <= {copy_valid_r[STAGES-2:1], wr_enter};
+      copy_valid_r[TAP] <= copy_valid_r[TAP-1] && !copy_early;
+      wt_soon_r <= (notice_late || (copy_valid_r[EARLY_AT] && !copy_xts256_r[EARLY_AT]))
+                && !notice_side.ue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    copy_xts256_r <= {copy_xts256_r[TAP-2:1], wr_op.cipher == CIPH_XTS256};
+    copy_side_r   <= {copy_side_r[LATE_AT-1:1], wr_entry_side};
+    wt_soon_tag_r <= notice_side.tag;
+  end
+
+  assign notice_late  = copy_valid_r[LATE_AT];
+  assign notice_side  = notice_late ? copy_side_r[LATE_AT] : copy_side_r[EARLY_AT];
+
   // DOUBLING
   // A bypass line gets zero tweaks.
   assign wr_tweaks[0] = wr_exit_bypass ? '0 : wr_exit_state;
@@ -231,8 +273,8 @@ module ime_tweak_engine
   assign o_rt_t0       = rt_t0_r;
   assign o_rt_ue       = rt_ue_r;
 
-  assign o_wt_soon     = wr_soon_valid && !wr_soon_side.ue;
-  assign o_wt_soon_tag = wr_soon_side.tag;
+  assign o_wt_soon     = wt_soon_r;
+  assign o_wt_soon_tag = wt_soon_tag_r;
   assign o_wt_valid    = wt_valid_r;
   assign o_wt_tag      = wt_tag_r;
   assign o_wt_tweak    = wt_tweak_r;
@@ -242,19 +284,19 @@ module ime_tweak_engine
 `ifndef SYNTHESIS
   logic     [1:0] rd_soon_valid_r;
   rd_side_t [1:0] rd_soon_side_r;
-  logic     [1:0] wt_soon_r;
-  wr_tag_t  [1:0] wt_soon_tag_r;
+  logic     [2:0] soon_seen_r;
+  wr_tag_t  [2:0] soon_tag_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_soon_valid_r <= '0;
-      wt_soon_r <= '0;
+      soon_seen_r <= '0;
     end else begin
       rd_soon_valid_r <= {rd_soon_valid_r[0], rd_soon_valid};
-      wt_soon_r <= {wt_soon_r[0], o_wt_soon};
+      soon_seen_r <= {soon_seen_r[1:0], o_wt_soon};
     end
-    rd_soon_side_r <= {rd_soon_side_r[0], rd_soon_side};
-    wt_soon_tag_r  <= {wt_soon_tag_r[0], o_wt_soon_tag};
+    rd_soon_side_r  <= {rd_soon_side_r[0], rd_soon_side};
+    soon_tag_seen_r <= {soon_tag_seen_r[1:0], o_wt_soon_tag};
   end
 
   a_rk2_returns :
@@ -268,13 +310,21 @@ module ime_tweak_engine
       rd_soon_valid_r[1] |-> o_rt_valid && (o_rt_tag == rd_soon_side_r[1].tag)
                              && (o_rt_ue == rd_soon_side_r[1].ue));
 
-  a_wt_soon_two_ahead :
+  a_wt_soon_three_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wt_soon_r[1] |-> o_wt_valid && !o_wt_ue && (o_wt_tag == wt_soon_tag_r[1]));
+      soon_seen_r[2] |-> o_wt_valid && !o_wt_ue && (o_wt_tag == soon_tag_seen_r[2]));
 
   a_wt_valid_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wt_valid && !o_wt_ue |-> wt_soon_r[1] && (o_wt_tag == wt_soon_tag_r[1]));
+      o_wt_valid && !o_wt_ue |-> soon_seen_r[2] && (o_wt_tag == soon_tag_seen_r[2]));
+
+  a_copy_follows_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_soon_valid == (copy_valid_r[STAGES-2] || (copy_valid_r[TAP-2] && !copy_xts256_r[TAP-2])));
+
+  a_copy_side_at_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_soon_valid && !copy_valid_r[STAGES-2] |-> wr_soon_side == copy_side_r[TAP-2]);
 `endif
 
 endmodule

@@ -17,7 +17,7 @@ module ime_write_lanes
     input line_data_t i_adm_data,
 
     // TWEAKS
-    input logic       i_wt_soon,
+    input logic       i_wt_soon,      // i_wt_valid without ue follows in exactly three cycles
     input wr_tag_t    i_wt_soon_tag,
     input logic       i_wt_valid,
     input wr_tag_t    i_wt_tag,
@@ -36,7 +36,7 @@ module ime_write_lanes
     input  block_t                    i_rmw_t0,
 
     // W-K1 LOOKUP
-    input  logic    i_bank_stall,
+    input  logic    i_bank_stall_early,  // the next cycle is a switch stall
     output logic    o_wk1_req,
     output kid_t    o_wk1_kid,
     output logic    o_wk1_epoch,
@@ -54,7 +54,8 @@ module ime_write_lanes
     input  logic       i_out_ready
 );
 
-  // A credit is held from launch to the output handshake, Nr + 4 cycles at line rate.
+  // A credit is held from the launch decision to the output handshake, Nr + 5 cycles at line
+  // rate.
   localparam int WOB_DEPTH = 20;
   localparam int CREDIT_W = $clog2(WOB_DEPTH + 1);
   localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(WOB_DEPTH);
@@ -80,21 +81,20 @@ module ime_write_lanes
 
   // PER-TAG STATE
   tag_info_t tag_info_r[WT_TAGS];
-  logic [WT_TAGS-1:0] go_r;
-  logic [WT_TAGS-1:0] tweak_r;  // T0 is in the tweak buffer
+  logic [WR_TAGS-1:0] go_r;
+  logic [WR_TAGS-1:0] tweak_r;  // T0 is in the tweak buffer
   logic [WT_TAGS-1:0] entered_r;
   logic [WT_TAGS-1:0] ready;
+  logic adm_write;
+  logic wt_write;
 
   // STORED CANDIDATE
-  logic [WT_TAGS-1:0] pick_avail;
-  logic pick_found;
-  wr_tag_t pick_tag;
-  logic cand_load;
-  logic cand_valid_r;
-  wr_tag_t cand_tag_r;
+  logic cand_valid;
+  wr_tag_t cand_tag;
   logic stored_first_r;  // the candidate lost to a fresh write last cycle
 
   // LAUNCH
+  logic soon_write;
   logic fresh_go;
   logic fresh_ok;
   logic can_launch;
@@ -105,6 +105,12 @@ module ime_write_lanes
   tag_info_t launch_info;
   tag_info_t fresh_info;
   tag_info_t stored_info;
+
+  // W-K1 LOOKUP
+  logic lookup_valid_r;
+  logic lookup_fresh_r;
+  wr_tag_t lookup_tag_r;
+  tag_info_t lookup_info_r;
 
   // FETCH AND WHITENING
   logic fetch_valid_r;
@@ -195,7 +201,7 @@ module ime_write_lanes
       .WIDTH(BLOCK_W)
   ) u_wtb (
       .i_clk(i_clk),
-      .i_wr_en(i_wt_valid && !i_wt_ue && (i_wt_tag < wr_tag_t'(WR_TAGS)) && i_rst_n),
+      .i_wr_en(i_wt_valid && !i_wt_ue && wt_write && i_rst_n),
       .i_wr_addr(i_wt_tag),
       .i_wr_data(i_wt_tweak[BLOCK_W-1:0]),
       .i_rd_en(fetch_valid_r && !fetch_fresh_r && !fetch_rmw && i_rst_n),
@@ -204,94 +210,95 @@ module ime_write_lanes
   );
 
   // PER-TAG FLAGS
-  // Admission clears a tag before the go of the same cycle sets it again.
+  // Admission clears a tag before the go of the same cycle sets it again. Only write tags carry
+  // a go and a tweak flag, because RMW lines are ready once merged.
+  assign adm_write = i_adm_tag < wr_tag_t'(WR_TAGS);
+  assign wt_write  = i_wt_tag < wr_tag_t'(WR_TAGS);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       go_r      <= '0;
       tweak_r   <= '0;
       entered_r <= '0;
     end else begin
-      if (i_adm_valid) begin
-        go_r[i_adm_tag]      <= 1'b0;
-        tweak_r[i_adm_tag]   <= 1'b0;
-        entered_r[i_adm_tag] <= 1'b0;
+      if (i_adm_valid && adm_write) begin
+        go_r[i_adm_tag]    <= 1'b0;
+        tweak_r[i_adm_tag] <= 1'b0;
       end
+      if (i_adm_valid) entered_r[i_adm_tag] <= 1'b0;
       for (int k = 0; k < 2; k++) begin
         if (i_go_valid[k]) go_r[i_go_tag[k]] <= 1'b1;
       end
-      if (i_wt_valid && !i_wt_ue) tweak_r[i_wt_tag] <= 1'b1;
+      if (i_wt_valid && !i_wt_ue && wt_write) tweak_r[i_wt_tag] <= 1'b1;
       if (launch) entered_r[launch_tag] <= 1'b1;
     end
   end
 
   // A merged RMW line is ready as soon as the engine holds it, and T0 comes with its data.
-  assign ready = {i_rmw_ready, (go_r[WR_TAGS-1:0] & tweak_r[WR_TAGS-1:0])} & ~entered_r;
+  assign ready = {i_rmw_ready, (go_r & tweak_r)} & ~entered_r;
 
   // STORED CANDIDATE
-  // Round-robin over woken writes whose tweak sits in the buffer and merged RMW lines, one cycle
-  // ahead of the launch. One pointer over both classes keeps either from starving the other.
-  always_comb begin
-    pick_avail = ready;
-    if (cand_valid_r) pick_avail[cand_tag_r] = 1'b0;
-  end
-
-  assign cand_load = !cand_valid_r || launch_stored;
-
-  ime_rr_pick #(
+  // Round-robin over woken writes whose tweak sits in the buffer and merged RMW lines. One
+  // pointer over both classes keeps either from starving the other.
+  ime_rr_candidate #(
       .N(WT_TAGS)
-  ) u_cand_pick (
-      .i_clk(i_clk),
+  ) u_candidate (
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_req(pick_avail),
-      .i_take(cand_load),
-      .o_valid(pick_found),
-      // verilator lint_off PINCONNECTEMPTY
-      // The candidate is kept as an index.
-      .o_onehot(),
-      // verilator lint_on PINCONNECTEMPTY
-      .o_idx(pick_tag)
+      .i_req  (ready),
+      .i_take (launch_stored),
+      .o_valid(cand_valid),
+      .o_idx  (cand_tag)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_valid_r   <= 1'b0;
-      cand_tag_r     <= '0;
       stored_first_r <= 1'b0;
     end else begin
-      if (cand_load) begin
-        cand_valid_r <= pick_found;
-        cand_tag_r   <= pick_tag;
-      end
       if (launch_stored) stored_first_r <= 1'b0;
-      else if (launch_fresh && cand_valid_r) stored_first_r <= 1'b1;
+      else if (launch_fresh && cand_valid) stored_first_r <= 1'b1;
     end
   end
 
   // LAUNCH
-  // A fresh write launches in its o_wt_soon cycle so that its tweak meets the data from the
+  // The launch is decided a cycle before its W-K1 lookup, so that the lookup leaves from flops.
+  // A fresh write is decided in its i_wt_soon cycle and its tweak then meets the data from the
   // tweak engine output. A candidate passed over once wins the next cycle to avoid starving.
+  assign soon_write = i_wt_soon_tag < wr_tag_t'(WR_TAGS);
+
   always_comb begin
-    fresh_go = go_r[i_wt_soon_tag];
+    fresh_go = soon_write && go_r[i_wt_soon_tag];
     for (int k = 0; k < 2; k++) begin
       if (i_go_valid[k] && (i_go_tag[k] == i_wt_soon_tag)) fresh_go = 1'b1;
     end
   end
 
   assign fresh_ok      = i_wt_soon && fresh_go;
-  assign can_launch    = !i_bank_stall && (owned_r != CREDITS);
-  assign launch_stored = can_launch && cand_valid_r && (!fresh_ok || stored_first_r);
+  assign can_launch    = !i_bank_stall_early && (owned_r != CREDITS);
+  assign launch_stored = can_launch && cand_valid && (!fresh_ok || stored_first_r);
   assign launch_fresh  = can_launch && fresh_ok && !launch_stored;
   assign launch        = launch_stored || launch_fresh;
-  assign launch_tag    = launch_fresh ? i_wt_soon_tag : cand_tag_r;
+  assign launch_tag    = launch_fresh ? i_wt_soon_tag : cand_tag;
 
-  // Both key records are read beside the launch decision, so it only picks one of them.
   assign fresh_info    = tag_info_r[i_wt_soon_tag];
-  assign stored_info   = tag_info_r[cand_tag_r];
+  assign stored_info   = tag_info_r[cand_tag];
   assign launch_info   = launch_fresh ? fresh_info : stored_info;
 
-  assign o_wk1_req     = launch;
-  assign o_wk1_kid     = launch_info.kid;
-  assign o_wk1_epoch   = launch_info.epoch;
+  // W-K1 LOOKUP
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lookup_valid_r <= 1'b0;
+    else lookup_valid_r <= launch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_fresh_r <= launch_fresh;
+    lookup_tag_r   <= launch_tag;
+    lookup_info_r  <= launch_info;
+  end
+
+  assign o_wk1_req      = lookup_valid_r;
+  assign o_wk1_kid      = lookup_info_r.kid;
+  assign o_wk1_epoch    = lookup_info_r.epoch;
 
   // FETCH
   assign fetch_rmw      = fetch_tag_r >= wr_tag_t'(WR_TAGS);
@@ -303,15 +310,15 @@ module ime_write_lanes
       fetch_valid_r <= 1'b0;
       white_valid_r <= 1'b0;
     end else begin
-      fetch_valid_r <= launch;
+      fetch_valid_r <= lookup_valid_r;
       white_valid_r <= fetch_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    fetch_fresh_r  <= launch_fresh;
-    fetch_tag_r    <= launch_tag;
-    fetch_cipher_r <= launch_info.cipher;
+    fetch_fresh_r  <= lookup_fresh_r;
+    fetch_tag_r    <= lookup_tag_r;
+    fetch_cipher_r <= lookup_info_r.cipher;
     white_fresh_r  <= fetch_fresh_r;
     white_rmw_r    <= fetch_rmw;
     white_tag_r    <= fetch_tag_r;
@@ -449,8 +456,8 @@ module ime_write_lanes
     out_held_r <= out_head;
   end
 
-  assign held = int'(fetch_valid_r) + int'(white_valid_r) + int'(entry_valid_r) + in_lanes_r
-              + int'(out_count);
+  assign held = int'(lookup_valid_r) + int'(fetch_valid_r) + int'(white_valid_r)
+              + int'(entry_valid_r) + in_lanes_r + int'(out_count);
 
   a_credits_match_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owned_r) == held);
@@ -479,9 +486,6 @@ module ime_write_lanes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_go_valid[0] || i_go_tag[0] < wr_tag_t'(WR_TAGS))
       && (!i_go_valid[1] || i_go_tag[1] < wr_tag_t'(WR_TAGS)));
-
-  a_no_lookup_in_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wk1_req |-> !i_bank_stall);
 
   a_wk1_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wk1_valid == white_valid_r);

@@ -326,15 +326,15 @@ module tb_tweak_engine;
       fail($sformatf("o_rt_start %0b, want %0b", rt_start, expect_start));
     if (expect_start && int'(rt_start_tag) != ops[0][start_index].tag) fail("o_rt_start_tag");
 
-    // Write notice exactly two cycles ahead, never for a bad key word
+    // Write notice exactly three cycles ahead, never for a bad key word
     expect_soon = 1'b0;
-    if (leaving[1].exists(now + 2)) begin
+    if (leaving[1].exists(now + 3)) begin
       int index;
-      index = find_op(1, leaving[1][now+2]);
+      index = find_op(1, leaving[1][now+3]);
       expect_soon = !ops[1][index].ue;
     end
     if (wt_soon !== expect_soon) fail($sformatf("o_wt_soon %0b, want %0b", wt_soon, expect_soon));
-    if (expect_soon && int'(wt_soon_tag) != leaving[1][now+2]) fail("o_wt_soon_tag");
+    if (expect_soon && int'(wt_soon_tag) != leaving[1][now+3]) fail("o_wt_soon_tag");
 
     check_side(0, rt_valid, int'(rt_tag), rt_ue, LINE_W'(rt_t0), BLOCK_W);
     check_side(1, wt_valid, int'(wt_tag), wt_ue, wt_tweak, LINE_W);

@@ -60,6 +60,7 @@ module tb_write_lanes;
   lookup_t          wk2_bank_r;
   lookup_t          wk1_bank_r;
   int               stall_left;
+  bit               stall_next;
   int               k1_lookups       [int];
   kid_epoch_t       k1_ue_queue      [        $];
 
@@ -103,6 +104,7 @@ module tb_write_lanes;
   logic       [1:0] go_valid;
   wr_tag_t    [1:0] go_tag;
   logic             bank_stall;
+  logic             bank_stall_early;
   logic             wk1_req;
   kid_t             wk1_kid;
   logic             wk1_epoch;
@@ -193,7 +195,7 @@ module tb_write_lanes;
       // verilator lint_on PINCONNECTEMPTY
       .i_rmw_data('0),
       .i_rmw_t0('0),
-      .i_bank_stall(bank_stall),
+      .i_bank_stall_early(bank_stall_early),
       .o_wk1_req(wk1_req),
       .o_wk1_kid(wk1_kid),
       .o_wk1_epoch(wk1_epoch),
@@ -452,16 +454,18 @@ module tb_write_lanes;
     logic    [1:0] go_valid_next;
     wr_tag_t [1:0] go_tag_next;
 
-    // Switch stalls come in pairs of cycles, and nothing is admitted during them
+    // Switch stalls come in pairs of cycles, and nothing is admitted during them. The early
+    // stall flag leads each stall cycle by one, as in the key store.
     if (stall_left > 0) stall_left--;
     else if (stimulus_on && int'($urandom_range(999, 0)) < stall_per_mille) stall_left = 2;
-    bank_stall <= (stall_left > 0);
+    bank_stall       <= stall_next;
+    bank_stall_early <= (stall_left > 0);
 
     out_ready  <= percent() < ready_pct;
 
     adm_valid  <= 1'b0;
     adm_data   <= {LINE_W / 32{$urandom()}};
-    if (stimulus_on && stall_left == 0 && ops.num() < WR_TAGS && percent() < rate_pct
+    if (stimulus_on && !stall_next && ops.num() < WR_TAGS && percent() < rate_pct
         && (!idle || ops.num() == 0)) begin
       admit();
     end
@@ -478,8 +482,9 @@ module tb_write_lanes;
       go_tag_next[k] = wr_tag_t'(due[k]);
       ops[due[k]].go_sent = 1'b1;
     end
-    go_valid <= go_valid_next;
-    go_tag   <= go_tag_next;
+    go_valid   <= go_valid_next;
+    go_tag     <= go_tag_next;
+    stall_next = (stall_left > 0);
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -492,10 +497,12 @@ module tb_write_lanes;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     stall_left = 0;
+    stall_next = 1'b0;
     rst_n <= 1'b0;
     adm_valid <= 1'b0;
     go_valid <= '0;
     bank_stall <= 1'b0;
+    bank_stall_early <= 1'b0;
     wk1_valid <= 1'b0;
     wk2_valid <= 1'b0;
     repeat (3) begin
@@ -546,12 +553,14 @@ module tb_write_lanes;
     now = -1;
     stimulus_on = 1'b0;
     stall_left = 0;
+    stall_next = 1'b0;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     rst_n = 1'b0;
     adm_valid = 1'b0;
     go_valid = '0;
     bank_stall = 1'b0;
+    bank_stall_early = 1'b0;
     out_ready = 1'b0;
     wk1_valid = 1'b0;
     wk2_valid = 1'b0;
