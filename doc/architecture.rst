@@ -119,14 +119,14 @@ Lane entry
 
 The stored candidate of the lane entry scheduler is picked by one round-robin pointer over 112 positions, the 96 write tags and the 16 RMW contexts. A write is a candidate once its grant and T0 are in, and an RMW once its line is merged. A stored candidate that loses to a fresh write wins the next cycle, so stored candidates launch at least every other cycle in which a launch is possible. With one pointer over both classes, a waiting position is served within 111 stored launches, so neither woken writes nor merged lines can starve the other.
 
-The launch decision in cycle D sends the W-K1 lookup in D+1, reads the WDB and WTB in D+2 and whitens in D+3. It uses only registered inputs:
+The launch decision in cycle D sends the W-K1 lookup in D+1, reads the WDB and WTB in D+2 and whitens in D+3. It uses the following inputs:
 
-- the stored candidate and the per-tag go and tweak flags (go and tweak flags exist for the 96 write tags only),
+- the stored candidate and the per-tag go and tweak flags (go and tweak flags exist for the 96 write tags only), and the CAM grants of cycle D,
 - the output credit count, which takes a credit at the decision,
 - the early stall flag of the key store, which is high in the cycle before each of the two switch stall cycles,
 - the tweak pipe's notice of a fresh T0, which is registered and comes three cycles before the T0 leaves the pipe.
 
-The pipe's own exit notice comes only two cycles ahead, so the tweak engine keeps a copy of the write pipe's valid bits, XTS-256 bits and tags beside it with the same tap rule, and an assertion compares the copy with the pipe. A fresh write must have its grant by its notice cycle to launch fresh. A stored candidate launches two cycles after it is picked, one more than before the decision was registered. Idle latency is unchanged because an idle write always launches fresh.
+The pipe's own exit notice comes only two cycles ahead, so the tweak engine keeps a copy of the write pipe's valid bits, XTS-256 bits and tags beside it with the same tap rule, and an assertion compares the copy with the pipe. A fresh write must have its grant by its notice cycle to launch fresh. A stored candidate launches at the earliest two cycles after it is picked. An idle write always launches fresh, so the registered decision adds nothing to the idle latency.
 
 A credit is held from the decision to the output handshake, 19 cycles for an XTS-256 line at line rate, and the output buffer has 20 entries.
 
