@@ -27,6 +27,7 @@ snapshot() {
   mkdir -p "$dir/dv"
   cp -r rtl "$dir/"
   cp -r dv/bench dv/model "$dir/dv/"
+  cp -r formal "$dir/"
 }
 
 # A mutant that fails to build is only dropped when the same bench builds
