@@ -25,6 +25,12 @@ elab:
 synth:
 	BUILD_DIR=$(BUILD_DIR) syn/run.sh
 
+# Line, branch and covergroup coverage of every test list, outside CI
+.PHONY: coverage
+coverage:
+	COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage dv/run_tests.sh $(TEST) $(SEED); status=$$?; \
+	dv/coverage.py $(BUILD_DIR)/coverage $(TEST) $(SEED) && exit $$status
+
 .PHONY: mutants
 mutants:
 	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh $(MUTANT)

@@ -1,17 +1,29 @@
 #!/usr/bin/env bash
 # Builds the benches that the test lists name and runs their tests.
-# Usage: dv/run_tests.sh [TEST [SEED]]   (BUILD_DIR, JOBS and XFAIL_LIST may be set)
+# Usage: dv/run_tests.sh [TEST [SEED]]   (BUILD_DIR, JOBS, XFAIL_LIST and COVERAGE may be set)
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD_DIR:-build}
 jobs=${JOBS:-$(nproc)}
 xfail_list=${XFAIL_LIST:-dv/tests/known_failures.txt}
 
+# COVERAGE
+# COVERAGE=1 builds the benches with line and covergroup coverage and gives every run its own file.
+coverage_flags="" coverage_args=""
+if [[ -n "${COVERAGE:-}" ]]; then
+  coverage_flags="--coverage-line --coverage-user "
+  mkdir -p "$build/coverage"
+fi
+
 # ONE RUN
 # Called back from the generated makefile, so every run shares the build's job slots.
 if [[ "${1:-}" == --run ]]; then
   name=$2 bench=$3 seed=$4 args=${5:-}
   log="$build/logs/${name}_$seed.log"
+  if [[ -n "$coverage_flags" ]]; then
+    coverage_args="+verilator+coverage+file+$build/coverage/${name}_$seed.dat"
+    rm -f "$build/coverage/${name}_$seed.dat"
+  fi
   start=$SECONDS
   if [[ "$bench" == cmodel ]]; then
     # shellcheck disable=SC2086
@@ -19,7 +31,7 @@ if [[ "${1:-}" == --run ]]; then
   else
     # shellcheck disable=SC2086
     timeout 1800 "$build/$bench/Vtb_$bench" +TEST="$name" +SEED="$seed" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 $args >"$log" 2>&1
+      +verilator+seed+"$seed" +verilator+rand+reset+2 $coverage_args $args >"$log" 2>&1
   fi
   status=$?
   echo "$name $seed $((SECONDS - start))" >>"$build/logs/run_times.txt"
@@ -97,7 +109,7 @@ mk="$build/logs/tests.mk"
       printf '\t@cc -O2 -Idv/model -o $@ dv/model/test/*.c dv/model/*.c -lcrypto >%s 2>&1\n' "$log"
       continue
     fi
-    printf '\t@verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \\\n'
+    printf '\t@verilator --cc --exe --main --timing --assert %s-Wno-fatal -Wno-lint -Wno-style \\\n' "$coverage_flags"
     printf '\t  --x-initial unique --x-assign unique -j %s -LDFLAGS -lcrypto -Idv/model \\\n' "$jobs"
     printf '\t  -f rtl/ime.f -f dv/bench/%s/%s.f %s \\\n' "$bench" "$bench" "$csrc"
     printf '\t  --top tb_%s -Mdir %s/%s -o Vtb_%s >%s 2>&1\n' "$bench" "$build" "$bench" "$bench" "$log"
