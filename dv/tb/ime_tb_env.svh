@@ -25,6 +25,7 @@ class ime_tb_env;
     apb = new(apb_if, sb);
     fw = new(apb, sb);
     ent = new(ent_if, sb);
+    sb.cov.attach(up0, up1);
     ctrl.rst_n = 0;
     foreach (up[p]) up[p].drive_initial();
     ds.drive_initial();
@@ -49,6 +50,7 @@ class ime_tb_env;
       ent.step();
       ds.step();
       foreach (up[p]) up[p].step();
+      sb.cov.step();
       check_progress();
       check_scrub_guard();
     end

@@ -77,6 +77,7 @@ package ime_tb_pkg;
   endfunction
 
   `include "ime_tb_types.svh"
+  `include "ime_tb_cover.svh"
   `include "ime_tb_scoreboard.svh"
   `include "ime_tb_up_master.svh"
   `include "ime_tb_ds_slave.svh"

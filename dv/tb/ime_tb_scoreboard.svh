@@ -1,4 +1,5 @@
 class ime_scoreboard;
+  ime_tb_cover cov = new();
   bit key_chunks[bit [63:0]];
   bit [31:0] staged[KEY_DATA_WORDS];
   bit [KEY_DATA_WORDS-1:0] staged_mask;
@@ -24,6 +25,7 @@ class ime_scoreboard;
     count_handle.delete();
     log_expected = 0;
     staged_mask = '0;
+    cov.reset();
   endfunction
 
   function void set_cycle(longint value);
@@ -98,12 +100,14 @@ class ime_scoreboard;
       model_port_allow(addr == REG_PORT1_ALLOW, int'(data[KID_W-1:0]), int'(data[ALLOW_HI+:KID_W]));
     end
     count_csr_write(int'(addr), int'(data));
+    cov.csr_write(addr, data);
   endfunction
 
   function void csr_read(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
     check(model_leak_check(data), $sformatf("read of register %h", addr));
     if (addr == REG_KEY_STS) check(model_key_status(data), $sformatf("KEY_STS read %h", data));
     count_csr_read(int'(addr), int'(data));
+    cov.csr_read(addr, data);
   endfunction
 
   function void err_entry(ime_err_record entry);
@@ -113,6 +117,7 @@ class ime_scoreboard;
                           int'(entry.cause)));
     expected = model_err_outstanding();
     count_log_pop(int'(entry.port), int'(entry.cause), expected < log_expected);
+    cov.err_entry(entry);
     log_expected = expected;
   endfunction
 
@@ -131,6 +136,7 @@ class ime_scoreboard;
                                        int'(req.size), int'(req.burst), int'(req.kid));
     count_handle[req.serial] = count_request(req.port, req.write, longint'(req.addr), int'(req.len), int'(req.size),
                                              int'(req.burst), int'(req.kid), full_lines(req));
+    cov.handshake(req);
   endfunction
 
   function void w_beat(int port, line_data_t data, line_mask_t strb, bit last);
@@ -143,13 +149,17 @@ class ime_scoreboard;
     absorb_strays();
     check(model_r_check(req.port, int'(req.id), data, int'(resp), int'(last)),
           $sformatf("R beat %0d of %s", beat, req.describe()));
-    if (last) end_request(req);
+    if (last) begin
+      end_request(req);
+      cov.complete(req, req.r_resp.sum() with (int'(item != AXI_RESP_OKAY)) != 0);
+    end
   endfunction
 
   function void write_response(ime_req req, bit [AXI_RESP_W-1:0] resp);
     absorb_strays();
     check(model_b_check(req.port, int'(req.id), int'(resp)), $sformatf("B of %s", req.describe()));
     end_request(req);
+    cov.complete(req, resp != AXI_RESP_OKAY);
   endfunction
 
   // CONTROLLER
@@ -157,12 +167,14 @@ class ime_scoreboard;
   function void ds_read_response(ds_id_t id, addr_t addr, line_data_t data, bit [AXI_RESP_W-1:0] resp);
     ds_reads++;
     if (resp != AXI_RESP_OKAY) count_ds_read_error(longint'(addr));
+    cov.ds_read(id, addr);
     check(model_ds_read(int'(id), longint'(addr), data, int'(resp)), $sformatf("controller R, ID %h addr %h", id, addr));
   endfunction
 
   function void ds_write(ds_id_t id, addr_t addr, line_data_t data, bit error);
     ds_writes++;
     scan_beat(data, "downstream W");
+    cov.ds_write(id, addr);
     check(model_ds_write(int'(id), longint'(addr), data, error ? int'(AXI_RESP_SLVERR) : int'(AXI_RESP_OKAY)),
           $sformatf("controller W, ID %h addr %h", id, addr));
   endfunction
