@@ -2,6 +2,9 @@
 """Merge the coverage files of dv/run_tests.sh (COVERAGE=1) and report rtl/ units and covergroups.
 
 Usage: dv/coverage.py BUILD [TEST [SEED]]
+
+A line is a source line inside a Verilator line point and is covered when that point was hit in
+any instance. A branch is one arm of an if, else, case item or ?: operator.
 """
 import fnmatch
 import glob
@@ -109,13 +112,13 @@ def main():
     for name, _, seed in runs:
         path = f"{build}/coverage/{name}_{seed}.dat"
         result = f"{build}/logs/{name}_{seed}.log.result"
-        passed = os.path.exists(result) and open(result).read().strip() == "PASSED"
+        outcome = open(result).read().strip() if os.path.exists(result) else "not run"
         if os.path.exists(path):
             files.append(path)
-        elif not passed and name in known:
+        elif outcome == "FAILED" and name in known:
             print(f"no coverage from {name} seed {seed} (known failure, stopped at its first error)")
         else:
-            fail(errors, f"no coverage file from {name} seed {seed}")
+            fail(errors, f"no coverage file from {name} seed {seed} ({outcome})")
     if not files:
         fail(errors, "no coverage files")
         return 1
