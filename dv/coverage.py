@@ -3,8 +3,8 @@
 
 Usage: dv/coverage.py BUILD [TEST [SEED]]
 
-A line is a source line inside a Verilator line point and is covered when that point was hit in
-any instance. A branch is one arm of an if, else, case item or ?: operator.
+A line is a source line that a Verilator line or branch point lists, covered when one of its points
+was hit in any instance. A branch is one arm of an if, else, case item or ?: operator.
 """
 import fnmatch
 import glob
@@ -48,7 +48,7 @@ def read_waivers(errors):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.match(r"(\S+)\s+(\S.*)$", text)
+        match = re.match(r"(rtl/[^:\s]+:/.+?/)\s+(\S.*)$", text) or re.match(r"(\S+)\s+(\S.*)$", text)
         if not match:
             fail(errors, f"{WAIVERS}:{number}: no reason given")
             continue
@@ -141,7 +141,7 @@ def main():
             continue
         key = (point["f"], int(point["l"]), point.get("n", ""), point["t"], point.get("o", ""))
         code[key] += point["count"]
-        spans[key] = source_lines(point.get("S"), point["l"])
+        spans[key] = source_lines(point.get("S"), point["l"]) if point.get("S") or point["t"] == "line" else set()
 
     text = {}
     units = defaultdict(lambda: {"lines": defaultdict(list), "branches": [0, 0], "waived": 0, "missed": []})
@@ -165,9 +165,8 @@ def main():
             waiver["used"] += 1
             stats["waived"] += 1
             continue
-        if kind == "line":
-            for number in spans[key]:
-                stats["lines"][number].append(count)
+        for number in spans[key]:
+            stats["lines"][number].append(count)
         if kind == "branch" or what in BRANCH_KINDS:
             stats["branches"][1] += 1
             stats["branches"][0] += int(count > 0)
