@@ -216,14 +216,22 @@ def main():
         counted = {item for item in items if (group, item) in crosses} or items
         bins = {key: count for key, count in groups[group].items() if key[0] in counted}
         hit = sum(1 for count in bins.values() if count > 0)
-        print(f"{group}: {hit}/{len(bins)} bins hit")
+        gaps, unreachable = [], defaultdict(list)
         for (item, bin_name), count in sorted(bins.items()):
             if count:
                 continue
             name = f"{group}.{item}.{bin_name}"
-            reason = next((entry["reason"] for entry in bin_reasons if fnmatch.fnmatchcase(name, entry["glob"])),
-                          "gap, no test reaches it")
-            print(f"  unhit {item}.{bin_name}: {reason}")
+            entry = next((entry for entry in bin_reasons if fnmatch.fnmatchcase(name, entry["glob"])), None)
+            if entry:
+                unreachable[(entry["glob"], entry["reason"])].append(name)
+            else:
+                gaps.append(f"{item}.{bin_name}")
+        count_unreachable = sum(len(names) for names in unreachable.values())
+        print(f"{group}: {hit}/{len(bins)} bins hit, {count_unreachable} unreachable by design, {len(gaps)} gaps")
+        for name in gaps:
+            print(f"  gap {name}")
+        for (pattern, reason), names in unreachable.items():
+            print(f"  unreachable {len(names)} x {pattern}: {reason}")
     if not groups and any(bench == "top" for _, bench, _ in runs):
         fail(errors, "no covergroup data")
 
