@@ -5,6 +5,13 @@ class ime_ds_job;
   bit error;
 endclass
 
+class ime_ds_event;
+  longint cycle;
+  string channel;  // AR, AW, R or B
+  ds_id_t id;
+  addr_t addr;
+endclass
+
 class ime_ds_slave;
   virtual ime_ds_if vif;
   ime_scoreboard sb;
@@ -30,6 +37,12 @@ class ime_ds_slave;
   bit forbidden_writes[line_idx_t];
   bit hazard_check = 1;
   bit hold_fetches;  // merge fetches get no R until cleared
+  bit hold_merge_b;  // merge writes get no B until cleared
+  bit hold_read_lines[line_idx_t];  // plain reads of these lines get no R until cleared
+
+  // handshakes at the controller, kept while log_events is set
+  bit log_events;
+  ime_ds_event events[$];
 
   // merge IDs at the controller
   int merges_out;
@@ -139,6 +152,7 @@ class ime_ds_slave;
       job.due = cycle + pick_latency() - 1;
       job.error = read_error_lines.exists(line) || chance(read_error_rate);
       read_jobs.push_back(job);
+      note("AR", vif.arid, vif.araddr);
     end
 
     if (aw_ready && vif.awvalid) begin
@@ -158,6 +172,7 @@ class ime_ds_slave;
       job.addr = vif.awaddr;
       job.error = write_error_lines.exists(line) || chance(write_error_rate);
       aw_waiting.push_back(job);
+      note("AW", vif.awid, vif.awaddr);
     end
 
     if (w_ready && vif.wvalid) begin
@@ -185,6 +200,7 @@ class ime_ds_slave;
       line_idx_t line;
       line = line_of(r_current.addr);
       sb.ds_read_response(r_current.id, r_current.addr, r_data, r_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+      note("R", r_current.id, r_current.addr);
       reads_in_flight[line]--;
       ids_out.delete(r_current.id);
       if (is_merge(r_current.id)) merges_out--;
@@ -197,12 +213,34 @@ class ime_ds_slave;
       line_idx_t line;
       line = line_of(b_current.addr);
       sb.ds_write_response(b_current.id);
+      note("B", b_current.id, b_current.addr);
       writes_in_flight[line]--;
       ids_out.delete(b_current.id);
       if (is_merge(b_current.id)) merges_out--;
       b_valid = 0;
       b_current = null;
     end
+  endfunction
+
+  function void note(string channel, ds_id_t id, addr_t addr);
+    ime_ds_event event_seen;
+    if (!log_events) return;
+    event_seen = new();
+    event_seen.cycle = cycle;
+    event_seen.channel = channel;
+    event_seen.id = id;
+    event_seen.addr = addr;
+    events.push_back(event_seen);
+  endfunction
+
+  // First logged handshake of a channel and ID kind on a line at or after a cycle, -1 if none
+  function longint first_event(string channel, ds_kind_e kind, line_idx_t line, longint since);
+    foreach (events[i]) begin
+      if (events[i].cycle >= since && events[i].channel == channel && events[i].id[DS_ID_W-1-:DS_KIND_W] == kind &&
+          line_of(events[i].addr) == line)
+        return events[i].cycle;
+    end
+    return -1;
   endfunction
 
   function bit is_merge(ds_id_t id);
@@ -227,6 +265,8 @@ class ime_ds_slave;
     ime_ds_job job;
     foreach (jobs[i]) begin
       if (reads && hold_fetches && is_merge(jobs[i].id)) continue;
+      if (reads && !is_merge(jobs[i].id) && hold_read_lines.exists(line_of(jobs[i].addr))) continue;
+      if (!reads && hold_merge_b && is_merge(jobs[i].id)) continue;
       if (jobs[i].due <= cycle) due.push_back(i);
     end
     if (due.size() == 0) return null;

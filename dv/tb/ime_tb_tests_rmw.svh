@@ -12,6 +12,8 @@
       "rmw_share_latency": rmw_share_latency();
       "rmw_occupancy": rmw_occupancy();
       "rmw_reset": rmw_reset();
+      "rmw_fetch_not_completion": rmw_fetch_not_completion();
+      "rmw_k2_ue_waiting": rmw_k2_ue_waiting();
       default: found = 0;
     endcase
   endtask
@@ -913,4 +915,224 @@
       program_pool(8);
     end
     rmw_traffic(400, first, 32, 40);
+  endtask
+
+  // ORDER AGAINST A MERGE IN FLIGHT
+
+  task wait_event(string channel, ds_kind_e kind, line_idx_t line, longint since, output longint seen,
+                  input string what);
+    longint start;
+    start = cycle;
+    seen = ds.first_event(channel, kind, line, since);
+    while (seen < 0) begin
+      if (cycle - start > 5000) tb_fail($sformatf("no controller %s for %s within 5000 cycles", channel, what));
+      @(posedge env.ctrl.clk);
+      seen = ds.first_event(channel, kind, line, since);
+    end
+  endtask
+
+  task wait_done(ime_req req, int limit, string what);
+    longint start;
+    start = cycle;
+    while (!req.done) begin
+      if (cycle - start > limit) tb_fail($sformatf("%s: %s not done after %0d cycles", what, req.describe(), limit));
+      @(posedge env.ctrl.clk);
+    end
+  endtask
+
+  // The controller returns a merge's fetch and holds the B of its write. A read of the line handshaken
+  // after the fetch returned is admitted behind the merge, so it must reach the controller only after
+  // that B, and it returns the merged line. Odd rounds present the read once the merge's write is out.
+  task rmw_fetch_not_completion();
+    kid_t kids[$];
+    line_idx_t first;
+    line_idx_t lines[$];
+    start();
+    program_pool(4);
+    kids = {kid_t'(0), pool[0], pool[1], pool[2]};
+    first = page_lines(16);
+    line_set(page_lines(64), 64, lines);
+    ds.log_events = 1;
+    background(lines);
+
+    for (int round = 0; round < 8; round++) begin
+      line_idx_t line;
+      kid_t kid;
+      int port;
+      line_data_t plain[$];
+      line_data_t data;
+      line_mask_t mask;
+      ime_req merge;
+      ime_req read;
+      longint since;
+      longint fetch_back;
+      longint write_out;
+      longint write_b;
+      longint read_ar;
+      line = first + round;
+      kid = kids[round%4];
+      port = (round / 2) % 2;
+      write_batch(line, 1, kid, plain);
+      data = random_line();
+      mask = partial_mask();
+
+      ds.hold_merge_b = 1;
+      since = cycle;
+      merge = merge_write(line, kid, data, mask);
+      wait_event("R", DS_KIND_RMW, line, since, fetch_back, "the merge fetch");
+      write_out = -1;
+      if (round % 2) wait_event("AW", DS_KIND_RMW, line, since, write_out, "the merge write");
+      read = up[port].read(addr_of(line), 0, kid);
+      while (read.hs_cycle < 0) @(posedge env.ctrl.clk);
+      env.wait_cycles(300);
+
+      // held B: the read must not have reached the controller
+      if (merge.done) tb_fail($sformatf("bench error: %s finished with its B held", merge.describe()));
+      read_ar = ds.first_event("AR", DS_KIND_READ, line, read.hs_cycle);
+      if (read_ar >= 0)
+        tb_fail($sformatf({"%s handshaken at %0d reached the controller at %0d, while the merge of its line ",
+                           "(fetch back at %0d) waited for its B"}, read.describe(), read.hs_cycle, read_ar,
+                          fetch_back));
+      ds.hold_merge_b = 0;
+      wait_done(merge, 5000, "after the B was released");
+      wait_done(read, 5000, "after the B was released");
+      wait_event("B", DS_KIND_RMW, line, since, write_b, "the merge write");
+      wait_event("AR", DS_KIND_READ, line, read.hs_cycle, read_ar, "the read");
+      if (read_ar <= write_b)
+        tb_fail($sformatf("%s reached the controller at %0d, the merge's B was at %0d", read.describe(), read_ar,
+                          write_b));
+      expect_resp(merge, AXI_RESP_OKAY);
+      expect_data(read, 0, merged(plain[0], data, mask));
+      tb_info($sformatf("round %0d: fetch back at %0d, write out at %0d, B at %0d, read handshaken at %0d, sent at %0d",
+                        round, fetch_back, write_out, write_b, read.hs_cycle, read_ar));
+    end
+    stop_traffic();
+    ds.log_events = 0;
+  endtask
+
+  // A read of line L waits at the controller and a merge of L is admitted behind it with an uncorrectable
+  // W-K2 word. While the read is held, merges on other lines cycle through every RMW tag, and in the second
+  // round all of them hold their B when the read returns. The failed merge writes nothing, and L keeps
+  // working for reads, writes and merges afterwards.
+  task rmw_k2_ue_waiting();
+    kid_t good;
+    line_idx_t first;
+    line_idx_t others;
+    start();
+    program_pool(2);
+    good = pool[0];
+    first = page_lines(8);
+    others = page_lines(2 * RMW_TAGS + 8);
+    ds.log_events = 1;
+
+    for (int round = 0; round < 2; round++) begin
+      cipher_e mode;
+      line_idx_t line;
+      line_data_t plain[$];
+      line_data_t other_plain[$];
+      line_data_t other_data[$];
+      line_mask_t other_masks[$];
+      ime_req others_reqs[$];
+      ime_req read;
+      ime_req merge;
+      ime_req req;
+      longint since;
+      longint read_ar;
+      int code_word;
+      int low;
+      line_data_t value;
+      line_mask_t mask;
+      mode = (round == 0) ? CIPH_XTS256 : CIPH_XTS128;
+      program_key(17, mode);
+      line = first + round;
+      write_batch(line, 1, 17, plain);
+      write_batch(others, 2 * RMW_TAGS, good, other_plain);
+
+      // read of L held at the controller
+      ds.hold_read_lines[line] = 1;
+      since = cycle;
+      read = up[PORT_COH].read(addr_of(line), 0, 17);
+      wait_event("AR", DS_KIND_READ, line, since, read_ar, "the held read");
+
+      // merge of L behind it, with a double flip in kid 17's W-K2 word
+      code_word = $urandom_range(BANK_WORDS - 1);
+      low = $urandom_range(SECDED_CODE_W - 2);
+      flip_key_bit(BANK_WK2, 17, code_word, low);
+      flip_key_bit(BANK_WK2, 17, code_word, $urandom_range(SECDED_CODE_W - 1, low + 1));
+      model_key_fault_bank(17, BANK_WK2);
+      ds.forbidden_writes[line] = 1;
+      merge = merge_write(line, 17, random_line(), partial_mask(), 7);
+      while (merge.hs_cycle < 0) @(posedge env.ctrl.clk);
+      env.wait_cycles(100);
+      if (read.done) tb_fail($sformatf("bench error: %s finished while held", read.describe()));
+
+      // every RMW tag used on other lines while the read is held, on IDs other than the failed merge's
+      other_data.delete();
+      other_masks.delete();
+      if (round == 1) ds.hold_merge_b = 1;
+      for (int i = 0; i < 2 * RMW_TAGS; i++) begin
+        other_data.push_back(random_line());
+        other_masks.push_back(partial_mask());
+        others_reqs.push_back(merge_write(others + i, good, other_data[i], other_masks[i], i % 7));
+        if (round == 1 && i == RMW_TAGS - 1) env.wait_cycles(400);
+      end
+      if (round == 0) foreach (others_reqs[i]) wait_done(others_reqs[i], 5000, "other merges with the read held");
+      else env.wait_cycles(400);
+      if (read.done) tb_fail($sformatf("bench error: %s finished while held", read.describe()));
+      tb_info($sformatf("round %0d: %0d merge IDs at the controller, %0d other merges done, failed merge %s", round,
+                        ds.merges_out, others_reqs.size() - count_open(others_reqs),
+                        merge.done ? "done" : "open"));
+
+      // release the read, then the held B
+      ds.hold_read_lines.delete(line);
+      if (round == 1) begin
+        env.wait_cycles(50);
+        ds.hold_merge_b = 0;
+      end
+      wait_done(read, 5000, "after the read was released");
+      wait_done(merge, 5000, "after the read was released");
+      foreach (others_reqs[i]) wait_done(others_reqs[i], 5000, "after the read was released");
+      expect_data(read, 0, plain[0]);
+      expect_resp(merge, AXI_RESP_SLVERR);
+      pop_expect(addr_of(line), 17, PORT_IO, 1, ERR_KEY_UE);
+      foreach (others_reqs[i]) expect_resp(others_reqs[i], AXI_RESP_OKAY);
+      ds.forbidden_writes.delete(line);
+      if (ds.first_event("AW", DS_KIND_RMW, line, since) >= 0 || ds.first_event("AW", DS_KIND_WRITE, line, since) >= 0)
+        tb_fail($sformatf("line %h was written after the failed merge", line));
+      for (int i = 0; i < 2 * RMW_TAGS; i++) begin
+        read_and_wait(i % 2, others + i, good, req);
+        expect_data(req, 0, merged(other_plain[i], other_data[i], other_masks[i]));
+      end
+
+      // L still works: the old line under kid 17, then reads, writes and merges under a clean key
+      read_and_wait(PORT_IO, line, 17, req);
+      expect_data(req, 0, plain[0]);
+      value = random_line();
+      req = up[PORT_COH].write_line(addr_of(line), good, value);
+      wait_done(req, 5000, "later traffic on the line");
+      expect_resp(req, AXI_RESP_OKAY);
+      for (int step = 0; step < 6; step++) begin
+        ime_req batch[$];
+        line_data_t data;
+        data = random_line();
+        mask = partial_mask();
+        batch.push_back(up[step%2].read(addr_of(line), 0, good));
+        batch.push_back(merge_write(line, good, data, mask, 3));
+        batch.push_back(up[(step+1)%2].read(addr_of(line), 0, good));
+        foreach (batch[i]) wait_done(batch[i], 5000, "later traffic on the line");
+        expect_resp(batch[1], AXI_RESP_OKAY);
+        value = merged(value, data, mask);
+        read_and_wait(step % 2, line, good, req);
+        expect_data(req, 0, value);
+        if (step % 3 == 2) begin
+          value = random_line();
+          req = up[PORT_IO].write_line(addr_of(line), good, value, 3);
+          wait_done(req, 5000, "later traffic on the line");
+          expect_resp(req, AXI_RESP_OKAY);
+        end
+      end
+      read_and_wait(PORT_COH, line, good, req);
+      expect_data(req, 0, value);
+    end
+    ds.log_events = 0;
   endtask
