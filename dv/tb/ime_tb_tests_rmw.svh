@@ -736,58 +736,88 @@
     return values[values.size()/2];
   endfunction
 
-  // Coherent reads at about half a line per cycle, with the I/O port idle and then running
-  // partial writes only. Latency is taken from the AR handshake to the last R beat.
+  // Coherent reads at about half a line per cycle and at about 0.9, each with the I/O port idle and then
+  // running partial writes only. Latency is taken from the AR handshake to the last R beat. At 0.9 the
+  // coherent port gets weight 7, because at weight 1 of 2 its read-tag quota of 64 allows only about
+  // 0.64 line per cycle at this latency.
   task rmw_share_latency();
-    int latency[2][$];
-    int medians[2];
+    int gaps[2];
+    int weights[2];
+    string loads[2];
+    string failures[$];
     line_idx_t next_read;
     line_idx_t next_merge;
-    real rise;
     start();
     program_pool(16);
     bypass_rate = 0;
     ds.fixed_mode = 1;
     ds.fixed_latency = 60;
-    up[PORT_COH].set_timing(50, 100);
     up[PORT_IO].set_timing(0, 100);
     up[PORT_IO].w_early_rate = 0;
-    next_read = fresh_lines(20000);
-    next_merge = fresh_lines(20000);
+    next_read = fresh_lines(80000);
+    next_merge = fresh_lines(40000);
+    gaps = '{50, 10};
+    weights = '{1, 7};
+    loads = '{"", "_load_0p9"};
 
-    for (int phase = 0; phase < 2; phase++) begin
-      ime_req reads[$];
-      stop_background = 0;
-      fork
-        while (!stop_background) begin
-          while (up[PORT_COH].ar_queue.size() < 4) begin
-            reads.push_back(up[PORT_COH].read(addr_of(next_read), 0, pick_kid()));
-            next_read++;
+    foreach (gaps[load]) begin
+      int latency[2][$];
+      int medians[2];
+      real rate[2];
+      real rise;
+      up[PORT_COH].set_timing(gaps[load], 100);
+      fw.ime_port_share(PORT_COH, weights[load], CAP_WINDOW);
+      for (int phase = 0; phase < 2; phase++) begin
+        ime_req reads[$];
+        longint first;
+        longint lines;
+        stop_background = 0;
+        fork
+          while (!stop_background) begin
+            while (up[PORT_COH].ar_queue.size() < 4) begin
+              reads.push_back(up[PORT_COH].read(addr_of(next_read), 0, pick_kid()));
+              next_read++;
+            end
+            while (phase == 1 && up[PORT_IO].aw_queue.size() < 4) begin
+              void'(merge_write(next_merge, pick_kid(), random_line(), partial_mask()));
+              next_merge++;
+            end
+            @(posedge env.ctrl.clk);
           end
-          while (phase == 1 && up[PORT_IO].aw_queue.size() < 4) begin
-            void'(merge_write(next_merge, pick_kid(), random_line(), partial_mask()));
-            next_merge++;
-          end
-          @(posedge env.ctrl.clk);
-        end
-      join_none
-      env.wait_cycles(2000);
-      reads.delete();
-      env.wait_cycles(8000);
-      stop_background = 1;
-      env.wait_idle();
-      foreach (reads[i]) latency[phase].push_back(int'(reads[i].done_cycle - reads[i].hs_cycle));
-      medians[phase] = median(latency[phase]);
+        join_none
+        env.wait_cycles(2000);
+        reads.delete();
+        first = cycle;
+        env.wait_cycles(8000);
+        lines = 0;
+        foreach (reads[i]) if (reads[i].hs_cycle >= 0 && reads[i].hs_cycle < cycle) lines++;
+        rate[phase] = real'(lines) / real'(cycle - first);
+        stop_background = 1;
+        env.wait_idle();
+        foreach (reads[i]) latency[phase].push_back(int'(reads[i].done_cycle - reads[i].hs_cycle));
+        medians[phase] = median(latency[phase]);
+      end
+
+      rise = 100.0 * real'(medians[1] - medians[0]) / real'(medians[0]);
+      $display("FIGURE rmw_share_coherent_read_lines_per_cycle%s_alone %0.3f", loads[load], rate[0]);
+      $display("FIGURE rmw_share_coherent_read_lines_per_cycle%s_with_rmw %0.3f", loads[load], rate[1]);
+      $display("FIGURE rmw_share_coherent_median_read_latency%s_alone %0d", loads[load], medians[0]);
+      $display("FIGURE rmw_share_coherent_median_read_latency%s_with_rmw %0d", loads[load], medians[1]);
+      $display("FIGURE rmw_share_coherent_median_rise_percent%s %0.1f", loads[load], rise);
+      tb_info($sformatf("ARVALID gap %0d%%, weight %0d: %0d and %0d coherent reads measured", gaps[load],
+                        weights[load], latency[0].size(), latency[1].size()));
+      if (rate[0] < 0.45 + 0.4 * load)
+        tb_fail($sformatf("bench error: the coherent port read only %0.3f lines per cycle with the I/O port idle",
+                          rate[0]));
+      if (medians[1] * 4 > medians[0] * 5) begin
+        failures.push_back($sformatf({"at %0.2f read lines per cycle the coherent median read latency rose from %0d ",
+                                      "to %0d cycles with merges running, limit 25%%"}, rate[1], medians[0],
+                                     medians[1]));
+        $display("CHECK FAILED: %s", failures[$]);
+      end
     end
-
-    rise = 100.0 * real'(medians[1] - medians[0]) / real'(medians[0]);
-    $display("FIGURE rmw_share_coherent_median_read_latency_alone %0d", medians[0]);
-    $display("FIGURE rmw_share_coherent_median_read_latency_with_rmw %0d", medians[1]);
-    $display("FIGURE rmw_share_coherent_median_rise_percent %0.1f", rise);
-    tb_info($sformatf("%0d and %0d coherent reads measured", latency[0].size(), latency[1].size()));
-    if (medians[1] * 4 > medians[0] * 5)
-      tb_fail($sformatf("coherent median read latency rose from %0d to %0d cycles with merges running, limit 25%%",
-                        medians[0], medians[1]));
+    if (failures.size() != 0)
+      tb_fail($sformatf("%0d load(s) over the limit, the first: %s", failures.size(), failures[0]));
   endtask
 
   // With the fetches held the engine must take exactly its 16 merges, and never more afterwards.
