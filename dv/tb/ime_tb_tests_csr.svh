@@ -491,8 +491,39 @@
 
   // PORT CAP
 
+  // Admission is not visible at the ports, so port 0 is watched through PORT0_RD_LINES and PORT0_WR_LINES,
+  // which count admitted lines, read back to back over APB every 2 cycles. Two consecutive reads form a
+  // sample, and the difference of two samples lies between the admissions of the spans from the inner and
+  // from the outer reads, so each pair of samples bounds one window starting at a read. Both counters are
+  // taken to trail admission by the same number of cycles. Reads are used from the cycle the new share
+  // takes effect plus counter_lag, measured on an idle engine from a handshake to the read that shows it.
+  // The AR and AW handshakes give every window to the cycle but trail admission by the intake queue, by a
+  // lag that differs between the channels, so their window counts are printed and not checked.
+  localparam int CAP_SLACK = 16;  // lines a saturated port may fall short of CAP in a window
+  localparam int SHARE_DELAY = 2;  // cycles from the end of a PORTn_SHARE access phase to its effect
+  localparam int HANDSHAKE_SKIP = 64;  // handshake windows this close after the effect are not used
+  localparam real SPARE_RATE = 0.95;  // part of its uncapped rate that port 1 keeps while port 0 is capped
+  localparam real SHARE_TOLERANCE = 0.05;
+
   bit saturating;
+  bit sampling;
   ime_req cap_log[$];  // every request of the saturating streams
+  string cap_failures[$];
+  longint sample_cycle[$];
+  bit sample_write[$];
+  longint sample_value[$];
+  bit share_pending;
+  bit [31:0] share_value;
+  longint share_effect;
+  int counter_lag;  // bound on the cycles from a handshake to a counter read that shows it
+  int spare_fewest[$];  // port 1 lines in its leanest window of each capped phase
+  string spare_phase[$];
+
+  function void cap_check(bit pass, string text);
+    if (pass) return;
+    cap_failures.push_back(text);
+    $display("CHECK FAILED: %s [test %s seed %0d cycle %0d]", text, test_name, test_seed, cycle);
+  endfunction
 
   // Both ports, both channels, one fresh line per request so no two requests meet.
   task saturate(line_idx_t next[NUM_PORTS]);
@@ -511,56 +542,219 @@
     end
   endtask
 
-  // Fewest and most port lines handshaken in any window of CAP_WINDOW cycles inside [first, last)
-  function void window_extremes(int port, longint first, longint last, output int fewest, output int most);
+  // Owns the APB while the streams run: the two port 0 line counters in turn, and a share write when asked.
+  task sample_counters();
+    bit write_side;
+    write_side = 0;
+    while (sampling) begin
+      ime_apb_txn txn;
+      txn = new();
+      if (share_pending) begin
+        txn.write = 1;
+        txn.addr = REG_PORT0_SHARE;
+        txn.wdata = share_value;
+        fw.apb.run(txn);
+        if (txn.slverr) tb_fail($sformatf("PSLVERR on a write of %h to PORT0_SHARE", share_value));
+        share_effect = txn.cycle + SHARE_DELAY;
+        share_pending = 0;
+        continue;
+      end
+      txn.write = 0;
+      txn.addr = write_side ? REG_PORT0_WR_LINES : REG_PORT0_RD_LINES;
+      fw.apb.run(txn);
+      if (txn.slverr) tb_fail($sformatf("PSLVERR on a read of register %h", txn.addr));
+      sample_cycle.push_back(txn.cycle);
+      sample_write.push_back(write_side);
+      sample_value.push_back(longint'(txn.rdata));
+      write_side = !write_side;
+    end
+  endtask
+
+  // ime_port_share(0, weight, cap) through the sampler; returns the cycle it takes effect
+  task set_share(int weight, int cap, output longint effect);
+    share_value = (32'(cap) << SHARE_CAP) | 32'(weight);
+    share_pending = 1;
+    while (share_pending) @(posedge env.ctrl.clk);
+    effect = share_effect;
+  endtask
+
+  // Lines of a port handshaken in every window of CAP_WINDOW cycles that starts in [first, last - CAP_WINDOW]
+  function void handshake_windows(int port, longint first, longint last, output int fewest, output int most,
+                                  output longint fewest_at, output longint most_at, output real mean);
     int per_cycle[];
     int total;
+    longint all;
     per_cycle = new[last - first];
     foreach (cap_log[i]) begin
       if (cap_log[i].port == port && cap_log[i].hs_cycle >= first && cap_log[i].hs_cycle < last)
         per_cycle[cap_log[i].hs_cycle - first] += cap_log[i].beats();
     end
     total = 0;
+    all = 0;
     for (int c = 0; c < CAP_WINDOW; c++) total += per_cycle[c];
+    for (int c = 0; c < last - first; c++) all += per_cycle[c];
+    mean = real'(all) * CAP_WINDOW / real'(last - first);
     fewest = total;
     most = total;
+    fewest_at = first;
+    most_at = first;
     for (longint start = 1; start + CAP_WINDOW <= last - first; start++) begin
       total += per_cycle[start + CAP_WINDOW - 1] - per_cycle[start - 1];
-      if (total < fewest) fewest = total;
-      if (total > most) most = total;
+      if (total < fewest) begin
+        fewest = total;
+        fewest_at = first + start;
+      end
+      if (total > most) begin
+        most = total;
+        most_at = first + start;
+      end
     end
   endfunction
 
-  task cap_phase(int weight, int cap, int settle, int windows);
-    longint first;
-    int fewest;
-    int most;
-    int other_fewest;
-    int other_most;
-    fw.ime_port_share(0, weight, cap);
-    env.wait_cycles(settle);
-    first = cycle;
-    env.wait_cycles(windows * CAP_WINDOW);
-    window_extremes(0, first, cycle, fewest, most);
-    window_extremes(1, first, cycle, other_fewest, other_most);
-    $display("FIGURE port_cap_%0d_weight_%0d_most_lines_per_window %0d", cap, weight, most);
-    $display("FIGURE port_cap_%0d_weight_%0d_fewest_lines_per_window %0d", cap, weight, fewest);
-    tb_info($sformatf("CAP %0d WEIGHT %0d: port 0 took %0d to %0d lines and port 1 %0d to %0d per window", cap,
-                      weight, fewest, most, other_fewest, other_most));
-    if (most > cap)
-      tb_fail($sformatf("port 0 took %0d lines in a %0d-cycle window with CAP %0d", most, CAP_WINDOW, cap));
-    if (fewest < cap - 16)
-      tb_fail($sformatf("port 0 took only %0d lines in a %0d-cycle window with CAP %0d while saturated", fewest,
-                        CAP_WINDOW, cap));
-    if (other_fewest == 0) tb_fail("port 1 was starved while port 0 was capped");
+  // From one idle handshake per channel to the first counter read that shows it
+  task measure_counter_lag();
+    counter_lag = 0;
+    for (int write = 0; write < 2; write++) begin
+      ime_req req;
+      bit [31:0] value;
+      line_idx_t line;
+      line = fresh_lines(1);
+      if (write) req = up[0].write_line(addr_of(line), 0, random_line());
+      else req = up[0].read(addr_of(line), 0, 0);
+      cap_log.push_back(req);
+      while (req.hs_cycle < 0) @(posedge env.ctrl.clk);
+      do fw.read_ok(write ? REG_PORT0_WR_LINES : REG_PORT0_RD_LINES, value); while (value == 0);
+      if (cycle - req.hs_cycle > counter_lag) counter_lag = int'(cycle - req.hs_cycle);
+      env.wait_req(req);
+    end
+    $display("FIGURE port_cap_counter_lag_cycles %0d", counter_lag);
+  endtask
+
+  // Bounds from the counter reads in [first, last]. most is the largest count that some
+  // window of CAP_WINDOW cycles must have held at least, fewest the smallest that some window can have held at
+  // most. Both start at a counter read, every 2 cycles.
+  function void counter_windows(longint first, longint last, output int fewest, output int most,
+                                output longint fewest_at, output longint most_at);
+    longint early[$];
+    longint late[$];
+    longint total[$];
+    int j;
+    for (int k = 1; k < sample_cycle.size(); k++) begin
+      if (sample_write[k] == sample_write[k-1]) continue;
+      if (sample_cycle[k-1] < first || sample_cycle[k] > last) continue;
+      early.push_back(sample_cycle[k-1]);
+      late.push_back(sample_cycle[k]);
+      total.push_back(sample_value[k-1] + sample_value[k]);
+    end
+    most = -1;
+    fewest = -1;
+    most_at = -1;
+    fewest_at = -1;
+
+    // at most: outer reads inside one window
+    j = 0;
+    foreach (early[i]) begin
+      if (j < i) j = i;
+      while (j + 1 < late.size() && late[j+1] - early[i] <= CAP_WINDOW) j++;
+      if (late[j] - early[i] <= CAP_WINDOW && int'(total[j] - total[i]) > most) begin
+        most = int'(total[j] - total[i]);
+        most_at = early[i];
+      end
+    end
+
+    // at least: inner reads around one window
+    j = 0;
+    foreach (late[i]) begin
+      while (j < early.size() && early[j] - late[i] < CAP_WINDOW) j++;
+      if (j >= early.size()) break;
+      if (fewest < 0 || int'(total[j] - total[i]) < fewest) begin
+        fewest = int'(total[j] - total[i]);
+        fewest_at = late[i];
+      end
+    end
+  endfunction
+
+  task cap_phase(int weight, int cap, int span);
+    longint effect;
+    longint last;
+    int fewest[2];
+    int most[2];
+    longint fewest_at[2];
+    longint most_at[2];
+    real mean[2];
+    int counted_fewest;
+    int counted_most;
+    longint counted_fewest_at;
+    longint counted_most_at;
+    string name;
+    name = $sformatf("CAP %0d WEIGHT %0d", cap, weight);
+    set_share(weight, cap, effect);
+    while (cycle < effect + span) @(posedge env.ctrl.clk);
+    last = cycle;
+    for (int p = 0; p < NUM_PORTS; p++)
+      handshake_windows(p, effect + HANDSHAKE_SKIP, last, fewest[p], most[p], fewest_at[p], most_at[p], mean[p]);
+    counter_windows(effect + counter_lag, last, counted_fewest, counted_most, counted_fewest_at, counted_most_at);
+    tb_info($sformatf({"%s from cycle %0d: port 0 handshook %0d (at %0d) to %0d (at %0d) lines per window, the ",
+                       "counters bound it to %0d (at %0d) to %0d (at %0d), port 1 handshook %0d to %0d"}, name, effect,
+                      fewest[0], fewest_at[0], most[0], most_at[0], counted_fewest, counted_fewest_at, counted_most,
+                      counted_most_at, fewest[1], most[1]));
+    $display("FIGURE port_cap_%0d_weight_%0d_handshaken_most_lines_per_window %0d", cap, weight, most[0]);
+    $display("FIGURE port_cap_%0d_weight_%0d_handshaken_fewest_lines_per_window %0d", cap, weight, fewest[0]);
+    $display("FIGURE port_cap_%0d_weight_%0d_counted_most_lines_per_window %0d", cap, weight, counted_most);
+    $display("FIGURE port_cap_%0d_weight_%0d_counted_fewest_lines_per_window %0d", cap, weight, counted_fewest);
+    $display("FIGURE port_cap_%0d_weight_%0d_port1_fewest_lines_per_window %0d", cap, weight, fewest[1]);
+    if (counted_most < 0 || counted_fewest < 0)
+      tb_fail($sformatf("%s: too few counter reads for a whole window", name));
+
+    if (cap < CAP_WINDOW) begin
+      cap_check(counted_most <= cap,
+                $sformatf("%s: the counters show at least %0d port 0 lines admitted in the window from cycle %0d",
+                          name, counted_most, counted_most_at));
+      cap_check(counted_fewest >= cap - CAP_SLACK,
+                $sformatf({"%s: the counters show at most %0d port 0 lines admitted in the window from cycle %0d ",
+                           "while saturated"}, name, counted_fewest, counted_fewest_at));
+      cap_check(fewest[1] > 0, $sformatf("%s: port 1 was starved in the window from cycle %0d", name, fewest_at[1]));
+      spare_fewest.push_back(fewest[1]);
+      spare_phase.push_back($sformatf("%s (window from cycle %0d)", name, fewest_at[1]));
+    end else begin
+      // no cap: each port takes its weighted share of the lines
+      real share;
+      real worst;
+      int other_fewest;
+      int other_most;
+      longint at;
+      real other_mean;
+      share = real'(weight) / real'(weight + 1);
+      worst = 0;
+      for (longint start = effect + HANDSHAKE_SKIP; start + CAP_WINDOW <= last; start += 64) begin
+        int lines[2];
+        longint unused_at;
+        real unused_mean;
+        real deviation;
+        for (int p = 0; p < NUM_PORTS; p++)
+          handshake_windows(p, start, start + CAP_WINDOW, lines[p], other_most, unused_at, at, unused_mean);
+        deviation = (real'(lines[0]) / real'(lines[0] + lines[1]) - share) / share;
+        if (deviation < 0) deviation = -deviation;
+        if (deviation > worst) worst = deviation;
+      end
+      $display("FIGURE port_cap_%0d_weight_%0d_share_deviation_percent %0.2f", cap, weight, 100.0 * worst);
+      cap_check(worst <= SHARE_TOLERANCE, $sformatf("%s: port 0 was %0.2f%% off its weighted share in a window", name,
+                                                    100.0 * worst));
+
+      // port 1 keeps at least its uncapped rate while port 0 is capped
+      foreach (spare_fewest[i]) begin
+        cap_check(real'(spare_fewest[i]) >= SPARE_RATE * mean[1],
+                  $sformatf("%s: port 1 handshook %0d lines in its leanest window, %0.1f per window uncapped",
+                            spare_phase[i], spare_fewest[i], mean[1]));
+      end
+      $display("FIGURE port_cap_port1_uncapped_lines_per_window %0.1f", mean[1]);
+    end
   endtask
 
   task port_cap();
     line_idx_t next[NUM_PORTS];
     line_idx_t lines[$];
-    longint first;
-    int fewest;
-    int most;
+    longint effect;
     start();
     program_pool(8);
     foreach (up[p]) begin
@@ -569,30 +763,33 @@
     end
     ds.fixed_mode = 1;
     ds.fixed_latency = 60;
-    next[0] = fresh_lines(60000);
-    next[1] = fresh_lines(60000);
+    next[0] = fresh_lines(80000);
+    next[1] = fresh_lines(80000);
+    fw.write_ok(REG_PORT0_RD_LINES, 0);
+    fw.write_ok(REG_PORT0_WR_LINES, 0);
+    measure_counter_lag();
     saturating = 1;
+    sampling = 1;
     fork
       saturate(next);
+      sample_counters();
     join_none
 
-    // ime_port_share(port=0, weight=3, cap_lines_per_4k=3500), then new figures in mid-traffic
-    cap_phase(3, 3500, 2000, 3);
-    cap_phase(1, 2000, 512, 3);
-
-    // CAP 0 stops the port while the other keeps going
-    fw.ime_port_share(0, 1, 0);
-    env.wait_cycles(512);
-    first = cycle;
-    env.wait_cycles(CAP_WINDOW);
-    window_extremes(0, first, cycle, fewest, most);
-    if (most != 0) tb_fail($sformatf("port 0 took %0d lines in a window with CAP 0", most));
-    window_extremes(1, first, cycle, fewest, most);
-    if (fewest == 0) tb_fail("port 1 took no line while port 0 had CAP 0");
-    fw.ime_port_share(0, 1, CAP_WINDOW);
+    // ime_port_share(port=0, weight=3, cap_lines_per_4k=3500), then new figures in mid-traffic, CAP 8,
+    // CAP 0, and no cap, each checked from the cycle it takes effect
+    cap_phase(3, 3500, 3 * CAP_WINDOW);
+    cap_phase(1, 2000, 2 * CAP_WINDOW + 1024);
+    cap_phase(2, 8, CAP_WINDOW + 1024);
+    cap_phase(1, 0, CAP_WINDOW + 1024);
+    cap_phase(3, CAP_WINDOW, 2 * CAP_WINDOW);
+    set_share(1, CAP_WINDOW, effect);
     saturating = 0;
+    sampling = 0;
     env.wait_idle();
     cap_log.delete();
+    sample_cycle.delete();
+    sample_write.delete();
+    sample_value.delete();
 
     // a reset in capped traffic returns the share to its reset value
     fw.ime_port_share(0, 3, 3500);
@@ -602,6 +799,9 @@
     reset_under_traffic(lines);
     program_pool(4);
     random_traffic(300, 2'b11, lines, 50, 1);
+    env.wait_idle();
+    if (cap_failures.size() != 0)
+      tb_fail($sformatf("%0d port cap check(s) failed, the first: %s", cap_failures.size(), cap_failures[0]));
   endtask
 
   // PORT COUNTERS
