@@ -400,9 +400,9 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 - Failed op freed at once. W1 and W2 to line L are admitted and W2 waits. W1 fails after its grant and completes. W2 fails and frees its tag. L's next wake-up finds a head tag that is not waiting. (CAM testbench: ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``.)
 - RMW tag freed at the fetch error. M is admitted, granted and fetched, the fetch returns an error, and the tag is freed at once. The entry keeps its write flag with no op behind it and the line stays locked. (Top-level test ``rmw_fetch_slverr`` reads the failed lines back and would hang. A tracker test that checks the tag is freed only after the CAM completion is still needed.)
 - Fetch before the grant. R is admitted and granted, and M is admitted behind it and waits. M sends its fetch as soon as its T0 is in, while R is still at the controller. (RMW engine testbench ``rmw_engine_order``, which fails a fetch that comes before its tweak and grant.)
-- Fetch R beat taken as the completion. M's fetch returns and clears the write flag of its entry, as a read's R beat would. The entry then shows the line free while M's write is still to come, and a read admitted next would be granted ahead of it. (Test needed: a top-level read handshaken while an RMW's fetch is out, with the controller holding the RMW's B, must reach the controller only after that B.)
+- Fetch R beat taken as the completion. M's fetch returns and clears the write flag of its entry, as a read's R beat would. The entry then shows the line free while M's write is still to come, and a read admitted next would be granted ahead of it. (Top-level test ``rmw_fetch_not_completion``, which holds the RMW's B at the controller and fails if a read of the line reaches the controller before that B. It fails with this fault planted in a copy of the RTL.)
 - Write after a W-K1 failure. M is fetched and merged, its W-K1 word fails at lane entry, and its write is still sent. (Top-level test ``rmw_ue`` with the fault in W-K1 reads the line back and expects the old data.)
-- Waiting RMW freed at its W-K2 failure. R is in flight and M waits behind it. M's W-K2 word fails and M frees its tag at once. The wait list then names a free tag. (The CAM testbench cases of the first trace cover the rule for plain writes. A test with a failed RMW waiting behind a read in flight is still needed.)
+- Waiting RMW freed at its W-K2 failure. R is in flight and M waits behind it. M's W-K2 word fails and M frees its tag at once. The wait list then names a free tag. (Top-level test ``rmw_k2_ue_waiting``, which holds a read of the line at the controller while an RMW with a bad W-K2 word waits behind it and all other RMW tags are taken. With this fault planted in a copy of the RTL it stops on the CAM's wait-list assertion.)
 - Key flags latched per line instead of per request. A one-line request for kid K is handshaken, kid K is reprogrammed, and the line is admitted after the switch. It reads the new key although the request preceded the command. (Top-level test not written yet.)
 - Second command before done. A request is handshaken after one switch, two more switches follow before it reads its key, and the single epoch bit makes it look current. It reads the newest key. (Key store testbench ``ku_refuse`` and top-level test ``key_data_busy`` check that a command written while busy is refused.)
 - No cancel on ZEROIZE. A RANDOM command waits for entropy, the source stops, and no command can ever run again. (Top-level test ``key_data_busy``, key store testbench ``ku_cancel``.)

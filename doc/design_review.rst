@@ -1,7 +1,7 @@
 Guiro-IME design review
 =======================
 
-Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
+Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
 
 Where a test is named, it is a top-level test unless a testbench is given. A Murphi run is part of ``make model``.
 
@@ -94,3 +94,13 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - medium
      - The limit is in beats. AxLEN + 1 may be 4, or 5 when the start address is not line aligned, and the burst must not cross 4 KB.
      - ``io_bursts``, ``unsupported``, ``io_unaligned_256``
+   * - 17
+     - An RMW of line L is fetched, and its fetch R beat is taken as its CAM completion, as a read's R beat would be. The entry shows L free while the RMW's write is still to come, so a read of L admitted next is sent to the controller before that write and returns the old line.
+     - high
+     - The fetch R beat only feeds the merge. The RMW completes in the CAM at its B, or at its abort.
+     - ``rmw_order.m``, ``rmw_fetch_not_completion`` (fails with the fault planted in a copy of the RTL)
+   * - 18
+     - A read of L is at the controller and an RMW of L waits behind it. The RMW's W-K2 word is uncorrectable, and it frees its tag at once. The wait list of L then names a free tag, which the next RMW admitted receives as its wake-up.
+     - high
+     - A failed RMW keeps its tag and its place in the list, as a failed write does, and is completed in the CAM when woken.
+     - ``rmw_order.m``, ``rmw_k2_ue_waiting`` (fails on the CAM's wait-list assertion with the fault planted in a copy of the RTL)
