@@ -5,6 +5,7 @@ FILES := rtl/ime.f
 BUILD_DIR ?= build
 TEST ?=
 SEED ?=
+UNITS ?=
 export TMPDIR ?= /tmp
 
 .PHONY: all lint test elab synth model clean
@@ -23,7 +24,7 @@ elab:
 	yosys -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
 
 synth:
-	BUILD_DIR=$(BUILD_DIR) syn/run.sh
+	BUILD_DIR=$(BUILD_DIR) UNITS="$(UNITS)" syn/run.sh
 
 .PHONY: mutants
 mutants:

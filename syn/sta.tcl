@@ -8,21 +8,73 @@ suppress_msg 1212
 # DESIGN
 foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_*.lib]] { read_liberty $lib }
 foreach lib [lsort [glob $lib_dir/fake*.lib]] { read_liberty $lib }
-read_verilog $out/netlist.v
+set netlists $out/netlist.v
+if {[info exists ::env(SYN_NETLISTS)]} { set netlists $::env(SYN_NETLISTS) }
+foreach netlist $netlists { read_verilog $netlist }
 link_design $module
 read_sdc syn/ime.sdc
 
 # CONSTRAINT CHECKS
 check_setup -verbose -no_clock -unconstrained_endpoints -loops -generated_clocks
 
+# UNITS
+# A linked unit is a hierarchical instance with cells, and a leaf without a Liberty cell
+# is a module that was never found.
+set units {}
+foreach inst [get_cells *] {
+  set name [get_full_name $inst]
+  if {![$inst is_leaf]} {
+    lappend units $name
+    puts "UNIT $name [get_property $inst ref_name] [llength [get_cells $name/*]]"
+  } elseif {[$inst liberty_cell] eq "NULL"} {
+    puts "UNLINKED $name [get_property $inst ref_name]"
+  }
+}
+
 # SUMMARY
+proc unit_chain {path} {
+  set chain {}
+  foreach pin [$path pins] {
+    set parts [split [get_full_name $pin] /]
+    if {[llength $parts] > 2 && [lindex $parts 0] ne [lindex $chain end]} {
+      lappend chain [lindex $parts 0]
+    }
+  }
+  if {$chain eq ""} { return - }
+  return [join $chain >]
+}
+
 puts "WNS [format %.1f [worst_slack -max]]"
 puts "TNS [format %.1f [total_negative_slack -max]]"
+puts "FAILING [sta::endpoint_violation_count max]"
 set ends [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
 foreach path_end $ends {
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
-  puts "PATH [format %.1f [get_property $path_end slack]] $start $end"
+  set line "PATH [format %.1f [get_property $path_end slack]] $start $end"
+  if {$units ne ""} { append line " [unit_chain [$path_end path]]" }
+  puts $line
+}
+
+# Paths that leave a unit and enter one
+if {$units ne ""} {
+  set unit_outputs {}
+  set unit_inputs {}
+  foreach unit $units {
+    lappend unit_outputs {*}[get_pins -filter "direction == output" $unit/*]
+    lappend unit_inputs {*}[get_pins -filter "direction == input" $unit/*]
+  }
+  set ends [find_timing_paths -path_delay max -through $unit_outputs -through $unit_inputs \
+    -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $ends {
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    puts "CROSS [format %.1f [get_property $path_end slack]] $start $end [unit_chain [$path_end path]]"
+  }
+  sta::redirect_file_begin $out/cross.rpt
+  sta::report_path_ends [lrange $ends 0 2]
+  sta::redirect_file_end
+  source syn/cross.tcl
 }
 
 # DETAIL

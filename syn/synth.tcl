@@ -21,7 +21,40 @@ foreach line [split [read $f] "\n"] {
 close $f
 set params {}
 foreach param $::env(SYN_PARAMS) { lappend params -G $param }
+
+# UNITS AS BLACK BOXES
+set units {}
+if {[info exists ::env(SYN_STUBS)]} {
+  yosys read_verilog -lib $::env(SYN_STUBS)
+  set f [open syn/units.txt]
+  foreach line [split [read $f] "\n"] {
+    if {[llength $line] >= 2 && ![string match #* $line]} { lappend units $line }
+  }
+  close $f
+  foreach unit $units { lappend params --blackboxed-module [lindex $unit 1] }
+}
 yosys read_slang -D IME_SYNTH_MACROS --top $module {*}$params {*}$files
+
+# Each unit instance takes the name of its row in the unit list, so that the two intake
+# instances link to their own netlists. Parameters are dropped because the stubs have none.
+foreach unit $units {
+  lassign $unit name unit_module
+  foreach cell [split [yosys tee -q -s result.string select -list t:$unit_module] "\n"] {
+    if {$cell eq ""} { continue }
+    set cell [lindex [split $cell /] end]
+    set match 1
+    foreach param [lrange $unit 2 end] {
+      lassign [split $param =] key value
+      if {[rtlil::get_param -uint $module $cell $key] != $value} { set match 0 }
+    }
+    if {!$match} { continue }
+    set dump [yosys tee -q -s result.string dump $module/$cell]
+    foreach {- key} [regexp -all -inline {parameter \\(\S+)} $dump] {
+      yosys setparam -unset $key $module/$cell
+    }
+    yosys chtype -set $name $module/$cell
+  }
+}
 yosys hierarchy -check -top $module
 yosys chformal -remove
 

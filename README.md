@@ -58,7 +58,8 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make elab` | Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | builds every bench and runs every test list in `dv/tests/` |
 | `make test TEST=name SEED=n` | runs one test with one seed |
-| `make synth` | synthesizes each unit to ASAP7 and times it with OpenSTA at the slow corner (outside CI) |
+| `make synth` | synthesizes each unit to ASAP7, then links the unit netlists under the top, and times each unit and the top with OpenSTA at the slow corner (outside CI) |
+| `make synth UNITS="name ... top"` | runs only the named rows of `syn/units.txt`, and `top` links the unit netlists already built under the top and times them in one OpenSTA run |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
