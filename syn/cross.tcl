@@ -85,6 +85,11 @@ proc path_stretches {path_end} {
   return [join $stretches >]
 }
 
+set signal_count 0
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] { lappend clock_sources [get_full_name $source] }
+}
 foreach unit $units {
   set groups [dict create]
   foreach pin [get_pins -filter "direction == output" $unit/*] {
@@ -93,32 +98,44 @@ foreach unit $units {
     lassign [driver_kind $pin] kind driver
     if {$kind eq "flop" || $kind eq "const"} { continue }
     set bus [regsub {\[[0-9]+\]$} [get_name $pin] ""]
-    dict lappend groups "$bus $kind" $driver
+    dict lappend groups "$bus $kind" $pin
     foreach load $loads { dict lappend sinks "$bus $kind" $load }
   }
-  # A hierarchical pin and the leaf load on the same wire make a single -through, so the
-  # paths are taken through the leaf driver inside the unit and the receiving unit's pins.
-  set unit_inputs [get_pins -filter "direction == input" $unit/*]
-  dict for {key drivers} $groups {
+
+  # The slack of a bus is the least slack on its first gates in the receiving units, which
+  # only paths through the bus reach. A search from the start of the worst path into that
+  # gate then finds the whole path, and it is fast because it begins at one startpoint.
+  dict for {key pins} $groups {
     lassign $key bus kind
     set loads [lsort -unique [dict get $sinks $key]]
     set targets [lsort -unique [lmap load $loads { lindex [split [get_full_name $load] /] 0 }]]
-    # Each search frees the path ends of the one before.
-    if {[string match wire:* $kind]} {
-      set path_end [find_timing_paths -path_delay max -through $loads]
-    } else {
-      set path_end [find_timing_paths -path_delay max -through $drivers -through $loads]
+    set worst ""
+    set worst_slack 1e30
+    foreach load $loads {
+      foreach leaf [net_pins [[$load term] net]] {
+        if {[$leaf is_load] && [get_property $leaf slack_max] < $worst_slack} {
+          set worst $leaf
+          set worst_slack [get_property $leaf slack_max]
+        }
+      }
     }
-    set line "SIGNAL $unit $bus [llength $drivers] $kind [join $targets ,]\
-      [format %.1f [get_property $path_end slack]] [get_full_name [get_property $path_end startpoint]]\
-      [get_full_name [get_property $path_end endpoint]] [path_stretches $path_end]"
-    set from_input -
-    if {![string match wire:* $kind]} {
-      set through [find_timing_paths -path_delay max -through $unit_inputs -through $drivers \
-        -through $loads]
-      if {$through ne ""} { set from_input [get_full_name [get_property $through startpoint]] }
+    if {$worst eq ""} {
+      puts "SIGNAL $unit $bus [llength $pins] $kind [join $targets ,] - - - - -"
+      continue
     }
-    puts "$line $from_input"
+    set prefix [sta::vertex_worst_slack_path [lindex [$worst vertices] 0] max]
+    foreach first [lreverse [$prefix pins]] {
+      if {[lsearch $clock_sources [get_full_name $first]] < 0} { break }
+    }
+    if {[$first is_top_level_port]} { set first [get_ports [get_full_name $first]] }
+    set path_end [find_timing_paths -path_delay max -from $first -through $worst]
+    set start [get_full_name [get_property $path_end startpoint]]
+    set from -
+    if {[lindex [split $start /] 0] ne $unit} { set from $start }
+    puts "SIGNAL $unit $bus [llength $pins] $kind [join $targets ,] [format %.1f $worst_slack]\
+      $start [get_full_name [get_property $path_end endpoint]] [path_stretches $path_end] $from"
+    incr signal_count
   }
   unset -nocomplain sinks
 }
+puts "SIGNALS $signal_count"

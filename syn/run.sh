@@ -4,7 +4,7 @@ cd "$(dirname "$0")/.."
 build=${BUILD_DIR:-build}/synth
 jobs=${JOBS:-2}
 only=${UNITS:-}
-top_mb=${TOP_MB:-6500}
+top_mb=${TOP_MB:-6000}
 platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
 export TMPDIR=/tmp
 
@@ -155,6 +155,7 @@ if [[ $top -eq 1 ]]; then
   path_count=0
   cross_count=0
   signal_count=0
+  signals_listed=""
   rm -f "$out/signals.txt"
   unparsed=0
   top_paths=""
@@ -176,6 +177,7 @@ if [[ $top -eq 1 ]]; then
         signal_count=$((signal_count + 1))
         echo "$rest" >>"$out/signals.txt"
         ;;
+      SIGNALS) signals_listed=$rest ;;
       CROSS)
         cross_count=$((cross_count + 1))
         read -r slack start end chain <<<"$rest"
@@ -190,7 +192,8 @@ if [[ $top -eq 1 ]]; then
   read -r wall peak_kb <"$out/sta_time.txt" 2>/dev/null || { wall=""; peak_kb=""; }
   unit_rows=$(grep -cv '^ *\(#\|$\)' syn/units.txt)
   if [[ -z "$wns" || -z "$tns" || -z "$failing" || -z "$wall" || $path_count -lt 10 ||
-    $cross_count -eq 0 || $unit_count -ne $unit_rows || $unparsed -ne 0 ]]; then
+    $cross_count -eq 0 || "$signals_listed" != "$signal_count" || $unit_count -ne $unit_rows ||
+    $unparsed -ne 0 ]]; then
     echo "top: report incomplete (see $out)"
     status=1
   else
