@@ -189,7 +189,7 @@ if [[ $top -eq 1 ]]; then
         ;;
     esac
   done < <(cat "$out/sta.log" 2>/dev/null)
-  read -r wall peak_kb <"$out/sta_time.txt" 2>/dev/null || { wall=""; peak_kb=""; }
+  read -r wall peak_kb 2>/dev/null <"$out/sta_time.txt" || { wall=""; peak_kb=""; }
   unit_rows=$(grep -cv '^ *\(#\|$\)' syn/units.txt)
   if [[ -z "$wns" || -z "$tns" || -z "$failing" || -z "$wall" || $path_count -lt 10 ||
     $cross_count -eq 0 || "$signals_listed" != "$signal_count" || $unit_count -ne $unit_rows ||

@@ -32,9 +32,10 @@ foreach inst [get_cells *] {
 }
 
 # SUMMARY
+# The pins of a path come from its end back to its start.
 proc unit_chain {path} {
   set chain {}
-  foreach pin [$path pins] {
+  foreach pin [lreverse [$path pins]] {
     set parts [split [get_full_name $pin] /]
     if {[llength $parts] > 2 && [lindex $parts 0] ne [lindex $chain end]} {
       lappend chain [lindex $parts 0]
@@ -56,16 +57,15 @@ foreach path_end $ends {
   puts $line
 }
 
-# Paths that leave a unit and enter one
+# Paths that leave a unit and end at a register. A unit output and the next unit's input on
+# one wire count as a single -through, so the inputs are not named.
 if {$units ne ""} {
   set unit_outputs {}
-  set unit_inputs {}
   foreach unit $units {
     lappend unit_outputs {*}[get_pins -filter "direction == output" $unit/*]
-    lappend unit_inputs {*}[get_pins -filter "direction == input" $unit/*]
   }
-  set ends [find_timing_paths -path_delay max -through $unit_outputs -through $unit_inputs \
-    -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+  set ends [find_timing_paths -path_delay max -through $unit_outputs \
+    -to [all_registers -data_pins] -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
   foreach path_end $ends {
     set start [get_full_name [get_property $path_end startpoint]]
     set end [get_full_name [get_property $path_end endpoint]]
