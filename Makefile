@@ -5,6 +5,7 @@ FILES := rtl/ime.f
 BUILD_DIR ?= build
 TEST ?=
 SEED ?=
+UNITS ?=
 export TMPDIR ?= /tmp
 
 # Verilator's C++ builds go through ccache where it is installed. A mutant changes one module,
@@ -31,7 +32,7 @@ elab:
 	yosys -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
 
 synth:
-	BUILD_DIR=$(BUILD_DIR) syn/run.sh
+	BUILD_DIR=$(BUILD_DIR) UNITS="$(UNITS)" syn/run.sh
 
 .PHONY: formal
 formal:
