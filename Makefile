@@ -7,7 +7,7 @@ TEST ?=
 SEED ?=
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab synth model clean
+.PHONY: all lint test elab synth pnr model clean
 
 all: lint elab test
 
@@ -24,6 +24,9 @@ elab:
 
 synth:
 	BUILD_DIR=$(BUILD_DIR) syn/run.sh
+
+pnr:
+	BUILD_DIR=$(BUILD_DIR) PNR_UNITS="$(PNR_UNITS)" pnr/run.sh
 
 .PHONY: mutants
 mutants:

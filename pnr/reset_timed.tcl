@@ -1,0 +1,1 @@
+unset_path_exceptions -from [get_ports i_rst_n]
