@@ -7,7 +7,7 @@ TEST ?=
 SEED ?=
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab synth pnr model clean
+.PHONY: all lint test elab synth pnr gls model clean
 
 all: lint elab test
 
@@ -27,6 +27,9 @@ synth:
 
 pnr:
 	BUILD_DIR=$(BUILD_DIR) PNR_UNITS="$(PNR_UNITS)" pnr/run.sh
+
+gls:
+	BUILD_DIR=$(BUILD_DIR) pnr/gls.sh
 
 .PHONY: mutants
 mutants:

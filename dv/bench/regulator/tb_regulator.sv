@@ -14,7 +14,7 @@ module tb_regulator;
     POOL_NONE
   } pool_e;
 
-  typedef struct {
+  typedef struct packed {
     int    port;
     pool_e pool;
     int    due;
@@ -58,7 +58,7 @@ module tb_regulator;
   // MODEL
   int held[NUM_PORTS][3];
   int max_held[NUM_PORTS][3];
-  hold_t holds[$];
+  logic [$bits(hold_t)-1:0] holds[$];  // Icarus has no queues of structs
   int weight[NUM_PORTS];
   int weight_change_cycle;
   int window_rd[NUM_PORTS];
@@ -132,12 +132,15 @@ module tb_regulator;
   endfunction
 
   function automatic int effective_weight(input int port);
-    return (cfg[port].weight == 0) ? 1 : int'(cfg[port].weight);
+    port_cfg_t port_cfg;
+    port_cfg = cfg[port];
+    return (port_cfg.weight == 0) ? 1 : int'(port_cfg.weight);
   endfunction
 
   function automatic pool_e write_pool(input wr_line_t line);
     if (line.err != ERR_NONE || line.noop) return POOL_NONE;
-    return line.rmw ? POOL_RMW : POOL_WR;
+    if (line.rmw) return POOL_RMW;
+    return POOL_WR;
   endfunction
 
   // INTAKE MODEL
@@ -147,7 +150,8 @@ module tb_regulator;
     line.kid = kid_t'($urandom);
     line.cipher = cipher_e'($urandom_range(2));
     line.epoch = 1'($urandom);
-    line.err = ($urandom_range(99) < err_pct) ? ERR_KID_INVALID : ERR_NONE;
+    line.err = ERR_NONE;
+    if ($urandom_range(99) < err_pct) line.err = ERR_KID_INVALID;
     return line;
   endfunction
 
@@ -157,7 +161,8 @@ module tb_regulator;
     line.kid = kid_t'($urandom);
     line.cipher = cipher_e'($urandom_range(2));
     line.epoch = 1'($urandom);
-    line.err = ($urandom_range(99) < err_pct) ? ERR_KID_RANGE : ERR_NONE;
+    line.err = ERR_NONE;
+    if ($urandom_range(99) < err_pct) line.err = ERR_KID_RANGE;
     line.counted = 1'($urandom);
     line.rmw = ($urandom_range(99) < rmw_pct);
     line.noop = !line.rmw && ($urandom_range(99) < noop_pct);
@@ -207,23 +212,25 @@ module tb_regulator;
     rmw_rel_cnt = '0;
     released = '{'{0, 0, 0}, '{0, 0, 0}};
     for (int i = 0; i < holds.size(); i++) begin
-      if (holds[i].due <= cycle) begin
+      hold_t hold;
+      hold = holds[i];
+      if (hold.due <= cycle) begin
         int p;
         bit taken;
-        p = holds[i].port;
+        p = hold.port;
         taken = 1'b0;
-        if (holds[i].pool == POOL_RD && !rd_rel[p]) begin
+        if (hold.pool == POOL_RD && !rd_rel[p]) begin
           rd_rel[p] = 1'b1;
           taken = 1'b1;
-        end else if (holds[i].pool == POOL_WR && wr_rel_cnt[p] < 2) begin
+        end else if (hold.pool == POOL_WR && wr_rel_cnt[p] < 2) begin
           wr_rel_cnt[p]++;
           taken = 1'b1;
-        end else if (holds[i].pool == POOL_RMW && rmw_rel_cnt[p] < 2) begin
+        end else if (hold.pool == POOL_RMW && rmw_rel_cnt[p] < 2) begin
           rmw_rel_cnt[p]++;
           taken = 1'b1;
         end
         if (taken) begin
-          released[p][holds[i].pool]++;
+          released[p][hold.pool]++;
           holds.delete(i);
           i--;
         end
@@ -357,6 +364,24 @@ module tb_regulator;
   always @(posedge clk) cycle <= cycle + 1;
 
   // SETUP
+  // Icarus writes no field of a struct picked by a variable index, so these copy the whole entry
+  task automatic set_cap(input int port, input int cap);
+    port_cfg_t port_cfg;
+    port_cfg = cfg[port];
+    port_cfg.cap = CAP_W'(cap);
+    cfg[port] = port_cfg;
+  endtask
+
+  task automatic set_port_cfg(input int port, input kid_t kid_lo, input kid_t kid_hi,
+                              input int cap);
+    port_cfg_t port_cfg;
+    port_cfg = cfg[port];
+    port_cfg.kid_lo = kid_lo;
+    port_cfg.kid_hi = kid_hi;
+    port_cfg.cap = CAP_W'(cap);
+    cfg[port] = port_cfg;
+  endtask
+
   task automatic set_weights(input int w0, input int w1);
     cfg[0].weight = WEIGHT_W'(w0);
     cfg[1].weight = WEIGHT_W'(w1);
@@ -367,9 +392,7 @@ module tb_regulator;
 
   task automatic defaults();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg[p].kid_lo = '0;
-      cfg[p].kid_hi = '1;
-      cfg[p].cap = CAP_W'(CAP_WINDOW);
+      set_port_cfg(p, '0, '1, CAP_WINDOW);
       rd_load[p] = 0;
       wr_load[p] = 0;
       window_rd[p] = 0;
@@ -398,6 +421,8 @@ module tb_regulator;
 
   task automatic do_reset();
     rst_n = 1'b0;
+    // Cleared at the release, so that a step still running at the reset edge leaves no release
+    repeat (3) @(negedge clk);
     bank_stall = 1'b0;
     rd_valid = '0;
     wr_valid = '0;
@@ -406,7 +431,6 @@ module tb_regulator;
     rmw_rel_cnt = '0;
     rd_taken = '0;
     wr_taken = '0;
-    repeat (3) @(negedge clk);
     run_cycle = 0;
     rst_n = 1'b1;
   endtask
@@ -450,7 +474,7 @@ module tb_regulator;
     int caps[NUM_PORTS];
     caps[0] = $urandom_range(200, 3800);
     caps[1] = $urandom_range(200, 3800);
-    for (int p = 0; p < NUM_PORTS; p++) cfg[p].cap = CAP_W'(caps[p]);
+    for (int p = 0; p < NUM_PORTS; p++) set_cap(p, caps[p]);
     set_weights(1, 1);
     rd_load = '{100, 100};
     wr_load = '{100, 60};
@@ -476,7 +500,7 @@ module tb_regulator;
       int cap;
       defaults();
       cap = $urandom_range(200, 2000);
-      cfg[capped].cap = CAP_W'(cap);
+      set_cap(capped, cap);
       rd_load = '{100, 100};
       wr_load = '{100, 100};
       lat_min = 20;
@@ -554,7 +578,7 @@ module tb_regulator;
       for (int p = 0; p < NUM_PORTS; p++) begin
         rd_load[p] = $urandom_range(0, 100);
         wr_load[p] = $urandom_range(0, 100);
-        cfg[p].cap = ($urandom_range(3) == 0) ? CAP_W'($urandom_range(100, 4095)) : CAP_W'(4096);
+        set_cap(p, ($urandom_range(3) == 0) ? $urandom_range(100, 4095) : 4096);
       end
       if (phase == 4) set_weights($urandom_range(1, 15), $urandom_range(1, 15));
       run(3000);
@@ -570,19 +594,30 @@ module tb_regulator;
     checks = 0;
     defaults();
     do_reset();
-    case (test_name)
-      "reg_share_3_1":      test_share(3, 1, 40);
-      "reg_share_1_1":      test_share(1, 1, 40);
-      "reg_share_1_3":      test_share(1, 3, 40);
-      "reg_share_3_1_tags": test_share(3, 1, 160);
-      "reg_share_1_1_tags": test_share(1, 1, 160);
-      "reg_single":         test_single();
-      "reg_cap":            test_cap();
-      "reg_cap_one":        test_cap_one();
-      "reg_quota":          test_quota();
-      "reg_mixed":          test_mixed();
-      default:              fail($sformatf("unknown test %s", test_name));
-    endcase
+    // An if chain, because Icarus mis-compares strings in a case
+    if (test_name == "reg_share_3_1") begin
+      test_share(3, 1, 40);
+    end else if (test_name == "reg_share_1_1") begin
+      test_share(1, 1, 40);
+    end else if (test_name == "reg_share_1_3") begin
+      test_share(1, 3, 40);
+    end else if (test_name == "reg_share_3_1_tags") begin
+      test_share(3, 1, 160);
+    end else if (test_name == "reg_share_1_1_tags") begin
+      test_share(1, 1, 160);
+    end else if (test_name == "reg_single") begin
+      test_single();
+    end else if (test_name == "reg_cap") begin
+      test_cap();
+    end else if (test_name == "reg_cap_one") begin
+      test_cap_one();
+    end else if (test_name == "reg_quota") begin
+      test_quota();
+    end else if (test_name == "reg_mixed") begin
+      test_mixed();
+    end else begin
+      fail($sformatf("unknown test %s", test_name));
+    end
     if (checks < 1000) fail($sformatf("only %0d checks", checks));
     $display("checks: %0d", checks);
     $display("TEST PASSED");
