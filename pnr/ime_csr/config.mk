@@ -1,0 +1,2 @@
+export DESIGN_NAME = ime_csr
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
