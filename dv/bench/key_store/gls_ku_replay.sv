@@ -77,7 +77,9 @@ module gls_ku_replay;
     compared = 0;
     errors = 0;
     reset_seen = 1'b0;
-    while ($fscanf(trace, "%h %h\n", stimulus, expected) == 2) begin
+    while ($fscanf(
+        trace, "%h %h\n", stimulus, expected
+    ) == 2) begin
       #4;
       if (reset_seen) begin
         for (int b = 0; b < OUT_W; b++) known[b] = (seen[b] === 1'b0 || seen[b] === 1'b1);
