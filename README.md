@@ -59,6 +59,8 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make test` | builds every bench and runs every test list in `dv/tests/` |
 | `make test TEST=name SEED=n` | runs one test with one seed |
 | `make synth` | synthesizes each unit to ASAP7 and times it with OpenSTA at the slow corner (outside CI) |
+| `make pnr` | lays out the small units with the OpenROAD flow and prints their figures (outside CI, `PNR_UNITS=...` picks units) |
+| `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
@@ -106,6 +108,51 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 | `ime_csr` | 11,279 | 1,408 | +390.0 |
 
 The two negative figures are listed in the known issues. In the tracker every one of the ten worst paths runs from the completion pick into the write tag pool or the release counts. In the write lanes they run from the tweak pipe's early-launch tag input to the W-K1 lookup outputs, a path that crosses the unit with the port delays on both ends.
+
+### Layout
+
+`make pnr` takes the small units through the OpenROAD flow on ASAP7, one at a time on three threads, from Yosys (`read_slang`, RAM macros as in `make synth`) to detailed route. Each unit has its own `pnr/<unit>/config.mk`. All units share one SDC with the clock and port delays of `make synth`, and for hold every input also has a minimum delay of 30 ps (the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast corner (BC, 0.77 V, 25 C). `pnr/report.py` prints the figures from the flow's reports and fails on a missing report, a failed flow step, negative slack or any DRC.
+
+No unit finished detailed route on this release, so the table has no routed figure yet. The machine was shared by many other jobs at the time (load average 20 to 50 on 8 cores, memory nearly full). The first key unit run, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second run, with the die widened for the unit's 985 ports, gave the figures below after global route and was still in detailed route when this was written. The other four units have their configurations in `pnr/` but have not been run.
+
+| Unit | Stage reached | Instances | Core area (um2) | Util | Setup slack (ps) | Hold slack (ps) | Wire (um) | Time to global route | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| `ime_key_unit` | global route | 9,584 | 4,315 | 26.9% | +527.2 | +3.8 | 75,119 (global) | 24 min | 3.8 GB (route, first run) |
+| `ime_csr` | not run | | | | | | | | |
+| `ime_ds_port` | not run | | | | | | | | |
+| `ime_key_store` | not run | | | | | | | | |
+| `ime_regulator` | not run | | | | | | | | |
+
+After global route the flow reports one setup and one hold figure, each the worst over both corners, so the slacks above are not yet split into WC setup and BC hold. `pnr/report.py` gives that split, with TNS and the DRC count, once a unit finishes.
+
+The units below are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`.
+
+| Unit | Cells in `make synth` |
+|---|---|
+| `ime_write_lanes` | 317,425 |
+| `ime_read_lanes` | 305,097 |
+| `ime_tracker` with the hazard CAM | 260,059 |
+| `ime_tweak_engine` | 142,101 |
+| `ime_intake` (I/O) | 97,866 |
+| `ime_intake` (coherent) | 97,115 |
+| `ime_rmw_engine` | 66,721 |
+| `ime_top` | over 1,362,000 (the sum of the units) |
+
+### Gate-level simulation
+
+`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise.
+
+- The regulator bench runs closed-loop on the gates, on the first seed of each test. A second top module checks that the grants and admission controls are known in every cycle after reset. The same bench on the RTL must print the same lines. The RTL goes through Yosys `proc` first, because Icarus cannot parse the RTL's concurrent assertions.
+- The key unit tests are in the key store bench, which uses DPI and queues of structs that Icarus does not support. That bench runs on the RTL in Verilator and records the key unit ports every cycle (`gls_ku_capture`), and the gates replay the inputs in Icarus (`gls_ku_replay`). Control outputs must be known from the first reset edge, the switch words must be known while `o_sw_req` is asserted, and every known output bit must match the RTL. The bench's checks on the staging registers (`kd_r`, `exp_dec_key`) look inside the RTL and are not repeated on the gates.
+
+For Icarus the regulator bench keeps its hold records as packed vectors, writes `cfg` fields through two tasks, and picks the test with an if chain. Its reset task now clears the bench inputs at the release of reset. Before, a tag release driven in the last cycle before reset could stay on the port through reset into the first cycle after it. Icarus showed this and Verilator did not, because the two order the reset task and the per-cycle step differently at the same clock edge.
+
+On this release `make gls` ran on the `make synth` netlists, because neither unit has a routed netlist yet, and took 38 minutes on the loaded machine.
+
+| Unit | Runs | Checks | Gates | Against the RTL |
+|---|---|---|---|---|
+| `ime_regulator` | 10 tests, seed 1 | 3,128,175 bench checks and every cycle known after reset | all pass | same output on every run |
+| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles | bench passes on the RTL, then every cycle replayed | all pass | no mismatch |
 
 ## Known issues
 
