@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Per-unit layout figures from the OpenROAD flow reports."""
 import json
 import sys
 from pathlib import Path
