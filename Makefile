@@ -16,7 +16,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= 1
 
-.PHONY: all lint test elab synth model clean
+.PHONY: all lint test elab synth pnr gls model clean
 
 all: lint elab test
 
@@ -43,6 +43,12 @@ formal:
 coverage:
 	COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage dv/run_tests.sh $(TEST) $(SEED); status=$$?; \
 	dv/coverage.py $(BUILD_DIR)/coverage $(TEST) $(SEED) && exit $$status
+
+pnr:
+	BUILD_DIR=$(BUILD_DIR) PNR_UNITS="$(PNR_UNITS)" pnr/run.sh
+
+gls:
+	BUILD_DIR=$(BUILD_DIR) pnr/gls.sh
 
 .PHONY: mutants
 mutants:
