@@ -45,29 +45,37 @@ module ime_hazard_cam_wake #(
     return 32'(tag) < NUM_READ_TAGS;
   endfunction
 
-  // Bits above the lowest set bit, as a log-depth prefix OR
-  function automatic logic [NUM_ENTRIES-1:0] above_first(logic [NUM_ENTRIES-1:0] req);
-    logic [NUM_ENTRIES-1:0] spread;
-    spread = req;
-    for (int s = 1; s < NUM_ENTRIES; s = s * 2) spread = spread | (spread << s);
-    return spread << 1;
-  endfunction
+  // Picks as trees of two-way choices
+  // Prefix ORs over all entries were folded by synthesis into one long OR chain, so the picks
+  // reduce to an index first and are decoded after.
+  localparam int SPAN = 1 << ENTRY_W;
 
-  // Bits below the highest set bit
-  function automatic logic [NUM_ENTRIES-1:0] below_last(logic [NUM_ENTRIES-1:0] req);
-    logic [NUM_ENTRIES-1:0] spread;
-    spread = req;
-    for (int s = 1; s < NUM_ENTRIES; s = s * 2) spread = spread | (spread >> s);
-    return spread >> 1;
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] encode(logic [NUM_ENTRIES-1:0] onehot);
-    logic [ENTRY_W-1:0] idx;
-    idx = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (onehot[e]) idx = idx | ENTRY_W'(e);
+  function automatic logic [ENTRY_W-1:0] lowest_index(logic [NUM_ENTRIES-1:0] req);
+    logic [SPAN-1:0] found;
+    logic [SPAN-1:0][ENTRY_W-1:0] idx;
+    found = SPAN'(req);
+    idx   = '0;
+    for (int level = 0; level < ENTRY_W; level++) begin
+      for (int i = 0; i < (SPAN >> (level + 1)); i++) begin
+        idx[i]   = found[2*i] ? idx[2*i] : (idx[2*i+1] | ENTRY_W'(1 << level));
+        found[i] = found[2*i] || found[2*i+1];
+      end
     end
-    return idx;
+    return idx[0];
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] highest_index(logic [NUM_ENTRIES-1:0] req);
+    logic [SPAN-1:0] found;
+    logic [SPAN-1:0][ENTRY_W-1:0] idx;
+    found = SPAN'(req);
+    idx   = '0;
+    for (int level = 0; level < ENTRY_W; level++) begin
+      for (int i = 0; i < (SPAN >> (level + 1)); i++) begin
+        idx[i]   = found[2*i+1] ? (idx[2*i+1] | ENTRY_W'(1 << level)) : idx[2*i];
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return idx[0];
   endfunction
 
   function automatic logic [TAG_W-1:0] head_of(logic [NUM_ENTRIES-1:0] onehot,
@@ -84,6 +92,7 @@ module ime_hazard_cam_wake #(
   logic [NUM_SLOTS-1:0] slot_valid_r;
   logic [NUM_SLOTS-1:0][ENTRY_W-1:0] slot_entry_r;
   logic [NUM_SLOTS-1:0][TAG_W-1:0] slot_tag_r;  // head being popped
+  logic [NUM_SLOTS-1:0][NUM_ENTRIES-1:0] slot_onehot_r;  // slot_entry_r decoded
 
   logic [NUM_SLOTS-1:0] slot_single;
   logic [NUM_SLOTS-1:0] slot_head_ok;
@@ -95,8 +104,10 @@ module ime_hazard_cam_wake #(
   logic [NUM_ENTRIES-1:0] ready;
   logic [NUM_ENTRIES-1:0] after_r;  // entries after the last round-robin pick taken
   logic [NUM_ENTRIES-1:0] upper_req;
-  logic [NUM_ENTRIES-1:0] upper_above;
-  logic [NUM_ENTRIES-1:0] any_above;
+  logic [ENTRY_W-1:0] upper_idx;
+  logic [ENTRY_W-1:0] ready_idx;
+  logic [ENTRY_W-1:0] rr_idx;
+  logic [ENTRY_W-1:0] top_idx;
   logic use_upper;
   logic rr_valid;
   logic rr_take;
@@ -142,11 +153,12 @@ module ime_hazard_cam_wake #(
   // An entry whose head can wake is picked from the registered state and popped in the next cycle.
   // Completions in between only make the head more eligible, and an entry in a slot is not picked
   // again until its pop is done, unless the slot continues with the next read itself.
+  // Slot entries are also kept decoded, so the owned mask needs no compare ahead of the picks.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       owned[e] = 1'b0;
       for (int k = 0; k < NUM_SLOTS; k++) begin
-        if (slot_valid_r[k] && (slot_entry_r[k] == ENTRY_W'(e))) owned[e] = 1'b1;
+        if (slot_valid_r[k] && slot_onehot_r[k][e]) owned[e] = 1'b1;
       end
       ready[e] = i_valid[e] && i_listed[e] && !owned[e] && !i_writing[e] &&
           (is_read(i_head[e]) || (i_reads[e] == '0));
@@ -155,13 +167,19 @@ module ime_hazard_cam_wake #(
 
   // Slot 0 picks round-robin
   assign upper_req = ready & after_r;
-  assign upper_above = above_first(upper_req);
-  assign any_above = above_first(ready);
+  assign upper_idx = lowest_index(upper_req);
+  assign ready_idx = lowest_index(ready);
   assign use_upper = |upper_req;
   assign rr_valid = |ready;
-  assign rr_onehot = use_upper ? (upper_req & ~upper_above) : (ready & ~any_above);
-  assign rr_after = use_upper ? upper_above : any_above;
+  assign rr_idx = use_upper ? upper_idx : ready_idx;
   assign rr_take = !slot_continue[0];
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      rr_onehot[e] = rr_valid && (rr_idx == ENTRY_W'(e));
+      rr_after[e]  = ENTRY_W'(e) > rr_idx;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,8 +193,14 @@ module ime_hazard_cam_wake #(
   // entry, so neither pick waits for the other. It also skips the entry when slot 0 continues a
   // chain instead, which keeps the chain decision off the pick path.
   assign top_valid  = |ready;
-  assign top_onehot = ready & ~below_last(ready);
-  assign pick_clash = |(rr_onehot & top_onehot);
+  assign top_idx    = highest_index(ready);
+  assign pick_clash = rr_valid && (rr_idx == top_idx);
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      top_onehot[e] = top_valid && (top_idx == ENTRY_W'(e));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // SLOT REGISTERS
@@ -195,14 +219,16 @@ module ime_hazard_cam_wake #(
     if (slot_continue[0]) begin
       slot_tag_r[0] <= slot_head[0];
     end else begin
-      slot_entry_r[0] <= encode(rr_onehot);
-      slot_tag_r[0]   <= head_of(rr_onehot, i_head);
+      slot_entry_r[0]  <= rr_valid ? rr_idx : '0;
+      slot_onehot_r[0] <= rr_onehot;
+      slot_tag_r[0]    <= head_of(rr_onehot, i_head);
     end
     if (slot_continue[1]) begin
       slot_tag_r[1] <= slot_head[1];
     end else begin
-      slot_entry_r[1] <= encode(top_onehot);
-      slot_tag_r[1]   <= head_of(top_onehot, i_head);
+      slot_entry_r[1]  <= top_valid ? top_idx : '0;
+      slot_onehot_r[1] <= top_onehot;
+      slot_tag_r[1]    <= head_of(top_onehot, i_head);
     end
   end
 
@@ -225,6 +251,13 @@ module ime_hazard_cam_wake #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &slot_valid_r |-> slot_entry_r[0] != slot_entry_r[1])
   else $error("two wake slots on one entry");
+  generate
+    for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_onehot_checks
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_valid_r[k] |-> slot_onehot_r[k] == (NUM_ENTRIES'(1) << slot_entry_r[k]))
+      else $error("decoded entry of wake slot %0d does not match its index", k);
+    end
+  endgenerate
 `endif
 
 endmodule
