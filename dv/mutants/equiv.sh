@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Proves a mutant row equivalent to the design with Yosys equivalence passes.
-# Usage: dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]   (BUILD_DIR may be set)
+# Usage: dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]   (BUILD_DIR and EQUIV_PARAMS, such as
+# "-G NUM_ENTRIES=8", may be set)
 set -u
 cd "$(dirname "$0")/../.."
 id=$1 top=$2
@@ -22,7 +23,7 @@ boxes=""
 for box in "$@"; do boxes="$boxes --blackboxed-module $box"; done
 {
   for side in gold gate; do
-    echo "read_slang -DSYNTHESIS --top $top $boxes $(sed "s|^|$dir/$side/|" rtl/ime.f | tr '\n' ' ')"
+    echo "read_slang -DSYNTHESIS --top $top ${EQUIV_PARAMS:-} $boxes $(sed "s|^|$dir/$side/|" rtl/ime.f | tr '\n' ' ')"
     echo "prep -top $top"
     echo "flatten"
     echo "rename $top $side"
