@@ -568,7 +568,7 @@ bound       ime_hazard_cam bounded, depth 10  6.8      ``keep_failed_granted``  
 internal    ime_hazard_cam bounded, depth 8   8.1      none
 =========== ============== ================== ======== ============================ ====================
 
-The whole of ``make formal``, faults included, took 78 CPU seconds (``/usr/bin/time``, user and system), which is under the five CPU minutes allowed for CI.
+The CAM's part of ``make formal``, faults included, takes about 80 CPU seconds. The whole target, with the regulator's proofs and planted faults, took 970 CPU seconds and 22 minutes of wall time on two parallel runs (``/usr/bin/time``, user and system), almost all of it in two of the regulator's window faults. That is over the five CPU minutes allowed for CI, so ``make formal`` runs outside it. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 We stopped at these depths because the next frame costs about five times the last one. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested. A fault that loses an op appended in the cycle its line's only op is woken (``slot_head_ok`` without the same-cycle inserts) is not caught by held at depth 8, so it is not in the table.
 

@@ -53,12 +53,12 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - The admission cycle held the quota multiply, the DRR pick, a 240-entry CAM compare, the entry update and forwarding, about 4.2 ns against 2.35 ns.
      - high
      - Quota products are running registers, the admission cycle holds only the pick and the bank address, and the CAM has compare and update stages with forwarding.
-     - CAM testbench ``forwarding``, ``lookup_meets_completion``. ``make synth``: the regulator, which holds the admission pick, has +292.4 ps of slack at the slow corner. The tracker with the CAM has -274.5 ps, and its ten worst paths are on the tag-free path (known issues). Whether a CAM path is among its 132 failing endpoints has not been checked.
+     - CAM testbench ``forwarding``, ``lookup_meets_completion``. ``make synth``: the regulator, which holds the admission pick, has +258.7 ps of slack at the slow corner. The tracker with the CAM has -76.5 ps, all on the completion pick to the write-done outputs (known issues), and the CAM's wake and slot registers have at least +703.1 ps.
    * - 9
      - The first write lane stage held the tweak doubling, P xor Tj xor K0 and a full round, about 2.75 ns.
      - medium
      - The doubling moved into the tweak pipe's last stage, and P xor K0 is formed in the read-ahead cycle.
-     - ``latency_idle``. ``make synth``: the tweak engine, whose last stage does the doubling, has +252.0 ps of slack. The ten worst write-lane paths are all on the launch path (known issues), so the first lane stage is not among them.
+     - ``latency_idle``. ``make synth``: the tweak engine, whose last stage does the doubling, has +272.8 ps of slack, and the write lanes have +571.6 ps.
    * - 10
      - A loaded write holds its tag about 98 cycles, so 96 tags give about 0.98 line per cycle. Three more cycles on that loop miss 0.95.
      - medium
