@@ -284,15 +284,15 @@ Paths between units
 =================================== =============
 Top run (``make synth``)            Result
 =================================== =============
-Worst setup slack                   -274.5 ps
-Total negative slack                -30,214.8 ps
-Failing endpoints                   129
+Worst setup slack                   -76.5 ps
+Total negative slack                -635.5 ps
+Failing endpoints                   9
 Worst slack between two units       +127.9 ps
 =================================== =============
 
-The ten worst paths lie inside the tracker, from the completion pick to the write tag pool and the release counts, as in the tracker's own run. No path between two units fails.
+All nine failing paths lie inside the tracker, from the completion pick's requests to the registers behind the write-done outputs (``o_wr_done_bslot``, ``o_wr_done_port``, ``o_wr_done_err``), with the same figures as the tracker's own run. No path between two units fails.
 
-The worst path between two units (+127.9 ps) starts at a cipher mark register of the read lanes, leaves them as the completion tag after six cells (618 ps) and ends at the count of the R order queue in the coherent intake after 31 more cells (1,587 ps). The next ones form the loop of the RDB read request and grant between an intake and the read lanes (+152.5 ps). The write lanes' failure in their own run (from the tweak engine's early tag to the W-K1 lookup) has +293.0 ps in the top, because both ends are flops in the neighbouring units rather than 30% port delays.
+The worst path between two units (+127.9 ps) starts at a cipher mark register of the read lanes, leaves them as the completion tag after six cells (618 ps) and ends at the count of the R order queue in the coherent intake after 31 more cells (1,587 ps). The next ones form the loop of the RDB read request and grant between an intake and the read lanes (+152.5 ps). The W-K1 lookup request now leaves the write lanes from flops, so the tweak engine's early tag ends inside the write lanes and no longer reaches the key store in the same cycle.
 
 The table lists every unit output that reaches another unit and is not driven straight from a flop or a RAM macro. A buffer or an inverter after the flop is not counted as logic. The top run derives the list from the linked netlists (``syn/cross.tcl``) and writes it to ``signals.txt`` in its build folder. For each unit output that reaches an input of another unit, directly or through the top's gates, the driver is followed back through buffers and inverters. The slack of a bus is the least slack on the first gates it drives in the receiving units, which only paths through the bus reach, and the worst path through that gate gives the cells and delay spent in each unit on the way.
 
@@ -301,100 +301,97 @@ The table lists every unit output that reaches another unit and is not driven st
 - *wired from i_x* means that the output is the unit's input with no gate between them.
 - In the path column each unit on the worst path shows its cells and picoseconds, and *port 706* is the input delay of a top port.
 
-================================== ========================================================== ========================== ================================================================== ==========
-Signal (bits)                      To                                                         Driver                     Worst path (cells/ps per unit)                                     Slack (ps)
-================================== ========================================================== ========================== ================================================================== ==========
-``read_lanes.o_done_tag`` (7)      intake0, intake1                                           logic after a flop         read_lanes 6/618 > intake0 31/1587                                 127.9
-``intake1.o_rdb_req``              read_lanes                                                 logic after a flop         intake1 24/1102 > read_lanes 4/139 > intake1 20/940                152.5
-``read_lanes.o_rdb_gnt`` (2)       intake0, intake1                                           logic from intake1         intake1 24/1102 > read_lanes 4/139 > intake1 20/940                152.5
-``intake0.o_rdb_req``              read_lanes                                                 logic after a flop         intake0 23/1105 > read_lanes 3/111 > intake1 21/950                167.6
-``tweak_engine.o_wt_soon_tag`` (7) write_lanes                                                logic after a flop         tweak_engine 4/225 > write_lanes 28/1090 > key_store 16/736        293.0
-``write_lanes.o_wk1_epoch``        key_store                                                  logic from tweak_engine    tweak_engine 4/225 > write_lanes 28/1090 > key_store 16/736        293.0
-``intake1.o_wr_open`` (3)          key_store                                                  logic from ``i_s1_awsize`` port 706 > intake1 19/862 > key_store 12/475                       300.7
-``intake1.o_rd_open`` (3)          key_store                                                  logic from ``i_s1_arsize`` port 706 > intake1 18/760 > key_store 14/569                       309.1
-``intake1.o_aw_kid`` (9)           key_store                                                  wired from ``i_awuser``    port 706 > key_store 14/630 > intake1 5/188 > key_store 12/475     344.2
-``key_store.o_flag_valid`` (4)     intake0, intake1                                           logic from ``i_s1_awuser`` port 706 > key_store 14/630 > intake1 5/188 > key_store 12/475     344.2
-``intake0.o_ar_kid`` (9)           key_store                                                  wired from ``i_aruser``    port 706 > key_store 15/605 > intake0 2/83 > key_store 13/576      374.0
-``intake0.o_rd_open``              key_store                                                  logic from ``i_s0_aruser`` port 706 > key_store 15/605 > intake0 2/83 > key_store 13/576      374.0
-``intake1.o_ar_kid`` (9)           key_store                                                  wired from ``i_aruser``    port 706 > key_store 13/570 > intake1 3/116 > key_store 14/568     384.6
-``intake0.o_aw_kid`` (9)           key_store                                                  wired from ``i_awuser``    port 706 > key_store 14/567 > intake0 2/103 > key_store 14/581     386.7
-``intake0.o_wr_open``              key_store                                                  logic from ``i_s0_awuser`` port 706 > key_store 14/567 > intake0 2/103 > key_store 14/581     386.7
-``tweak_engine.o_wt_soon``         write_lanes                                                logic after a flop         tweak_engine 7/335 > write_lanes 19/734 > key_store 16/736         539.1
-``csr.o_cmd_kid`` (9)              key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                              563.1
-``key_unit.o_cmd_allowed``         csr                                                        logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                              563.1
-``csr.o_cmd_op`` (2)               key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/181 > csr 5/175                              585.4
-``intake1.o_wr_line`` (59)         regulator                                                  logic after a flop         intake1 7/330 > regulator 8/436 > tracker 4/464 > rmw_engine 8/515 588.0
-``regulator.o_wr_adm_line`` (60)   read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake1         intake1 7/330 > regulator 8/436 > tracker 4/464 > rmw_engine 8/515 588.0
-``tracker.o_wr_adm_tag`` (7)       read_lanes, rmw_engine, tweak_engine, write_lanes          logic from intake1         intake1 7/330 > regulator 8/436 > tracker 4/464 > rmw_engine 8/515 588.0
-``intake0.o_wr_line`` (57)         regulator                                                  logic after a flop         intake0 6/308 > regulator 9/415 > tracker 4/464 > rmw_engine 8/515 630.7
-``write_lanes.o_wk1_req``          key_store                                                  logic from tweak_engine    tweak_engine 4/225 > write_lanes 16/642 > key_store 17/761         715.4
-``csr.o_cmd_we``                   key_unit                                                   logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 2/92 > key_unit 14/571             769.8
-``write_lanes.o_wk1_kid`` (9)      key_store                                                  logic from tweak_engine    tweak_engine 4/225 > write_lanes 27/1096 > key_store 7/235         788.7
-``intake0.o_wr_valid``             regulator                                                  logic after a flop         intake0 2/133 > regulator 9/401 > tracker 4/464 > rmw_engine 8/515 819.3
-``intake1.o_wr_valid``             regulator                                                  logic after a flop         intake1 2/129 > regulator 9/377 > tracker 4/464 > rmw_engine 8/515 846.5
-``regulator.o_wr_grant`` (2)       csr, intake0, intake1                                      logic from intake0         intake0 6/308 > regulator 7/347 > csr 16/811                       868.6
-``read_lanes.o_rk1d_epoch``        key_store                                                  logic from ds_port         ds_port 1/137 > read_lanes 12/506 > key_store 17/801               899.3
-``read_lanes.o_rk1d_req``          key_store                                                  wired from ``i_r_valid``   ds_port 13/565 > top 1/49 > key_store 18/810                       908.6
-``key_store.o_flag_xts256`` (4)    intake0, intake1                                           logic from ``i_s0_aruser`` port 706 > key_store 14/625 > intake0 4/94                         909.0
-``regulator.o_wr_adm_valid``       read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake1         intake1 7/330 > regulator 7/308 > tracker 21/779                   917.2
-``ds_port.o_ar_ready``             tracker                                                    logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 16/549                          950.9
-``ds_port.o_w_ready``              write_lanes                                                logic from ``i_m_wready``  port 706 > ds_port 4/153 > write_lanes 12/505                      970.6
-``csr.o_kd_we``                    key_unit                                                   logic from ``i_paddr``     port 706 > csr 4/236 > key_unit 9/396                              996.5
-``regulator.o_rd_grant`` (2)       csr, intake0, intake1                                      logic from key_store       key_store 1/99 > regulator 8/341 > intake1 23/889                  1003.4
-``read_lanes.o_done_valid``        intake0, intake1                                           logic after a flop         read_lanes 6/404 > intake1 19/876                                  1050.8
-``tracker.o_fetch_take``           rmw_engine                                                 logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 5/150 > rmw_engine 8/290        1071.2
-``tweak_engine.o_rt_start``        tracker                                                    logic after a flop         tweak_engine 2/140 > tracker 25/998                                1206.8
-``key_unit.o_sts`` (5)             csr                                                        logic after a flop         key_unit 3/149 > csr 5/261                                         1236.5
-``read_lanes.o_rk1d_close``        key_store                                                  wired from ``i_r_fetch``   ds_port 1/105 > top 2/48 > read_lanes 2/110 > key_store 18/814     1254.4
-``csr.o_kd_idx`` (4)               key_unit                                                   wired from ``i_paddr``     port 706 > key_unit 9/371                                          1256.6
-``key_unit.o_sw_k2`` (256)         key_store                                                  logic after a flop         key_unit 11/599 > key_store 9/427                                  1276.8
-``intake0.o_rdb_tag`` (7)          read_lanes                                                 logic after a flop         intake0 19/844 > read_lanes 3/162                                  1296.7
-``key_unit.o_kd_allowed``          csr                                                        logic after a flop         key_unit 4/208 > csr 4/136                                         1302.8
-``tweak_engine.o_wk2_kid`` (9)     key_store                                                  wired from ``i_wr_kid``    intake1 7/330 > regulator 8/458 > key_store 3/190                  1325.5
-``tweak_engine.o_wk2_req``         key_store                                                  wired from ``i_wr_valid``  intake1 7/330 > regulator 8/430 > top 2/83 > key_store 3/122       1338.1
-``tweak_engine.o_wk2_epoch``       key_store                                                  wired from ``i_wr_epoch``  intake1 7/330 > regulator 8/450 > key_store 6/178                  1372.2
-``regulator.o_wr_adm_data`` (512)  rmw_engine, write_lanes                                    logic from intake1         intake1 7/330 > regulator 9/501 > rmw_engine 4/120                 1382.6
-``key_unit.o_sw_k1`` (256)         key_store                                                  logic after a flop         key_unit 10/550 > key_store 8/358                                  1395.5
-``regulator.o_wr_adm_mask`` (64)   rmw_engine                                                 logic from intake1         intake1 7/330 > regulator 9/485 > rmw_engine 3/86                  1433.4
-``read_lanes.o_rk1d_kid`` (9)      key_store                                                  logic from ds_port         ds_port 1/137 > read_lanes 11/523 > key_store 6/222                1451.4
-``csr.o_kd_wdata`` (32)            key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 4/156                                          1471.8
-``ds_port.o_r_valid``              read_lanes, tracker                                        logic after a flop         ds_port 12/577 > top 1/45 > read_lanes 1/44 > rmw_engine 6/191     1477.2
-``read_lanes.o_t0_req``            rmw_engine                                                 logic from ds_port         ds_port 12/577 > top 1/45 > read_lanes 1/44 > rmw_engine 6/191     1477.2
-``intake1.o_rdb_tag`` (7)          read_lanes                                                 logic after a flop         intake1 15/655 > read_lanes 2/169                                  1479.5
-``key_unit.o_sw_k1d`` (256)        key_store                                                  logic after a flop         key_unit 8/393 > key_store 9/413                                   1496.8
-``regulator.o_wr_adm_port``        tracker                                                    logic from intake1         intake1 7/330 > regulator 6/345 > tracker 4/152                    1518.3
-``read_lanes.o_fetch_cause`` (2)   rmw_engine                                                 logic after a flop         read_lanes 10/800 > rmw_engine 1/0                                 1534.4
-``csr.o_cmd_xts256``               key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/90                                           1539.0
-``regulator.o_rd_adm_valid``       read_lanes, tracker, tweak_engine                          logic from csr             csr 1/103 > regulator 4/237 > tracker 10/458                       1547.4
-``ds_port.o_err_valid``            csr                                                        logic after a flop         ds_port 4/220 > csr 12/528                                         1596.9
-``regulator.o_rd_adm_line`` (50)   read_lanes, tracker, tweak_engine                          logic from csr             csr 1/103 > regulator 10/378 > tracker 6/251                       1613.3
-``tweak_engine.o_rk2_kid`` (9)     key_store                                                  wired from ``i_rd_kid``    csr 1/103 > regulator 10/381 > key_store 7/229                     1621.8
-``tweak_engine.o_rk2_req``         key_store                                                  wired from ``i_rd_valid``  csr 1/103 > regulator 10/378 > top 2/81 > key_store 3/111          1629.5
-``read_lanes.o_done_err``          intake0, intake1                                           logic after a flop         read_lanes 8/439 > intake1 7/276                                   1629.6
-``tweak_engine.o_rk2_epoch``       key_store                                                  wired from ``i_rd_epoch``  key_store 1/99 > regulator 10/389 > key_store 7/203                1643.0
-``key_unit.o_sw_req``              key_store                                                  logic after a flop         key_unit 7/342 > key_store 10/344                                  1647.5
-``read_lanes.o_fetch_tag`` (4)     rmw_engine                                                 logic after a flop         read_lanes 6/618 > rmw_engine 1/0                                  1648.3
-``write_lanes.o_rmw_read_en``      rmw_engine                                                 logic after a flop         write_lanes 5/427 > rmw_engine 6/218                               1687.3
-``write_lanes.o_out_data`` (512)   ds_port                                                    logic after a flop         write_lanes 11/527 > ds_port 5/120                                 1697.8
-``read_lanes.o_t0_tag`` (4)        rmw_engine                                                 wired from ``i_r_tag``     ds_port 1/137 > rmw_engine 12/496                                  1701.3
-``read_lanes.o_done_data`` (512)   intake0, intake1                                           logic after a flop         read_lanes 8/474 > intake0 4/140                                   1730.5
-``write_lanes.o_out_tag`` (7)      ds_port                                                    logic after a flop         write_lanes 11/527 > ds_port 4/75                                  1731.6
-``regulator.o_rd_adm_port``        read_lanes, tracker                                        logic from key_store       key_store 1/99 > regulator 8/341 > tracker 4/155                   1737.9
-``write_lanes.o_out_line`` (34)    ds_port                                                    logic after a flop         write_lanes 11/525 > ds_port 2/35                                  1784.2
-``intake0.o_wr_data`` (512)        regulator                                                  logic after a flop         intake0 6/311 > regulator 2/80 > rmw_engine 4/120                  1822.9
-``read_lanes.o_fetch_data`` (512)  rmw_engine                                                 logic after a flop         read_lanes 8/471 > rmw_engine 1/0                                  1842.9
-``key_unit.o_sw_valid``            key_store                                                  logic after a flop         key_unit 4/234 > key_store 7/267                                   1844.3
-``rmw_engine.o_fetch_line`` (34)   tracker                                                    logic after a flop         rmw_engine 9/394 > tracker 4/101                                   1850.2
-``intake1.o_wr_data`` (512)        regulator                                                  logic after a flop         intake1 6/301 > regulator 1/59 > rmw_engine 4/131                  1852.9
-``write_lanes.o_out_valid``        ds_port                                                    logic after a flop         write_lanes 3/208 > ds_port 7/271                                  1854.4
-``ds_port.o_b_valid``              tracker                                                    logic after a flop         ds_port 3/144 > tracker 9/332                                      1858.3
-``read_lanes.o_fetch_err``         rmw_engine                                                 logic after a flop         read_lanes 8/439 > rmw_engine 1/0                                  1882.8
-``read_lanes.o_rdb_data`` (512)    intake0, intake1                                           logic after a flop         read_lanes 6/319 > intake1 4/124                                   1902.1
-``intake1.o_wr_mask`` (64)         regulator                                                  logic after a flop         intake1 6/298 > regulator 1/41 > rmw_engine 3/86                   1909.4
-``intake0.o_wr_mask`` (64)         regulator                                                  logic after a flop         intake0 5/262 > regulator 2/64 > rmw_engine 3/86                   1922.0
-``read_lanes.o_fetch_valid``       rmw_engine                                                 logic after a flop         read_lanes 6/291 > rmw_engine 2/32                                 2011.4
-``ds_port.o_err``                  csr                                                        logic after a flop         ds_port 3/151 > csr 3/93                                           2089.4
-================================== ========================================================== ========================== ================================================================== ==========
+================================= ========================================================== ========================== =================================================================== ==========
+Signal (bits)                     To                                                         Driver                     Worst path (cells/ps per unit)                                      Slack (ps)
+================================= ========================================================== ========================== =================================================================== ==========
+``read_lanes.o_done_tag`` (7)     intake0, intake1                                           logic after a flop         read_lanes 6/618 > intake0 31/1587                                  127.9
+``intake1.o_rdb_req``             read_lanes                                                 logic after a flop         intake1 24/1102 > read_lanes 4/139 > intake1 20/940                 152.5
+``read_lanes.o_rdb_gnt`` (2)      intake0, intake1                                           logic from intake1         intake1 24/1102 > read_lanes 4/139 > intake1 20/940                 152.5
+``intake0.o_rdb_req``             read_lanes                                                 logic after a flop         intake0 23/1105 > read_lanes 3/111 > intake1 21/950                 167.6
+``intake1.o_wr_open`` (3)         key_store                                                  logic from ``i_s1_awsize`` port 706 > intake1 19/862 > key_store 12/475                        300.7
+``intake1.o_rd_open`` (3)         key_store                                                  logic from ``i_s1_arsize`` port 706 > intake1 18/760 > key_store 14/569                        309.1
+``intake1.o_aw_kid`` (9)          key_store                                                  wired from ``i_awuser``    port 706 > key_store 14/630 > intake1 5/188 > key_store 12/475      344.2
+``key_store.o_flag_valid`` (4)    intake0, intake1                                           logic from ``i_s1_awuser`` port 706 > key_store 14/630 > intake1 5/188 > key_store 12/475      344.2
+``intake0.o_ar_kid`` (9)          key_store                                                  wired from ``i_aruser``    port 706 > key_store 15/605 > intake0 2/83 > key_store 13/576       374.0
+``intake0.o_rd_open``             key_store                                                  logic from ``i_s0_aruser`` port 706 > key_store 15/605 > intake0 2/83 > key_store 13/576       374.0
+``intake1.o_ar_kid`` (9)          key_store                                                  wired from ``i_aruser``    port 706 > key_store 13/570 > intake1 3/116 > key_store 14/568      384.6
+``intake0.o_aw_kid`` (9)          key_store                                                  wired from ``i_awuser``    port 706 > key_store 14/567 > intake0 2/103 > key_store 14/581      386.7
+``intake0.o_wr_open``             key_store                                                  logic from ``i_s0_awuser`` port 706 > key_store 14/567 > intake0 2/103 > key_store 14/581      386.7
+``csr.o_cmd_kid`` (9)             key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                               563.1
+``key_unit.o_cmd_allowed``        csr                                                        logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                               563.1
+``intake0.o_wr_line`` (57)        regulator                                                  logic after a flop         intake0 6/308 > regulator 10/460 > tracker 4/491 > rmw_engine 8/499 575.8
+``regulator.o_wr_adm_line`` (60)  read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake0         intake0 6/308 > regulator 10/460 > tracker 4/491 > rmw_engine 8/499 575.8
+``tracker.o_wr_adm_tag`` (7)      read_lanes, rmw_engine, tweak_engine, write_lanes          logic from intake0         intake0 6/308 > regulator 10/460 > tracker 4/491 > rmw_engine 8/499 575.8
+``csr.o_cmd_op`` (2)              key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/181 > csr 5/175                               585.4
+``intake1.o_wr_line`` (59)        regulator                                                  logic after a flop         intake1 7/330 > regulator 7/359 > tracker 4/457 > rmw_engine 8/499  688.9
+``csr.o_cmd_we``                  key_unit                                                   logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 2/92 > key_unit 14/571              769.8
+``tracker.o_wr_rel_cnt`` (4)      regulator                                                  logic after a flop         tracker 15/651 > regulator 22/875                                   806.2
+``intake1.o_wr_valid``            regulator                                                  logic after a flop         intake1 2/128 > regulator 10/440 > tracker 4/457 > rmw_engine 8/499 809.4
+``regulator.o_wr_grant`` (2)      csr, intake0, intake1                                      logic from intake0         intake0 6/308 > regulator 8/386 > csr 16/812                        828.7
+``tracker.o_rmw_rel_cnt`` (4)     regulator                                                  logic after a flop         tracker 15/651 > regulator 22/838                                   844.1
+``intake0.o_wr_valid``            regulator                                                  logic after a flop         intake0 2/128 > regulator 9/355 > tracker 4/491 > rmw_engine 8/499  860.2
+``read_lanes.o_rk1d_epoch``       key_store                                                  logic from ds_port         ds_port 1/137 > read_lanes 12/506 > key_store 17/801                899.3
+``read_lanes.o_rk1d_req``         key_store                                                  wired from ``i_r_valid``   ds_port 13/564 > top 1/49 > key_store 18/810                        908.8
+``key_store.o_flag_xts256`` (4)   intake0, intake1                                           logic from ``i_s0_aruser`` port 706 > key_store 14/625 > intake0 4/94                          909.0
+``ds_port.o_ar_ready``            tracker                                                    logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 15/541                           958.7
+``ds_port.o_w_ready``             write_lanes                                                logic from ``i_m_wready``  port 706 > ds_port 4/153 > write_lanes 12/513                       962.3
+``regulator.o_rd_grant`` (2)      csr, intake0, intake1                                      logic from csr             csr 1/102 > regulator 8/372 > intake1 23/889                        969.8
+``csr.o_kd_we``                   key_unit                                                   logic from ``i_paddr``     port 706 > csr 4/236 > key_unit 9/396                               996.5
+``read_lanes.o_done_valid``       intake0, intake1                                           logic after a flop         read_lanes 6/404 > intake1 19/876                                   1050.8
+``regulator.o_wr_adm_valid``      read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake0         intake0 6/308 > regulator 10/464 > top 2/99 > rmw_engine 10/412     1051.0
+``tracker.o_fetch_take``          rmw_engine                                                 logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 5/142 > rmw_engine 8/285         1083.9
+``tweak_engine.o_rt_start``       tracker                                                    logic from key_store       key_store 1/101 > tweak_engine 2/38 > tracker 25/979                1226.7
+``key_unit.o_sts`` (5)            csr                                                        logic after a flop         key_unit 3/149 > csr 5/261                                          1236.5
+``read_lanes.o_rk1d_close``       key_store                                                  wired from ``i_r_fetch``   ds_port 1/105 > top 2/48 > read_lanes 2/110 > key_store 18/814      1254.4
+``csr.o_kd_idx`` (4)              key_unit                                                   wired from ``i_paddr``     port 706 > key_unit 9/371                                           1256.6
+``key_unit.o_sw_k2`` (256)        key_store                                                  logic after a flop         key_unit 11/599 > key_store 9/427                                   1276.8
+``intake0.o_rdb_tag`` (7)         read_lanes                                                 logic after a flop         intake0 19/844 > read_lanes 3/162                                   1296.7
+``key_unit.o_kd_allowed``         csr                                                        logic after a flop         key_unit 4/208 > csr 4/136                                          1302.8
+``tweak_engine.o_wk2_kid`` (9)    key_store                                                  wired from ``i_wr_kid``    intake0 6/312 > regulator 10/495 > key_store 3/190                  1306.4
+``tweak_engine.o_wk2_req``        key_store                                                  wired from ``i_wr_valid``  intake0 6/308 > regulator 10/464 > top 2/106 > key_store 3/111      1313.9
+``tweak_engine.o_wk2_epoch``      key_store                                                  wired from ``i_wr_epoch``  intake0 6/312 > regulator 10/488 > key_store 6/178                  1353.1
+``regulator.o_wr_adm_data`` (512) rmw_engine, write_lanes                                    logic from intake0         intake0 6/312 > regulator 11/538 > rmw_engine 4/120                 1363.6
+``key_unit.o_sw_k1`` (256)        key_store                                                  logic after a flop         key_unit 10/550 > key_store 8/358                                   1395.5
+``regulator.o_wr_adm_mask`` (64)  rmw_engine                                                 logic from intake0         intake0 6/312 > regulator 11/522 > rmw_engine 3/86                  1414.3
+``read_lanes.o_rk1d_kid`` (9)     key_store                                                  logic from ds_port         ds_port 1/137 > read_lanes 11/523 > key_store 6/222                 1451.4
+``csr.o_kd_wdata`` (32)           key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 4/156                                           1471.8
+``ds_port.o_r_valid``             read_lanes, tracker                                        logic after a flop         ds_port 12/577 > top 1/45 > read_lanes 1/44 > rmw_engine 6/191      1477.4
+``read_lanes.o_t0_req``           rmw_engine                                                 logic from ds_port         ds_port 12/577 > top 1/45 > read_lanes 1/44 > rmw_engine 6/191      1477.4
+``intake1.o_rdb_tag`` (7)         read_lanes                                                 logic after a flop         intake1 15/655 > read_lanes 2/169                                   1479.5
+``regulator.o_wr_adm_port``       tracker                                                    logic from intake0         intake0 6/308 > regulator 8/386 > tracker 4/157                     1482.9
+``key_unit.o_sw_k1d`` (256)       key_store                                                  logic after a flop         key_unit 8/393 > key_store 9/413                                    1496.8
+``regulator.o_rd_adm_valid``      read_lanes, tracker, tweak_engine                          logic from csr             csr 1/102 > regulator 5/264 > tracker 12/451                        1527.0
+``read_lanes.o_fetch_cause`` (2)  rmw_engine                                                 logic after a flop         read_lanes 10/800 > rmw_engine 1/0                                  1534.4
+``csr.o_cmd_xts256``              key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/90                                            1539.0
+``regulator.o_rd_adm_line`` (50)  read_lanes, tracker, tweak_engine                          logic from csr             csr 1/103 > regulator 10/392 > tracker 7/265                        1585.6
+``tweak_engine.o_rk2_kid`` (9)    key_store                                                  wired from ``i_rd_kid``    csr 1/102 > regulator 10/410 > key_store 7/234                      1588.5
+``ds_port.o_err_valid``           csr                                                        logic after a flop         ds_port 4/220 > csr 12/528                                          1596.9
+``tweak_engine.o_rk2_epoch``      key_store                                                  wired from ``i_rd_epoch``  csr 1/102 > regulator 10/420 > key_store 7/203                      1609.5
+``tweak_engine.o_rk2_req``        key_store                                                  wired from ``i_rd_valid``  csr 1/102 > regulator 10/409 > top 2/57 > key_store 3/125           1609.8
+``read_lanes.o_done_err``         intake0, intake1                                           logic after a flop         read_lanes 8/439 > intake1 7/276                                    1629.6
+``write_lanes.o_out_data`` (512)  ds_port                                                    logic after a flop         write_lanes 13/578 > ds_port 5/120                                  1646.1
+``key_unit.o_sw_req``             key_store                                                  logic after a flop         key_unit 7/342 > key_store 10/344                                   1647.5
+``read_lanes.o_fetch_tag`` (4)    rmw_engine                                                 logic after a flop         read_lanes 6/618 > rmw_engine 1/0                                   1648.3
+``write_lanes.o_rmw_read_en``     rmw_engine                                                 logic after a flop         write_lanes 5/439 > rmw_engine 6/218                                1676.3
+``read_lanes.o_t0_tag`` (4)       rmw_engine                                                 wired from ``i_r_tag``     ds_port 1/137 > rmw_engine 12/496                                   1701.3
+``regulator.o_rd_adm_port``       read_lanes, tracker                                        logic from csr             csr 1/102 > regulator 8/372 > tracker 4/155                         1704.4
+``read_lanes.o_done_data`` (512)  intake0, intake1                                           logic after a flop         read_lanes 8/474 > intake1 4/140                                    1730.5
+``write_lanes.o_out_tag`` (7)     ds_port                                                    logic after a flop         write_lanes 11/528 > ds_port 4/75                                   1730.8
+``write_lanes.o_out_line`` (34)   ds_port                                                    logic after a flop         write_lanes 13/559 > ds_port 2/35                                   1750.1
+``intake0.o_wr_data`` (512)       regulator                                                  logic after a flop         intake0 6/311 > regulator 2/80 > rmw_engine 4/120                   1822.9
+``write_lanes.o_out_valid``       ds_port                                                    logic after a flop         write_lanes 4/238 > ds_port 7/271                                   1824.3
+``read_lanes.o_fetch_data`` (512) rmw_engine                                                 logic after a flop         read_lanes 8/471 > rmw_engine 1/0                                   1842.9
+``key_unit.o_sw_valid``           key_store                                                  logic after a flop         key_unit 4/234 > key_store 7/267                                    1844.3
+``rmw_engine.o_fetch_line`` (34)  tracker                                                    logic after a flop         rmw_engine 9/394 > tracker 4/101                                    1850.2
+``intake1.o_wr_data`` (512)       regulator                                                  logic after a flop         intake1 6/301 > regulator 1/59 > rmw_engine 4/131                   1852.9
+``ds_port.o_b_valid``             tracker                                                    logic after a flop         ds_port 2/133 > tracker 9/336                                       1875.1
+``read_lanes.o_fetch_err``        rmw_engine                                                 logic after a flop         read_lanes 8/439 > rmw_engine 1/0                                   1882.8
+``read_lanes.o_rdb_data`` (512)   intake0, intake1                                           logic after a flop         read_lanes 6/319 > intake0 4/124                                    1902.1
+``intake1.o_wr_mask`` (64)        regulator                                                  logic after a flop         intake1 6/298 > regulator 1/41 > rmw_engine 3/86                    1909.4
+``intake0.o_wr_mask`` (64)        regulator                                                  logic after a flop         intake0 5/262 > regulator 2/64 > rmw_engine 3/86                    1922.0
+``read_lanes.o_fetch_valid``      rmw_engine                                                 logic after a flop         read_lanes 6/291 > rmw_engine 2/32                                  2011.4
+``ds_port.o_err``                 csr                                                        logic after a flop         ds_port 3/151 > csr 3/93                                            2089.4
+================================= ========================================================== ========================== =================================================================== ==========
 
 Share regulator
 ---------------

@@ -6,7 +6,7 @@ This list holds every feature not built yet, every missed or unmeasured target, 
 Missed targets
 --------------
 
-- ``ime_tracker`` misses the 2,353 ps clock at the slow corner in its own ``make synth`` run by 76.5 ps (TNS -635.5 ps, 9 endpoints). Every failing path runs from the completion pick's requests through a chain of wide OR gates to the outputs ``o_wr_done_bslot``, ``o_wr_done_port`` and ``o_wr_done_err``, where the run puts 706 ps of output delay. This path showed up only after the two paths in front of it were fixed, and no fix has been tried on it yet. The top run of ``make synth`` times the same outputs into the intakes, and the README gives its figure.
+- ``ime_tracker`` misses the 2,353 ps clock at the slow corner in its own ``make synth`` run by 76.5 ps (TNS -635.5 ps, 9 endpoints). Every failing path runs from the completion pick's requests through a chain of wide OR gates to the registers behind the outputs ``o_wr_done_bslot``, ``o_wr_done_port`` and ``o_wr_done_err``. This path showed up only after the two paths in front of it were fixed, and no fix has been tried on it yet. The top run of ``make synth`` gives the same -76.5 ps on the same nine endpoints, and no path between two units fails there.
 
   ======================================= ============ ========= ===================================================================================
   Path in ``ime_tracker``                 First figure Now       What was done
