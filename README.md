@@ -46,7 +46,7 @@ The list below says what the current RTL does. Features not built yet are in the
 - AES-XTS-128 and AES-XTS-256 on every line with 512 key IDs, and key ID 0 as bypass. The tweak is the line index.
 - Four encrypt lanes and four inverse lanes, each with an on-the-fly key schedule, and two tweak pipes, at one line per cycle.
 - Tracker with 128 read, 96 write and 16 RMW tags, and a line-hazard CAM that keeps operations on one line in order.
-- Share regulator with weighted deficit round-robin, per-port token buckets, tracker quotas and a read reserve.
+- Share regulator with weighted deficit round-robin, a per-port cap that holds over any 4,096-cycle window, tracker quotas and a read reserve.
 - Key store with four SECDED-protected banks, scrub after reset, and key updates that take effect between two requests while other key IDs keep flowing.
 - Key commands (program, random from the entropy port, zeroize) over APB4, an error log FIFO, interrupts, ECC and per-port counters, and a C register header (`sw/ime_regs.h`) with the firmware sequences.
 
@@ -58,14 +58,16 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make elab` | Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | builds every bench and runs every test list in `dv/tests/` |
 | `make test TEST=name SEED=n` | runs one test with one seed |
-| `make synth` | synthesizes each unit to ASAP7, then links the unit netlists under the top, and times each unit and the top with OpenSTA at the slow corner (outside CI) |
-| `make synth UNITS="name ... top"` | runs only the named rows of `syn/units.txt`, and `top` links the unit netlists already built under the top and times them in one OpenSTA run |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
+| `make formal` | SymbiYosys runs on the hazard CAM and the share regulator, and their planted faults (outside CI) |
+| `make coverage` | every bench built with line and covergroup coverage, every test list run, merged and reported per RTL unit (outside CI) |
+| `make synth` | synthesizes each unit to ASAP7, links the unit netlists under the top and times each unit and the top with OpenSTA at the slow corner (outside CI) |
+| `make synth UNITS="name ... top"` | runs only the named rows of `syn/units.txt`, and `top` re-times the top from the unit netlists already built |
 | `make pnr` | lays out the small units with the OpenROAD flow and prints their figures (outside CI, `PNR_UNITS=...` picks units) |
 | `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog (outside CI) |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
-The CI command is `.ci/run`, which runs `make lint`, `make elab`, `make test` and `make mutants`. The rows of `dv/mutants/mutants.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches.
+The CI command is `.ci/run`, which installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`) and runs `make lint`, `make elab`, `make test` and `make mutants`. The Verilator C++ builds go through ccache, so a mutant recompiles only the module it changes. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, and the design review `doc/design_review.rst`.
 
@@ -73,7 +75,7 @@ The specification is `doc/interface.rst`, the microarchitecture `doc/architectur
 
 ### Simulation
 
-The figures below are from the tests named in the table, run by `make test` (`make test TEST=name SEED=n` repeats one), on seed 1 unless a range is given. The controller model runs at a fixed 60-cycle latency without backpressure for the throughput figures. A full `.ci/run` on 8 cores took 18 min 12 s. Lint, elab and the 251 test runs took about 10 minutes of it and the 30 mutants about 8. The run used about 120 CPU minutes, so a 2-core machine needs at least an hour, but the 2-core time has not been measured.
+The figures below are from the tests named in the table, run by `make test` (`make test TEST=name SEED=n` repeats one), on seed 1 unless seeds are given. The controller model runs at a fixed 60-cycle latency without backpressure for the throughput figures.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -83,78 +85,89 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 | Added read latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 24 / 24 / 32 | `latency_idle` |
 | Added write latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 25 / 25 / 33 | `latency_idle` |
 | Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.51% and 0.15% | `fair_share` |
-| Median coherent read latency (AR to last R), I/O port idle and running pure RMW | rise of at most 25% | 99 and 99 cycles, +0.0% | `rmw_share_latency` |
-| Longest stall of another key ID during a key command, seeds 1 and 2 | at most 4 cycles | 2 and 3 | `key_isolation` |
-| Port 0 lines per 4,096-cycle window at CAP 3,500, weight 3, both ports saturated | at most 3,500, at least 3,484 | 3,499 to 3,501 (fails, see known issues) | `port_cap` |
+| Median coherent read latency (AR to last R), I/O port idle and running pure RMW, coherent reads at 0.5 line/cycle | rise of at most 25% | 99 and 100 cycles, +1.0% | `rmw_share_latency` |
+| The same with coherent reads at 0.9 line/cycle | rise of at most 25% | 101 and 104 cycles, +3.0% | `rmw_share_latency` |
+| Longest stall of another key ID during a key command, seeds 1 and 2 | at most 4 cycles | 2 and 2 | `key_isolation` |
+| Port 0 lines per 4,096-cycle window, both ports saturated, seeds 1 to 3: CAP 3,500 weight 3, then CAP 2,000 weight 1 written in mid-traffic, then CAP 8 | at most CAP, at least CAP - 16 | 3,493 to 3,495, 1,997 to 1,998, 8 | `port_cap` |
+| The same with CAP 0 and with CAP 4,096 (no cap, share at weight 3) | 0, and within 5% of the share | 0, and 0.08% to 0.21% off | `port_cap` |
 | Coherent read rate while the I/O master stalls RREADY at 3:1 | (design review) at least 0.9 line/cycle | 0.94 | `rready_stall_share` |
 | RMWs in flight under a pure RMW stream, and its line rate | 16 contexts | 16, 0.086 line/cycle | `rmw_occupancy` |
 
+`port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
+
+A full `.ci/run` (lint, elab, 261 test runs and 42 mutants) took 20 min 19 s on a clean clone with 6 of the 8 cores, and CI_2 limited to two cores (`taskset -c 0,1`, which also sets the job count), both on this machine while it ran other jobs on the remaining cores.
+
+### Mutants
+
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 42 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 21 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. In the last run 38 were killed, 2 are proved equivalent (`m37`, `m41`) and 2 are waived with their reasons (`m04`, `m24`), and none survived.
+
+### Formal
+
+`make formal` runs every SymbiYosys task of `formal/*/*.sby` and every planted fault of `formal/*/faults.tsv`. Each property also has a concurrent SVA twin that the CAM and regulator testbenches check at full size in CI.
+
+| Unit | Sizes | Properties | Result | Planted faults |
+|---|---|---|---|---|
+| `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes | proved (k-induction and abc pdr), 143 s CPU | 10, all fail their property |
+| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, wait bound, internal invariants | bounded at depth 8 or 10, not proved | 7, all fail their property |
+
+The whole target took 970 CPU seconds, mostly in two of the regulator's window faults, so it runs outside CI. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
+
+### Coverage
+
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL as it stood before the timing and regulator changes of this release, 32 of 33 units reach 100% of lines, and every unit but one reaches at least 94.7% of branches. The exception is `ime_hazard_cam_spare` at 88.9% of branches (8 of 9).
+
+The top bench samples six covergroups from what it sees at the ports. The figures are bins hit of all bins, with the bins that cannot be reached by design counted apart.
+
+| Covergroup | Hit | Unreachable | Gaps |
+|---|---|---|---|
+| op kind x cipher x port x outcome | 101 of 240 | 106 | 33 |
+| line hazard pairs, one port and across ports | 17 of 18 | 1 | 0 |
+| key command x work in flight on its key ID | 12 of 12 | 0 | 0 |
+| AxSIZE x alignment x partial head and tail | 36 of 56 | 19 | 1 |
+| error log empty, full, overflowed | 4 of 4 | 0 | 0 |
+| regulator states | 3 of 7 | 0 | 4 |
+
+One full run took 84 minutes with three jobs on the shared machine.
+
 ### Synthesis
 
-`make synth` synthesizes each unit on its own at full size with Yosys (`read_slang`) onto the ASAP7 RVT cells and the platform's RAM macros, and times it with OpenSTA at the slow corner against one 2,353 ps clock (425 MHz), with 30% of the period as input and output delay on every port. The whole top has not been synthesized in one run. The figures below are from that target on the RTL of this release. There is no placement, so wires and buffering of high-fanout nets are not in them.
+`make synth` synthesizes each unit at full size with Yosys (`read_slang`) onto the ASAP7 RVT cells and the platform's RAM macros, and times it with OpenSTA at the slow corner against one 2,353 ps clock (425 MHz), with 30% of the period as input and output delay on every port. It then synthesizes the top's own gates with the units as black boxes, links the unit netlists under them and times the whole engine in one OpenSTA run with the port delays on the top's ports only. There is no placement, so wires and buffering of high-fanout nets are not in the figures.
 
 | Unit | Cells | Area (um2) | Worst setup slack (ps) |
 |---|---|---|---|
 | `ime_intake` (coherent) | 97,115 | 14,165 | +185.9 |
 | `ime_intake` (I/O) | 97,866 | 14,215 | +69.8 |
-| `ime_regulator` | 4,476 | 514 | +292.4 |
-| `ime_tracker` with the hazard CAM | 260,059 | 35,682 | -274.5 |
+| `ime_regulator` | 4,743 | 555 | +258.7 |
+| `ime_tracker` with the hazard CAM | 270,165 | 36,489 | -76.5 |
 | `ime_key_store` (16 RAM macros) | 42,210 | 30,397 | +294.5 |
 | `ime_key_unit` | 6,872 | 913 | +729.9 |
-| `ime_tweak_engine` | 142,101 | 20,195 | +252.0 |
-| `ime_write_lanes` (10 register files) | 317,425 | 47,740 | -179.5 |
+| `ime_tweak_engine` | 141,780 | 20,157 | +272.8 |
+| `ime_write_lanes` (10 register files) | 317,249 | 47,728 | +571.6 |
 | `ime_read_lanes` (11 register files) | 305,097 | 48,673 | +316.8 |
 | `ime_rmw_engine` | 66,721 | 9,928 | +1152.2 |
 | `ime_ds_port` | 11,199 | 1,693 | +578.3 |
 | `ime_csr` | 11,279 | 1,408 | +390.0 |
+| `ime_top`, all units linked, one run | about 1,372,000 | | -76.5 (TNS -635.5, 9 endpoints) |
 
-The two negative figures are listed in the known issues. In the tracker every one of the ten worst paths runs from the completion pick into the write tag pool or the release counts. In the write lanes they run from the tweak pipe's early-launch tag input to the W-K1 lookup outputs, a path that crosses the unit with the port delays on both ends.
+The tracker misses the clock by 76.5 ps on nine paths from its completion pick to the registers behind its write-done outputs, in its own run and in the top run alike (known issues). No path between two units fails. The tightest one (+127.9 ps) runs from the read lanes' completion tag into the coherent intake's R order queue. `doc/architecture.rst` lists every unit output that reaches another unit through logic, with its slack in the top run. The linked top took 4.7 GB and 13 minutes in OpenSTA.
 
 ### Layout
 
-`make pnr` takes the small units through the OpenROAD flow on ASAP7, one at a time on three threads, from Yosys (`read_slang`, RAM macros as in `make synth`) to detailed route. Each unit has its own `pnr/<unit>/config.mk`. All units share one SDC with the clock and port delays of `make synth`, and for hold every input also has a minimum delay of 30 ps (the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast corner (BC, 0.77 V, 25 C). `pnr/report.py` prints the figures from the flow's reports and fails on a missing report, a failed flow step, negative slack or any DRC.
+`make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-No unit finished detailed route on this release, so the table has no routed figure yet. The machine was shared by many other jobs at the time (load average 20 to 50 on 8 cores, memory nearly full). The first key unit run, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second run, with the die widened for the unit's 985 ports, gave the figures below after global route and was still in detailed route when this was written. The other four units have their configurations in `pnr/` but have not been run.
-
-| Unit | Stage reached | Instances | Core area (um2) | Util | Setup slack (ps) | Hold slack (ps) | Wire (um) | Time to global route | Peak memory |
-|---|---|---|---|---|---|---|---|---|---|
-| `ime_key_unit` | global route | 9,584 | 4,315 | 26.9% | +527.2 | +3.8 | 75,119 (global) | 24 min | 3.8 GB (route, first run) |
-| `ime_csr` | not run | | | | | | | | |
-| `ime_ds_port` | not run | | | | | | | | |
-| `ime_key_store` | not run | | | | | | | | |
-| `ime_regulator` | not run | | | | | | | | |
-
-After global route the flow reports one setup and one hold figure, each the worst over both corners, so the slacks above are not yet split into WC setup and BC hold. `pnr/report.py` gives that split, with TNS and the DRC count, once a unit finishes.
-
-The units below are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`.
-
-| Unit | Cells in `make synth` |
-|---|---|
-| `ime_write_lanes` | 317,425 |
-| `ime_read_lanes` | 305,097 |
-| `ime_tracker` with the hazard CAM | 260,059 |
-| `ime_tweak_engine` | 142,101 |
-| `ime_intake` (I/O) | 97,866 |
-| `ime_intake` (coherent) | 97,115 |
-| `ime_rmw_engine` | 66,721 |
-| `ime_top` | over 1,362,000 (the sum of the units) |
+No unit has finished detailed route yet, so there is no routed figure. The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.9%), +527.2 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners), and did not finish detailed route in either of two attempts (known issues). The CSR block, the downstream port, the key store and the regulator have configurations that have not been run. The other units are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,165), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
 
 ### Gate-level simulation
 
-`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise.
+`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench records the key unit's ports on the RTL in Verilator and the gates replay them in Icarus, with every known output bit compared.
 
-- The regulator bench runs closed-loop on the gates, on the first seed of each test. A second top module checks that the grants and admission controls are known in every cycle after reset. The same bench on the RTL must print the same lines. The RTL goes through Yosys `proc` first, because Icarus cannot parse the RTL's concurrent assertions.
-- The key unit tests are in the key store bench, which uses DPI and queues of structs that Icarus does not support. That bench runs on the RTL in Verilator and records the key unit ports every cycle (`gls_ku_capture`), and the gates replay the inputs in Icarus (`gls_ku_replay`). Control outputs must be known from the first reset edge, the switch words must be known while `o_sw_req` is asserted, and every known output bit must match the RTL. The bench's checks on the staging registers (`kd_r`, `exp_dec_key`) look inside the RTL and are not repeated on the gates.
+| Unit | Runs | Result |
+|---|---|---|
+| `ime_regulator` | 10 tests, seed 1, 3,128,175 bench checks | all pass, same output as the RTL, every control known after reset |
+| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed | no mismatch, every control known after reset |
 
-For Icarus the regulator bench keeps its hold records as packed vectors, writes `cfg` fields through two tasks, and picks the test with an if chain. Its reset task now clears the bench inputs at the release of reset. Before, a tag release driven in the last cycle before reset could stay on the port through reset into the first cycle after it. Icarus showed this and Verilator did not, because the two order the reset task and the per-cycle step differently at the same clock edge.
+These runs used `make synth` netlists, and the regulator's was built before the cap change of this release.
 
-On this release `make gls` ran on the `make synth` netlists, because neither unit has a routed netlist yet, and took 38 minutes on the loaded machine.
+## Release status
 
-| Unit | Runs | Checks | Gates | Against the RTL |
-|---|---|---|---|---|
-| `ime_regulator` | 10 tests, seed 1 | 3,128,175 bench checks and every cycle known after reset | all pass | same output on every run |
-| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles | bench passes on the RTL, then every cycle replayed | all pass | no mismatch |
-
-## Known issues
-
-See `doc/known_issues.rst`. In short: `port_cap` fails by one line in a window, two units miss the clock in unit synthesis (tracker by 275 ps, write lanes by 180 ps), and there is no layout, coverage or formal run yet.
+This is not yet release 1.0. The features are all built and every test passes, but no unit has been laid out to the end, the tracker misses the clock by 76.5 ps, the hazard CAM's properties are bounded rather than proved, and one unit is under the branch coverage target. `doc/known_issues.rst` lists these with everything else that is open, and the list above is the short form.
