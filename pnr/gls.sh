@@ -55,7 +55,7 @@ declare -a rows
 if gates=$(netlist ime_regulator) && rtl_model ime_regulator; then
   for model in rtl gates; do
     if [[ $model == rtl ]]; then design=$out/ime_regulator_rtl.v; else design="$gates"; fi
-    iverilog -g2012 -o "$out/regulator_$model.vvp" -s tb_regulator -s gls_regulator \
+    iverilog -g2012 -DIME_GLS -o "$out/regulator_$model.vvp" -s tb_regulator -s gls_regulator \
       rtl/ime_pkg.sv "$design" dv/bench/regulator/tb_regulator.sv \
       dv/bench/regulator/gls_regulator.sv "$cells"/*RVT*.v "$cells/empty.v" \
       >"$out/regulator_$model.build.log" 2>&1 || {

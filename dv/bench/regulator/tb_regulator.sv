@@ -126,6 +126,8 @@ module tb_regulator;
       .i_rmw_rel_cnt (rmw_rel_cnt)
   );
 
+  // The checker reads the regulator's internal state, which a gate netlist does not have
+`ifndef IME_GLS
   bind ime_regulator regulator_checker #(
       .WINDOW   (WINDOW),
       .TOKEN_MAX(TOKEN_MAX)
@@ -166,6 +168,7 @@ module tb_regulator;
       .i_token_ge1  (token_ge1_r),
       .i_token_ge2  (token_ge2_r)
   );
+`endif
 
   // CHECKING
   task automatic fail(input string reason);
