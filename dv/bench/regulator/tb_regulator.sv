@@ -189,6 +189,12 @@ module tb_regulator;
     endcase
   endfunction
 
+  function automatic int cap_of(input int port);
+    port_cfg_t port_cfg;
+    port_cfg = cfg[port];
+    return int'(port_cfg.cap);
+  endfunction
+
   function automatic int effective_weight(input int port);
     port_cfg_t port_cfg;
     port_cfg = cfg[port];
@@ -389,7 +395,7 @@ module tb_regulator;
     for (int p = 0; p < NUM_PORTS; p++) begin
       int lines;
       int cap;
-      cap = int'(cfg[p].cap);
+      cap = cap_of(p);
       if (cap != slide_cap[p]) begin
         slide_cap[p]  = cap;
         slide_from[p] = cycle + 1;
@@ -630,7 +636,15 @@ module tb_regulator;
     int caps[$];
     caps = '{0, 1, 8, 15, 16, 17, 3500, 4095, 4096};
     repeat (4) caps.push_back($urandom_range(0, 4096));
-    caps.shuffle();
+    // Shuffled by hand, because Icarus has no shuffle()
+    for (int i = caps.size() - 1; i > 0; i--) begin
+      int j;
+      int swap;
+      j = $urandom_range(i);
+      swap = caps[i];
+      caps[i] = caps[j];
+      caps[j] = swap;
+    end
     lat_min = 20;
     lat_max = 30;
     foreach (caps[i]) begin
@@ -648,8 +662,8 @@ module tb_regulator;
         run($urandom_range(50, 400));
       end
 
-      cfg[p].cap = CAP_W'(caps[i]);
-      cfg[q].cap = CAP_W'($urandom_range(0, 4096));
+      set_cap(p, caps[i]);
+      set_cap(q, $urandom_range(0, 4096));
       rd_load[p] = 100;
       wr_load[p] = 100;
       case (mode)
@@ -678,7 +692,7 @@ module tb_regulator;
       slide_floor[p] = (mode != 2);
       slide_floor[q] = 1'b0;
       $display("phase %0d: port %0d CAP %0d, port %0d CAP %0d, weights %0d:%0d, mode %0d", i, p,
-               caps[i], q, cfg[q].cap, weight[0], weight[1], mode);
+               caps[i], q, cap_of(q), weight[0], weight[1], mode);
       run(3 * WINDOW);
       $display("phase %0d: port %0d windows held %0d to %0d lines", i, p, slide_min[p],
                slide_max[p]);
