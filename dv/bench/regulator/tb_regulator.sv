@@ -636,15 +636,10 @@ module tb_regulator;
     int caps[$];
     caps = '{0, 1, 8, 15, 16, 17, 3500, 4095, 4096};
     repeat (4) caps.push_back($urandom_range(0, 4096));
-    // Shuffled by hand, because Icarus has no shuffle()
-    for (int i = caps.size() - 1; i > 0; i--) begin
-      int j;
-      int swap;
-      j = $urandom_range(i);
-      swap = caps[i];
-      caps[i] = caps[j];
-      caps[j] = swap;
-    end
+    // Icarus has no shuffle(), so the gate-level run takes the caps in list order
+`ifndef IME_GLS
+    caps.shuffle();
+`endif
     lat_min = 20;
     lat_max = 30;
     foreach (caps[i]) begin
