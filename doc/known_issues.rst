@@ -16,7 +16,7 @@ Missed targets
   Completion pick to ``o_wr_done_*``      -76.5 ps     -76.5 ps  none yet
   ======================================= ============ ========= ===================================================================================
 
-- No unit has been laid out to detailed route, so ``make pnr`` has no routed figure. The key unit had two attempts. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped. The CSR block, the downstream port, the key store and the regulator have configurations in ``pnr/`` that have not been run. The machine was heavily loaded at the time.
+- Only the regulator has been laid out to the end (``make pnr``, routed with no DRC, +91.5 ps setup at WC and +22.6 ps hold at BC). The key unit had two attempts. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped. The CSR block, the downstream port and the key store have configurations in ``pnr/`` that have not been run. The machine was heavily loaded at the time.
 - No CAM property is proved. ``make formal`` checks each one to a depth of 8 or 10 cycles only, and abc pdr did not close any of them in 10 to 15 minutes (see the formal section of ``doc/architecture.rst``).
 - ``ime_hazard_cam_spare`` reaches 88.9% of branches in ``make coverage`` (8 of 9), under the 90% target. The missed arm is the refill of the second candidate when only one tag is free, which is reachable and has no test. The coverage figures were taken on the RTL as it stood before the timing and regulator changes of this release, when ``port_cap`` still failed.
 - The functional coverage of the top bench has gaps that are reachable: 33 bins of op kind by cipher, port and outcome (mostly narrow requests that fail on the key ID or on a key word), one burst shape (a full-size beat with an unaligned start and both partial ends), the two capped regulator bins (from the run before ``port_cap`` passed) and the two read reserve bins (no test holds more than 120 read lines on one port). ``make coverage`` lists each one.

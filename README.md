@@ -155,7 +155,13 @@ The tracker misses the clock by 76.5 ps on nine paths from its completion pick t
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-No unit has finished detailed route yet, so there is no routed figure. The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.9%), +527.2 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners), and did not finish detailed route in either of two attempts (known issues). The CSR block, the downstream port, the key store and the regulator have configurations that have not been run. The other units are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,165), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
+The regulator is laid out at full size. The figures are from `make pnr PNR_UNITS=ime_regulator`, which took 16 minutes on five threads and 5.5 GB.
+
+| Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) |
+|---|---|---|---|---|---|---|---|---|
+| `ime_regulator` | 9,296 | 5,901 | 15.1% | +91.5 | 0 | +22.6 | 0 | 74,133 |
+
+The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.9%), +527.2 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners), and did not finish detailed route in either of two attempts (known issues). The CSR block, the downstream port and the key store have configurations that have not been run. The other units are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,165), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
 
 ### Gate-level simulation
 
@@ -170,4 +176,4 @@ These runs used `make synth` netlists, and the regulator's was built before the 
 
 ## Release status
 
-This is not yet release 1.0. The features are all built and every test passes, but no unit has been laid out to the end, the tracker misses the clock by 76.5 ps, the hazard CAM's properties are bounded rather than proved, and one unit is under the branch coverage target. `doc/known_issues.rst` lists these with everything else that is open, and the list above is the short form.
+This is not yet release 1.0. The features are all built and every test passes, but only the regulator has been laid out to the end, the tracker misses the clock by 76.5 ps, the hazard CAM's properties are bounded rather than proved, and one unit is under the branch coverage target. `doc/known_issues.rst` lists these with everything else that is open, and the list above is the short form.
