@@ -26,7 +26,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- ``make gls`` ran on the ``make synth`` netlists, because no unit has a routed netlist. Its regulator netlist was built before the cap change of this release, and the gate-level run has not been repeated on the new regulator.
+- ``make gls`` ran the key unit on its ``make synth`` netlist, because the key unit has no routed netlist.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
 

@@ -95,7 +95,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
-A full `.ci/run` (lint, elab, 261 test runs and 42 mutants) took 20 min 19 s on a clean clone with 6 of the 8 cores. Limited to two cores (`taskset -c 0,1`, which also sets the job count) it took 51 min 06 s, with an empty HOME and other jobs on the remaining cores. That two-core run was made on the tree just before the last changes of this release (the CAM's wake pick, and the proof note of mutant `m41`, which it therefore counted as a survivor), and has not been repeated on the final tree.
+A full `.ci/run` (lint, elab, 261 test runs and 42 mutants) took 20 min 53 s on a clean clone of this release with 6 of the 8 cores. Limited to two cores (`taskset -c 0,1`, which also sets the job count) it took 51 min 06 s, with an empty HOME and other jobs on the remaining cores. That two-core run was made on the tree just before the last changes of this release (the CAM's wake pick, and the proof note of mutant `m41`, which it therefore counted as a survivor), and has not been repeated on the final tree.
 
 ### Mutants
 
@@ -169,10 +169,10 @@ The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.
 
 | Unit | Runs | Result |
 |---|---|---|
-| `ime_regulator` | 10 tests, seed 1, 3,128,175 bench checks | all pass, same output as the RTL, every control known after reset |
+| `ime_regulator` | 11 tests, seed 1, routed netlist | all pass, same output as the RTL, every control known after reset |
 | `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed | no mismatch, every control known after reset |
 
-These runs used `make synth` netlists, and the regulator's was built before the cap change of this release.
+The regulator ran on its routed netlist of this release and the key unit on its `make synth` netlist. The whole run took 17 minutes. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
 ## Release status
 
