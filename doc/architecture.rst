@@ -73,6 +73,8 @@ A line op holds a tag from admission until the engine is done with it. There are
 
 Write and RMW tags are freed by the tracker's completion pick. The freed tag is registered first, which keeps the free decode and the pool's refill out of the pick's cycle. In the next cycle the pool takes the tag and can hand it out from the second cycle after the pick. The release counts to the regulator are formed from the same register, and the regulator registers its tag flags, so it never grants a tag sooner than the pool has it. Read tags are freed by the intakes and can be handed out in the next cycle.
 
+The completion pick sends up to two write completions per cycle. Slot 0 is a round-robin pick over the tags that owe a completion, and slot 1 takes the highest owed tag that slot 0 left. A write that takes no tag completes on slot 1 instead. We find the two highest owed tags and their records (port, B slot and error flag) from the owed flags in parallel with the round-robin pick, which then only chooses between them. This keeps a second prefix chain and the record mux off the end of the round-robin pick.
+
 Each port also has 128 B slots. A write burst takes one slot at its AW handshake, the slot collects the results of the burst's lines, and B leaves from the slot in per-ID order. This keeps upstream B backpressure away from the write tags.
 
 Read path

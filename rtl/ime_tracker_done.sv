@@ -116,6 +116,21 @@ module ime_tracker_done
   logic                                 done0_valid;
   logic          [    WT_TAGS-1:0]      done0_onehot;
   logic          [       WT_W-1:0]      done0_wt;
+  logic          [    WT_TAGS-1:0]      top_onehot;  // highest owed tag
+  logic          [    WT_TAGS-1:0]      next_onehot;  // second highest owed tag
+  logic          [    WT_TAGS-1:0]      top_sel;
+  logic          [    WT_TAGS-1:0]      next_sel;
+  logic                                 top_found;
+  logic                                 next_found;
+  logic          [       WT_W-1:0]      top_wt;
+  logic          [       WT_W-1:0]      next_wt;
+  logic                                 top_port;
+  logic                                 next_port;
+  bslot_t                               top_bslot;
+  bslot_t                               next_bslot;
+  logic                                 top_err;
+  logic                                 next_err;
+  logic                                 done0_top;  // slot 0 picked the highest owed tag
   logic                                 done1_found;
   logic          [    WT_TAGS-1:0]      done1_onehot;
   logic          [       WT_W-1:0]      done1_wt;
@@ -301,15 +316,67 @@ module ime_tracker_done
       .o_idx(done0_wt)
   );
 
-  ime_pick_first #(
-      .N(WT_TAGS),
-      .FROM_TOP(1'b1)
-  ) u_done1_pick (
-      .i_req(wt_done_r & ~done0_onehot),
-      .o_valid(done1_found),
-      .o_onehot(done1_onehot),
-      .o_idx(done1_wt)
-  );
+  // Slot 1 takes the highest owed tag that slot 0 left. The two highest owed tags and their
+  // records are found from wt_done_r in parallel with the round-robin pick, which then only
+  // chooses between them. This keeps a second prefix chain and the record mux off the end of the
+  // round-robin pick.
+
+  // Highest two owed tags
+  always_comb begin
+    logic [WT_TAGS-1:0] seen_one;  // at least one owed tag at or above
+    logic [WT_TAGS-1:0] seen_two;  // at least two owed tags at or above
+    seen_one = wt_done_r;
+    seen_two = '0;
+    for (int s = 1; s < WT_TAGS; s = s * 2) begin
+      seen_two = seen_two | (seen_two >> s) | (seen_one & (seen_one >> s));
+      seen_one = seen_one | (seen_one >> s);
+    end
+    top_onehot  = wt_done_r & ~(seen_one >> 1);
+    next_onehot = wt_done_r & (seen_one >> 1) & ~(seen_two >> 1);
+    top_found   = seen_one[0];
+    next_found  = seen_two[0];
+  end
+
+  always_comb begin
+    top_wt  = '0;
+    next_wt = '0;
+    for (int i = 0; i < WT_TAGS; i++) begin
+      if (top_onehot[i]) top_wt = top_wt | WT_W'(i);
+      if (next_onehot[i]) next_wt = next_wt | WT_W'(i);
+    end
+  end
+
+  // Records of both
+  // An empty pick reads record 0, as an index mux would, so slot 1 shows the same idle values.
+  always_comb begin
+    top_sel     = top_onehot;
+    next_sel    = next_onehot;
+    top_sel[0]  = top_onehot[0] || !top_found;
+    next_sel[0] = next_onehot[0] || !next_found;
+  end
+
+  always_comb begin
+    top_port   = 1'b0;
+    top_bslot  = '0;
+    top_err    = 1'b0;
+    next_port  = 1'b0;
+    next_bslot = '0;
+    next_err   = 1'b0;
+    for (int i = 0; i < WT_TAGS; i++) begin
+      top_port   = top_port | (top_sel[i] & wt_port_r[i]);
+      top_bslot  = top_bslot | ({BSLOT_W{top_sel[i]}} & wt_bslot_r[i]);
+      top_err    = top_err | (top_sel[i] & (wt_cause_r[i] != ERR_NONE));
+      next_port  = next_port | (next_sel[i] & wt_port_r[i]);
+      next_bslot = next_bslot | ({BSLOT_W{next_sel[i]}} & wt_bslot_r[i]);
+      next_err   = next_err | (next_sel[i] & (wt_cause_r[i] != ERR_NONE));
+    end
+  end
+
+  // Slot 1 pick
+  assign done0_top    = |(done0_onehot & top_onehot);
+  assign done1_found  = done0_top ? next_found : top_found;
+  assign done1_onehot = done0_top ? next_onehot : top_onehot;
+  assign done1_wt     = done0_top ? next_wt : top_wt;
 
   assign done1_valid = done1_found && !wr_no_tag;
   assign adm_log = wr_no_tag && (i_wr_adm_line.err != ERR_NONE);
@@ -394,10 +461,14 @@ module ime_tracker_done
       wr_done_port_r[1]  <= i_wr_adm_port;
       wr_done_bslot_r[1] <= i_wr_adm_line.bslot;
       wr_done_err_r[1]   <= (i_wr_adm_line.err != ERR_NONE);
+    end else if (done0_top) begin
+      wr_done_port_r[1]  <= next_port;
+      wr_done_bslot_r[1] <= next_bslot;
+      wr_done_err_r[1]   <= next_err;
     end else begin
-      wr_done_port_r[1]  <= wt_port_r[done1_wt];
-      wr_done_bslot_r[1] <= wt_bslot_r[done1_wt];
-      wr_done_err_r[1]   <= (wt_cause_r[done1_wt] != ERR_NONE);
+      wr_done_port_r[1]  <= top_port;
+      wr_done_bslot_r[1] <= top_bslot;
+      wr_done_err_r[1]   <= top_err;
     end
 
     if (adm_log) begin
