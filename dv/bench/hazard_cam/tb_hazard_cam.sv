@@ -793,6 +793,121 @@ module tb_hazard_cam;
     run_random();
   endtask
 
+  // FULL TABLE
+  function automatic int busy_lines();
+    int count;
+    count = 0;
+    for (int l = 0; l < MAX_LINES; l++) begin
+      if (line_queue[l].size() != 0) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int fresh_line(ref int next_line);
+    for (int i = 0; i < MAX_LINES; i++) begin
+      int line;
+      line = next_line;
+      next_line = (next_line + 1) % MAX_LINES;
+      if (line_queue[line].size() == 0 && last_empty[line] < cycle - 8 &&
+          last_lookup[line] < cycle - 8)
+        return line;
+    end
+    fail_test("no fresh line");
+    return -1;
+  endfunction
+
+  function automatic int granted_tag(bit read);
+    int pool[$];
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (op_state[t] == OP_GRANTED && is_read(t) == read) pool.push_back(t);
+    end
+    if (pool.size() == 0) fail_test("no granted op to complete");
+    return pool[$urandom%pool.size()];
+  endfunction
+
+  // Every tag is live on its own line, so only the two spare entries are left. A read and a write
+  // then complete and their tags return together on fresh lines, which takes both spares in one
+  // cycle with the two emptied entries as the only free ones. Fewer cannot be free here, because
+  // an entry is freed the cycle after its last completion and a reused tag allocates two cycles
+  // after its lookup.
+  task automatic test_spare_full();
+    int next_line;
+    int w;
+    int r;
+    int old_w;
+    int old_r;
+    next_line = 0;
+
+    // Fill every tag
+    for (int i = 0; i < NUM_READ_TAGS; i++) begin
+      plan_wr = i < NUM_TAGS - NUM_READ_TAGS;
+      plan_wr_line = fresh_line(next_line);
+      plan_rd = 1'b1;
+      plan_rd_line = fresh_line(next_line);
+      tick();
+    end
+    idle(LOOKUP_TO_GRANT + 1);
+    for (int t = 0; t < NUM_TAGS; t++) expect_state(t, OP_GRANTED, "op on a fresh line");
+    if (busy_lines() != NUM_TAGS) fail_test("tags do not sit on separate lines");
+
+    // Both spares taken together
+    for (int round = 0; round < 300; round++) begin
+      old_r = granted_tag(1'b1);
+      old_w = granted_tag(1'b0);
+      plan_cpl[0] = old_r;
+      plan_cpl[1+($urandom%2)] = old_w;
+      tick();
+
+      // Look up in the cycle both tags return, or one later
+      while (cycle < op_free_at[old_r] - 1 || cycle < op_free_at[old_w] - 1) tick();
+      if (round % 3 == 1) idle(1);
+      plan_wr = 1'b1;
+      plan_wr_line = fresh_line(next_line);
+      plan_rd = 1'b1;
+      plan_rd_line = fresh_line(next_line);
+      tick();
+      if (!wr_lk_valid || !rd_lk_valid) fail_test("freed tags not looked up together");
+      w = last_admitted(1'b0);
+      r = last_admitted(1'b1);
+      if (w != old_w || r != old_r) fail_test("lookups did not reuse the freed tags");
+      idle(LOOKUP_TO_GRANT);
+      expect_state(w, OP_GRANTED, "write on a fresh line with the table full");
+      expect_state(r, OP_GRANTED, "read on a fresh line with the table full");
+      if (busy_lines() != NUM_TAGS) fail_test("table not full after the round");
+    end
+
+    // One spare at a time
+    for (int round = 0; round < 100; round++) begin
+      bit read;
+      int old_tag;
+      read = round[0];
+      old_tag = granted_tag(read);
+      plan_cpl[read?0 : 1] = old_tag;
+      tick();
+      while (cycle < op_free_at[old_tag] - 1) tick();
+      lookup(!read, read, fresh_line(next_line), w, r);
+      idle(LOOKUP_TO_GRANT);
+      expect_state(read ? r : w, OP_GRANTED, "op on a fresh line with the table full");
+    end
+
+    // Writes behind reads that took a spare
+    for (int round = 0; round < 50; round++) begin
+      int old_tag;
+      int reader;
+      reader = granted_tag(1'b1);
+      old_tag = granted_tag(1'b0);
+      plan_cpl[1] = old_tag;
+      tick();
+      while (cycle < op_free_at[old_tag] - 1) tick();
+      lookup_write(op_line[reader], w);
+      idle(LOOKUP_TO_GRANT + 2);
+      expect_state(w, OP_WAIT, "write behind a read on a full table");
+      complete(reader);
+      idle(10);
+      expect_state(w, OP_GRANTED, "write after its read");
+    end
+  endtask
+
   // RUN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rand_few_lines";
@@ -859,6 +974,7 @@ module tb_hazard_cam;
       "fail_at_wake": test_fail_at_wake();
       "cam_line_rate": test_line_rate();
       "cam_reset": test_reset();
+      "cam_spare_full": test_spare_full();
       default: begin
         if (!is_random) fail_test({"unknown test ", test_name});
         run_random();
