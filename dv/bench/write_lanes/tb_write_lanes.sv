@@ -61,6 +61,10 @@ module tb_write_lanes;
   lookup_t          wk1_bank_r;
   int               stall_left;
   bit               stall_next;
+  bit               last_stall;
+  bit               last_wk1;
+  int               stall_count;
+  int               busy_stalls;
   int               k1_lookups       [int];
   kid_epoch_t       k1_ue_queue      [        $];
 
@@ -325,7 +329,17 @@ module tb_write_lanes;
     lookup_t next;
     int      slot;
 
-    if (bank_stall && (wk1_req || wk2_req)) fail("key lookup during a bank stall");
+    // Every bank lookup pauses in both switch stall cycles
+    if (bank_stall && wk1_req) fail("W-K1 lookup from the write lanes during a switch stall");
+    if (bank_stall && wk2_req) fail("W-K2 lookup during a switch stall");
+
+    // Stalls that cut into a W-K1 lookup stream
+    if (bank_stall && !last_stall) begin
+      stall_count++;
+      if (last_wk1) busy_stalls++;
+    end
+    last_stall = bank_stall;
+    last_wk1 = wk1_req;
 
     next = '{valid: 1'b0, key: '0, ue: 1'b0};
     if (wk2_req) begin
@@ -498,6 +512,8 @@ module tb_write_lanes;
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     stall_left = 0;
     stall_next = 1'b0;
+    last_stall = 1'b0;
+    last_wk1   = 1'b0;
     rst_n <= 1'b0;
     adm_valid <= 1'b0;
     go_valid <= '0;
@@ -554,6 +570,8 @@ module tb_write_lanes;
     stimulus_on = 1'b0;
     stall_left = 0;
     stall_next = 1'b0;
+    last_stall = 1'b0;
+    last_wk1 = 1'b0;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     rst_n = 1'b0;
@@ -614,6 +632,9 @@ module tb_write_lanes;
             latency_max[m], budget_of(m == 0 ? CIPH_BYPASS : m == 1 ? CIPH_XTS128 : CIPH_XTS256));
       end
     end
+    $display("  %0d switch stalls, %0d of them right after a W-K1 lookup", stall_count,
+             busy_stalls);
+    if (stall_per_mille > 0 && busy_stalls == 0) fail("no switch stall met a W-K1 lookup stream");
     $display("  throughput %0.3f lines per cycle while admitting",
              real'(window_writes) / real'(cycles));
     if (real'(window_writes) < real'(cycles) * real'(min_rate_pct) / 100.0)
