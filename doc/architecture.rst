@@ -286,13 +286,13 @@ Paths between units
 =================================== =============
 Top run (``make synth``)            Result
 =================================== =============
-Worst setup slack                   -76.5 ps
-Total negative slack                -635.5 ps
-Failing endpoints                   9
+Worst setup slack                   +127.9 ps
+Total negative slack                0
+Failing endpoints                   0
 Worst slack between two units       +127.9 ps
 =================================== =============
 
-All nine failing paths lie inside the tracker, from the completion pick's requests to the registers behind the write-done outputs (``o_wr_done_bslot``, ``o_wr_done_port``, ``o_wr_done_err``), with the same figures as the tracker's own run. No path between two units fails.
+The worst path of the whole engine is also the worst path between two units. The run took 814 s and 4.7 GB in OpenSTA.
 
 The worst path between two units (+127.9 ps) starts at a cipher mark register of the read lanes, leaves them as the completion tag after six cells (618 ps) and ends at the count of the R order queue in the coherent intake after 31 more cells (1,587 ps). The next ones form the loop of the RDB read request and grant between an intake and the read lanes (+152.5 ps). The W-K1 lookup request now leaves the write lanes from flops, so the tweak engine's early tag ends inside the write lanes and no longer reaches the key store in the same cycle.
 
@@ -321,36 +321,36 @@ Signal (bits)                     To                                            
 ``intake0.o_wr_open``             key_store                                                  logic from ``i_s0_awuser`` port 706 > key_store 14/567 > intake0 2/103 > key_store 14/581      386.7
 ``csr.o_cmd_kid`` (9)             key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                               563.1
 ``key_unit.o_cmd_allowed``        csr                                                        logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                               563.1
-``intake0.o_wr_line`` (57)        regulator                                                  logic after a flop         intake0 6/308 > regulator 10/460 > tracker 4/491 > rmw_engine 8/499 575.8
-``regulator.o_wr_adm_line`` (60)  read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake0         intake0 6/308 > regulator 10/460 > tracker 4/491 > rmw_engine 8/499 575.8
-``tracker.o_wr_adm_tag`` (7)      read_lanes, rmw_engine, tweak_engine, write_lanes          logic from intake0         intake0 6/308 > regulator 10/460 > tracker 4/491 > rmw_engine 8/499 575.8
+``intake0.o_wr_line`` (57)        regulator                                                  logic after a flop         intake0 6/308 > regulator 10/467 > tracker 4/495 > rmw_engine 8/499 564.7
+``regulator.o_wr_adm_line`` (60)  read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake0         intake0 6/308 > regulator 10/467 > tracker 4/495 > rmw_engine 8/499 564.7
+``tracker.o_wr_adm_tag`` (7)      read_lanes, rmw_engine, tweak_engine, write_lanes          logic from intake0         intake0 6/308 > regulator 10/467 > tracker 4/495 > rmw_engine 8/499 564.7
 ``csr.o_cmd_op`` (2)              key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/181 > csr 5/175                               585.4
-``intake1.o_wr_line`` (59)        regulator                                                  logic after a flop         intake1 7/330 > regulator 7/359 > tracker 4/457 > rmw_engine 8/499  688.9
+``intake1.o_wr_line`` (59)        regulator                                                  logic after a flop         intake1 7/330 > regulator 7/367 > tracker 4/472 > rmw_engine 8/499  666.4
 ``csr.o_cmd_we``                  key_unit                                                   logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 2/92 > key_unit 14/571              769.8
-``tracker.o_wr_rel_cnt`` (4)      regulator                                                  logic after a flop         tracker 15/651 > regulator 22/875                                   806.2
-``intake1.o_wr_valid``            regulator                                                  logic after a flop         intake1 2/128 > regulator 10/440 > tracker 4/457 > rmw_engine 8/499 809.4
+``intake1.o_wr_valid``            regulator                                                  logic after a flop         intake1 2/128 > regulator 10/448 > tracker 4/472 > rmw_engine 8/499 786.9
+``tracker.o_wr_rel_cnt`` (4)      regulator                                                  logic after a flop         tracker 15/654 > regulator 22/875                                   803.2
+``tracker.o_rmw_rel_cnt`` (4)     regulator                                                  logic after a flop         tracker 15/683 > regulator 22/832                                   817.8
 ``regulator.o_wr_grant`` (2)      csr, intake0, intake1                                      logic from intake0         intake0 6/308 > regulator 8/386 > csr 16/812                        828.7
-``tracker.o_rmw_rel_cnt`` (4)     regulator                                                  logic after a flop         tracker 15/651 > regulator 22/838                                   844.1
-``intake0.o_wr_valid``            regulator                                                  logic after a flop         intake0 2/128 > regulator 9/355 > tracker 4/491 > rmw_engine 8/499  860.2
+``intake0.o_wr_valid``            regulator                                                  logic after a flop         intake0 2/133 > regulator 8/391 > tracker 4/472 > rmw_engine 8/499  838.3
+``regulator.o_wr_adm_valid``      read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake1         intake1 7/345 > regulator 5/173 > tracker 23/928                    898.2
 ``read_lanes.o_rk1d_epoch``       key_store                                                  logic from ds_port         ds_port 1/137 > read_lanes 12/506 > key_store 17/801                899.3
 ``read_lanes.o_rk1d_req``         key_store                                                  wired from ``i_r_valid``   ds_port 13/564 > top 1/49 > key_store 18/810                        908.8
 ``key_store.o_flag_xts256`` (4)   intake0, intake1                                           logic from ``i_s0_aruser`` port 706 > key_store 14/625 > intake0 4/94                          909.0
-``ds_port.o_ar_ready``            tracker                                                    logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 15/541                           958.7
+``ds_port.o_ar_ready``            tracker                                                    logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 16/549                           950.9
 ``ds_port.o_w_ready``             write_lanes                                                logic from ``i_m_wready``  port 706 > ds_port 4/153 > write_lanes 12/513                       962.3
 ``regulator.o_rd_grant`` (2)      csr, intake0, intake1                                      logic from csr             csr 1/102 > regulator 8/372 > intake1 23/889                        969.8
 ``csr.o_kd_we``                   key_unit                                                   logic from ``i_paddr``     port 706 > csr 4/236 > key_unit 9/396                               996.5
 ``read_lanes.o_done_valid``       intake0, intake1                                           logic after a flop         read_lanes 6/404 > intake1 19/876                                   1050.8
-``regulator.o_wr_adm_valid``      read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake0         intake0 6/308 > regulator 10/464 > top 2/99 > rmw_engine 10/412     1051.0
-``tracker.o_fetch_take``          rmw_engine                                                 logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 5/142 > rmw_engine 8/285         1083.9
-``tweak_engine.o_rt_start``       tracker                                                    logic from key_store       key_store 1/101 > tweak_engine 2/38 > tracker 25/979                1226.7
+``tracker.o_fetch_take``          rmw_engine                                                 logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 5/155 > rmw_engine 8/289         1067.0
 ``key_unit.o_sts`` (5)            csr                                                        logic after a flop         key_unit 3/149 > csr 5/261                                          1236.5
 ``read_lanes.o_rk1d_close``       key_store                                                  wired from ``i_r_fetch``   ds_port 1/105 > top 2/48 > read_lanes 2/110 > key_store 18/814      1254.4
 ``csr.o_kd_idx`` (4)              key_unit                                                   wired from ``i_paddr``     port 706 > key_unit 9/371                                           1256.6
+``tweak_engine.o_rt_start``       tracker                                                    logic from key_store       key_store 1/101 > tweak_engine 2/48 > tracker 23/916                1268.9
 ``key_unit.o_sw_k2`` (256)        key_store                                                  logic after a flop         key_unit 11/599 > key_store 9/427                                   1276.8
 ``intake0.o_rdb_tag`` (7)         read_lanes                                                 logic after a flop         intake0 19/844 > read_lanes 3/162                                   1296.7
 ``key_unit.o_kd_allowed``         csr                                                        logic after a flop         key_unit 4/208 > csr 4/136                                          1302.8
 ``tweak_engine.o_wk2_kid`` (9)    key_store                                                  wired from ``i_wr_kid``    intake0 6/312 > regulator 10/495 > key_store 3/190                  1306.4
-``tweak_engine.o_wk2_req``        key_store                                                  wired from ``i_wr_valid``  intake0 6/308 > regulator 10/464 > top 2/106 > key_store 3/111      1313.9
+``tweak_engine.o_wk2_req``        key_store                                                  wired from ``i_wr_valid``  intake0 6/308 > regulator 10/464 > top 2/106 > key_store 3/111      1314.0
 ``tweak_engine.o_wk2_epoch``      key_store                                                  wired from ``i_wr_epoch``  intake0 6/312 > regulator 10/488 > key_store 6/178                  1353.1
 ``regulator.o_wr_adm_data`` (512) rmw_engine, write_lanes                                    logic from intake0         intake0 6/312 > regulator 11/538 > rmw_engine 4/120                 1363.6
 ``key_unit.o_sw_k1`` (256)        key_store                                                  logic after a flop         key_unit 10/550 > key_store 8/358                                   1395.5
@@ -362,10 +362,10 @@ Signal (bits)                     To                                            
 ``intake1.o_rdb_tag`` (7)         read_lanes                                                 logic after a flop         intake1 15/655 > read_lanes 2/169                                   1479.5
 ``regulator.o_wr_adm_port``       tracker                                                    logic from intake0         intake0 6/308 > regulator 8/386 > tracker 4/157                     1482.9
 ``key_unit.o_sw_k1d`` (256)       key_store                                                  logic after a flop         key_unit 8/393 > key_store 9/413                                    1496.8
-``regulator.o_rd_adm_valid``      read_lanes, tracker, tweak_engine                          logic from csr             csr 1/102 > regulator 5/264 > tracker 12/451                        1527.0
 ``read_lanes.o_fetch_cause`` (2)  rmw_engine                                                 logic after a flop         read_lanes 10/800 > rmw_engine 1/0                                  1534.4
 ``csr.o_cmd_xts256``              key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/90                                            1539.0
-``regulator.o_rd_adm_line`` (50)  read_lanes, tracker, tweak_engine                          logic from csr             csr 1/103 > regulator 10/392 > tracker 7/265                        1585.6
+``regulator.o_rd_adm_line`` (50)  read_lanes, tracker, tweak_engine                          logic from csr             csr 1/103 > regulator 10/389 > tracker 7/296                        1555.9
+``regulator.o_rd_adm_valid``      read_lanes, tracker, tweak_engine                          logic from csr             csr 1/102 > regulator 5/267 > tracker 10/410                        1564.9
 ``tweak_engine.o_rk2_kid`` (9)    key_store                                                  wired from ``i_rd_kid``    csr 1/102 > regulator 10/410 > key_store 7/234                      1588.5
 ``ds_port.o_err_valid``           csr                                                        logic after a flop         ds_port 4/220 > csr 12/528                                          1596.9
 ``tweak_engine.o_rk2_epoch``      key_store                                                  wired from ``i_rd_epoch``  csr 1/102 > regulator 10/420 > key_store 7/203                      1609.5
@@ -386,8 +386,8 @@ Signal (bits)                     To                                            
 ``key_unit.o_sw_valid``           key_store                                                  logic after a flop         key_unit 4/234 > key_store 7/267                                    1844.3
 ``rmw_engine.o_fetch_line`` (34)  tracker                                                    logic after a flop         rmw_engine 9/394 > tracker 4/101                                    1850.2
 ``intake1.o_wr_data`` (512)       regulator                                                  logic after a flop         intake1 6/301 > regulator 1/59 > rmw_engine 4/131                   1852.9
-``ds_port.o_b_valid``             tracker                                                    logic after a flop         ds_port 2/133 > tracker 9/336                                       1875.1
 ``read_lanes.o_fetch_err``        rmw_engine                                                 logic after a flop         read_lanes 8/439 > rmw_engine 1/0                                   1882.8
+``ds_port.o_b_valid``             tracker                                                    logic after a flop         ds_port 2/133 > tracker 8/327                                       1883.7
 ``read_lanes.o_rdb_data`` (512)   intake0, intake1                                           logic after a flop         read_lanes 6/319 > intake0 4/124                                    1902.1
 ``intake1.o_wr_mask`` (64)        regulator                                                  logic after a flop         intake1 6/298 > regulator 1/41 > rmw_engine 3/86                    1909.4
 ``intake0.o_wr_mask`` (64)        regulator                                                  logic after a flop         intake0 5/262 > regulator 2/64 > rmw_engine 3/86                    1922.0

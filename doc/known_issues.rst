@@ -6,16 +6,6 @@ This list holds every feature not built yet, every missed or unmeasured target, 
 Missed targets
 --------------
 
-- ``ime_tracker`` misses the 2,353 ps clock at the slow corner in its own ``make synth`` run by 76.5 ps (TNS -635.5 ps, 9 endpoints). Every failing path runs from the completion pick's requests through a chain of wide OR gates to the registers behind the outputs ``o_wr_done_bslot``, ``o_wr_done_port`` and ``o_wr_done_err``. This path showed up only after the two paths in front of it were fixed, and no fix has been tried on it yet. The top run of ``make synth`` gives the same -76.5 ps on the same nine endpoints, and no path between two units fails there.
-
-  ======================================= ============ ========= ===================================================================================
-  Path in ``ime_tracker``                 First figure Now       What was done
-  ======================================= ============ ========= ===================================================================================
-  Completion pick to the tag pool frees   -795.1 ps    +380.4 ps Pool refill a cycle after the free, then the frees registered ahead of their decode
-  CAM wake pick (prefix ORs over entries) -97.2 ps     +703.1 ps Index trees for the picks and one-hot slot entry registers
-  Completion pick to ``o_wr_done_*``      -76.5 ps     -76.5 ps  none yet
-  ======================================= ============ ========= ===================================================================================
-
 - Only the regulator has been laid out to the end (``make pnr``, routed with no DRC, +91.5 ps setup at WC and +22.6 ps hold at BC). The key unit had two attempts. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped. The CSR block, the downstream port and the key store have configurations in ``pnr/`` that have not been run. The machine was heavily loaded at the time.
 - No CAM property is proved. ``make formal`` checks each one to a depth of 8 or 10 cycles only, and abc pdr did not close any of them in 10 to 15 minutes (see the formal section of ``doc/architecture.rst``).
 - ``ime_hazard_cam_spare`` reaches 88.9% of branches in ``make coverage`` (8 of 9), under the 90% target. The missed arm is the refill of the second candidate when only one tag is free, which is reachable and has no test. The coverage figures were taken on the RTL as it stood before the timing and regulator changes of this release, when ``port_cap`` still failed.

@@ -138,7 +138,7 @@ One full run took 84 minutes with three jobs on the shared machine.
 | `ime_intake` (coherent) | 97,115 | 14,165 | +185.9 |
 | `ime_intake` (I/O) | 97,866 | 14,215 | +69.8 |
 | `ime_regulator` | 4,743 | 555 | +258.7 |
-| `ime_tracker` with the hazard CAM | 270,165 | 36,489 | -76.5 |
+| `ime_tracker` with the hazard CAM | 270,380 | 36,707 | +233.6 |
 | `ime_key_store` (16 RAM macros) | 42,210 | 30,397 | +294.5 |
 | `ime_key_unit` | 6,872 | 913 | +729.9 |
 | `ime_tweak_engine` | 141,780 | 20,157 | +272.8 |
@@ -147,9 +147,9 @@ One full run took 84 minutes with three jobs on the shared machine.
 | `ime_rmw_engine` | 66,721 | 9,928 | +1152.2 |
 | `ime_ds_port` | 11,199 | 1,693 | +578.3 |
 | `ime_csr` | 11,279 | 1,408 | +390.0 |
-| `ime_top`, all units linked, one run | about 1,372,000 | | -76.5 (TNS -635.5, 9 endpoints) |
+| `ime_top`, all units linked, one run | about 1,372,000 | | +127.9 |
 
-The tracker misses the clock by 76.5 ps on nine paths from its completion pick to the registers behind its write-done outputs, in its own run and in the top run alike (known issues). No path between two units fails. The tightest one (+127.9 ps) runs from the read lanes' completion tag into the coherent intake's R order queue. `doc/architecture.rst` lists every unit output that reaches another unit through logic, with its slack in the top run. The linked top took 4.7 GB and 13 minutes in OpenSTA.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+127.9 ps) runs from the read lanes' completion tag into the coherent intake's R order queue, and it is also the worst path of the whole engine. `doc/architecture.rst` lists every unit output that reaches another unit through logic, with its slack in the top run. The linked top took 4.7 GB and 14 minutes in OpenSTA.
 
 ### Layout
 
