@@ -66,6 +66,7 @@ class ime_tb_tests;
         bit found;
         run_rmw(name, found);
         if (!found) run_csr(name, found);
+        if (!found) run_cover(name, found);
         if (!found) tb_fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -75,6 +76,7 @@ class ime_tb_tests;
   `include "ime_tb_tests_review.svh"
   `include "ime_tb_tests_rmw.svh"
   `include "ime_tb_tests_csr.svh"
+  `include "ime_tb_tests_cover.svh"
 
   // COMMON STEPS
 
