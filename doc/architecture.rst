@@ -528,7 +528,7 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 Formal checks
 -------------
 
-The line-hazard CAM is checked with SymbiYosys at reduced sizes. ``make formal`` runs every task of ``formal/*/*.sby`` and then every planted fault of ``formal/*/faults.tsv``. None of the CAM properties is proved yet. Each is a bounded check, which covers every input sequence of up to its depth in cycles from reset.
+The line-hazard CAM is checked with SymbiYosys at reduced sizes. ``make formal`` runs every task of ``formal/*/*.sby`` and then every planted fault of ``formal/*/faults.tsv``. Grant, drop, order, held and the CAM's own invariants are proved by 1-induction. The wait bound is still a bounded check, which covers every input sequence of up to its depth in cycles from reset.
 
 The harness ``ime_hazard_cam_proof`` drives the CAM's inputs freely under the tracker's protocol:
 
@@ -547,28 +547,48 @@ drop        A drop names an admitted op that failed. No tag is dropped twice in 
 order       A read is never granted while an older write or RMW of its line has not left, and a write or RMW is never granted while any older op of its line has not left. A failed op that was never granted is dropped under the same rule.
 held        From its insert until it leaves, an op is waiting or live in the CAM on a valid entry, and a granted op that has not failed is counted in its entry's read count or write flag. So no completion or failure releases the place of another op.
 bound       An op admitted behind K ops of its line is granted or dropped at most 5 + 6K cycles after its lookup. A failed op that was granted is dropped at most 3 cycles after its failure.
-internal    The CAM's own invariants (entry counts, free and candidate entries, wait list heads and links, grant conditions).
+internal    The CAM's own invariants (entry counts, free and candidate entries, wait list heads and links, grant conditions) and the inductive invariants below.
 =========== ==========================================================================================
 
-The sizes are 4 read, 3 write and 2 RMW tags, a 2-bit line index, 11 entries (one per tag and two spares), 4 completion ports and 2 failure ports. Every run uses abc bmc3, and the planted faults are deliberate test bugs applied to a copy of the RTL.
+The sizes are 4 read, 3 write and 2 RMW tags, a 2-bit line index, 11 entries (one per tag and two spares), 4 completion ports and 2 failure ports. The planted faults are deliberate test bugs applied to a copy of the RTL.
 
-=========== ============== ================== ======== ============================ ====================
-Property    Unit           Result             CPU (s)  Planted fault                Outcome
-=========== ============== ================== ======== ============================ ====================
-grant       ime_hazard_cam bounded, depth 10  4.6      ``grant_failed_waiter``      killed at frame 9
-drop        ime_hazard_cam bounded, depth 10  5.0      ``drop_every_pop``           killed at frame 9
-order       ime_hazard_cam bounded, depth 8   6.2      ``read_passes_write``        killed at frame 6
-\                                                      ``write_passes_read``        killed at frame 6
-held        ime_hazard_cam bounded, depth 8   6.0      ``release_busy_entry``       killed at frame 6
-\                                                      ``release_stale_event_tag``  killed at frame 7
-bound       ime_hazard_cam bounded, depth 10  6.8      ``keep_failed_granted``      killed at frame 9
-internal    ime_hazard_cam bounded, depth 8   8.1      none
-=========== ============== ================== ======== ============================ ====================
+Inductive invariants
+~~~~~~~~~~~~~~~~~~~~
 
-The CAM's part of ``make formal``, faults included, takes about 80 CPU seconds. The whole target, with the regulator's proofs and planted faults, took 970 CPU seconds and 22 minutes of wall time on two parallel runs (``/usr/bin/time``, user and system), almost all of it in two of the regulator's window faults. That is over the five CPU minutes allowed for CI, so ``make formal`` runs outside it. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+The harness also instantiates ``ime_hazard_cam_inv``, which reads the CAM's internal state and the checker's shadow state and asserts the invariants that make the properties inductive:
 
-We stopped at these depths because the next frame costs about five times the last one. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested. A fault that loses an op appended in the cycle its line's only op is woken (``slot_head_ok`` without the same-cycle inserts) is not caught by held at depth 8, so it is not in the table.
+- An op in the compare or update stage is admitted in the shadow with its line, is one or two cycles old and is neither granted nor failed. A hit in the update stage names the valid entry of its line, and a miss means that no valid entry holds the line.
+- A waiting or live tag sits on a valid entry that holds its shadow line. An admitted op two or more cycles old is waiting or live, or its drop is on the outputs. A completion in the event stage names a live tag that the shadow has already released.
+- A waiting tag is not granted in the shadow. A live tag is granted in the shadow or its grant is on the outputs. A failed waiting tag is marked, or its mark is in the event stage, and a failed live tag has its done event in the event stage.
+- Every event names a tag in range, with that tag's entry and kind, and no two events of one cycle name the same tag.
+- An entry's read count equals the number of its live read tags, and its write flag is set exactly when one write tag is live on it. Its listed flag is set exactly when a tag waits on it, and then its head and tail are waiting tags of that entry.
+- Valid entries hold distinct lines. Every entry is exactly one of valid, free or a candidate, and both candidates are held from the first cycle after reset.
+- The shadow admission order is a strict total order on the admitted ops. An op further down the pipeline is older, and of two ops in one stage the write is older. A wait list's head is its oldest waiting tag and its tail the youngest, and the next link of every other waiting tag names the following waiting tag of the entry in admission order.
+- A wake slot holds the head of a listed valid entry that has no write live and, for a write head, no read live. The two slots hold different entries, and the results of one cycle name distinct tags in range.
 
-Proofs were tried with abc pdr in prove mode, on a copy of the CAM cut to 6 entries. After 11 minutes grant, order, held and bound had reached frames 7, 5, 6 and 7, and the CAM's own invariants reached frame 12 after 10 minutes. At 2 read, 1 write and 1 RMW tag, a 1-bit line index and 4 entries, order and bound reached frame 8 after 15 minutes. None closed. k-induction would need invariants on the wait lists (every waiting tag is reached from its entry's head exactly once, in admission order), which are not written yet.
+Each proved task carries the whole set together with the RTL's own formal asserts, so every invariant is proved again in every task. ``chformal -early`` checks each assert in the cycle of its expression, which makes depth 1 plain 1-induction. We map the tag states, which Yosys keeps as a memory, to flip-flops with ``memory_map``. On the memory form bitwuzla did not finish two of the per-invariant checks that we used to find the hard steps within 5 minutes, and after the mapping it took 18 and 30 seconds on them. yices did not finish the step of an earlier version of the set within 14 minutes on the memory form and was not tried after the mapping.
+
+The read count is decremented by event, while the invariant counts by tag. The invariant module therefore also states that both counts of the completions of one cycle agree, and that the count splits into the reads that leave and the reads that stay, so that neither the count nor the release of an entry needs the whole counting argument in the step.
+
+=========== =================================== ======== ============================ ========================
+Property    Result                              CPU (s)  Planted fault                Outcome
+=========== =================================== ======== ============================ ========================
+grant       proved, 1-induction, bitwuzla       255.7    ``grant_failed_waiter``      killed at frame 9
+drop        proved, 1-induction, bitwuzla       217.0    ``drop_every_pop``           killed at frame 9
+order       proved, 1-induction, bitwuzla       291.5    ``read_passes_write``        killed at frame 6
+\                                                        ``write_passes_read``        killed at frame 6
+held        proved, 1-induction, bitwuzla       239.6    ``release_busy_entry``       killed at frame 6
+\                                                        ``release_stale_event_tag``  killed at frame 7
+bound       bounded, depth 10, abc bmc3         12.8     ``keep_failed_granted``      killed at frame 9
+internal    proved, 1-induction, bitwuzla       199.9    none
+=========== =================================== ======== ============================ ========================
+
+A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``formal/cam/faults.sh`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
+
+The CAM's part of ``make formal`` (``FORMAL_ONLY=cam FORMAL_JOBS=1``), faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target was not run again with the proofs. With the bounded checks it took 970 CPU seconds, which is already over the five CPU minutes allowed for CI, so ``make formal`` runs outside it. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+
+The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
+
+Proofs of the bare properties were tried with abc pdr before the invariants were written. On a copy of the CAM cut to 6 entries, grant, order, held and bound had reached frames 7, 5, 6 and 7 after 11 minutes without closing.
 
 In the testbench the checker uses the full sizes and the bound 9 + 16K, armed until a granted op is first left incomplete for more than 8 cycles. Each run prints how many cycles and grants the bound was armed for.
