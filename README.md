@@ -108,9 +108,10 @@ A full `.ci/run` (lint, elab, 261 test runs and 42 mutants) took 20 min 53 s on 
 | Unit | Sizes | Properties | Result | Planted faults |
 |---|---|---|---|---|
 | `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes | proved (k-induction and abc pdr), 143 s CPU | 10, all fail their property |
-| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, wait bound, internal invariants | bounded at depth 8 or 10, not proved | 7, all fail their property |
+| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved (1-induction, bitwuzla), 1,204 s CPU | 6, all fail their property |
+| `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The whole target took 970 CPU seconds, mostly in two of the regulator's window faults, so it runs outside CI. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
+The CAM's part of the target, its planted faults included, took 1,294 CPU seconds (`make formal FORMAL_ONLY=cam`). The last run of the whole target was made before the CAM proofs and took 970 CPU seconds, of which the CAM's bounded checks took about 80. The target is too long for CI, so it runs outside it. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
 
 ### Coverage
 
