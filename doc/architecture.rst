@@ -517,7 +517,7 @@ Writing the models forced a few decisions, and the design follows them:
 With a review fix undone, each model fails in a few steps. The cases below are the traces in short, with the tests that cover them.
 
 - Failed op freed at once. W1 and W2 to line L are admitted and W2 waits. W1 fails after its grant and completes. W2 fails and frees its tag. L's next wake-up finds a head tag that is not waiting. (CAM testbench: ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``.)
-- RMW tag freed at the fetch error. M is admitted, granted and fetched, the fetch returns an error, and the tag is freed at once. The entry keeps its write flag with no op behind it and the line stays locked. (Top-level test ``rmw_fetch_slverr`` reads the failed lines back and would hang. A tracker test that checks the tag is freed only after the CAM completion is still needed.)
+- RMW tag freed at the fetch error. M is admitted, granted and fetched, the fetch returns an error, and the tag is freed at once. The entry keeps its write flag with no op behind it and the line stays locked. (Top-level test ``rmw_fetch_slverr`` reads the failed lines back and would hang. Tracker testbench ``trk_rmw_fetch_error`` fails the fetch of an RMW that holds its line while RMWs, writes and reads of the line wait behind it and take every other RMW tag. It fails if the tag returns to the pool before the RMW's completion and log entry are out, if the op behind it is not granted within 200 cycles of the failure, or if the waiting ops are granted out of order. With this fault planted in a copy of the RTL it reports the line still locked, and with the tag freed in the cycle of the failure it reports the tag back in the pool too early.)
 - Fetch before the grant. R is admitted and granted, and M is admitted behind it and waits. M sends its fetch as soon as its T0 is in, while R is still at the controller. (RMW engine testbench ``rmw_engine_order``, which fails a fetch that comes before its tweak and grant.)
 - Fetch R beat taken as the completion. M's fetch returns and clears the write flag of its entry, as a read's R beat would. The entry then shows the line free while M's write is still to come, and a read admitted next would be granted ahead of it. (Top-level test ``rmw_fetch_not_completion``, which holds the RMW's B at the controller and fails if a read of the line reaches the controller before that B. It fails with this fault planted in a copy of the RTL.)
 - Write after a W-K1 failure. M is fetched and merged, its W-K1 word fails at lane entry, and its write is still sent. (Top-level test ``rmw_ue`` with the fault in W-K1 reads the line back and expects the old data.)

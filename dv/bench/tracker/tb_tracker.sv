@@ -286,6 +286,12 @@ module tb_tracker;
   int op_done_at[MAX_OPS];
   bit op_finished[MAX_OPS];  // no longer holds its line at the controller
   bit op_done[MAX_OPS];  // completion seen by the intake model
+  int op_grant_at[MAX_OPS];  // go, RMW go or, for a read, its AR
+  int op_finish_at[MAX_OPS];
+  bit op_log_owed[MAX_OPS];
+  bit op_logged[MAX_OPS];
+  bit op_fetch_slverr[MAX_OPS];  // fetch answered with SLVERR whatever PCT_DS_ERR says
+  bit op_free_due[MAX_OPS];
   int num_ops_made;
 
   int rd_tag_op[RD_TAGS];  // op holding each tag, -1 when free
@@ -303,6 +309,7 @@ module tb_tracker;
 
   // Expected completions and log entries
   err_entry_t log_expect[$];
+  int log_expect_op[$];  // op of each entry, -1 for a stray
   int close_expect[2];
   int close_seen[2];
   int errors_logged;
@@ -325,6 +332,22 @@ module tb_tracker;
   int reads_done;
   int dropped_by_reset;
   int writes_done;
+
+  // Directed admissions, one op per cycle, all to plan_line
+  typedef struct {
+    kind_e kind;
+    bit rmw;
+    bit fetch_err;
+    bit refill;
+  } plan_t;
+  plan_t plan[$];
+  int plan_line;
+  int plan_ops[$];
+  int failed_rmw = -1;
+  int refill_rmw = -1;  // RMW that can only take the failed RMW's tag
+  bit check_rmw_free;  // needs one log entry value per op
+  int rmw_free_owed[NUM_PORTS];  // RMW ops whose completion and log entry are out
+  int rmw_released;
 
   function automatic void fail_test(string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
@@ -355,13 +378,35 @@ module tb_tracker;
     entry.write = (op_kind[op] == KIND_WRITE);
     entry.cause = cause;
     log_expect.push_back(entry);
+    log_expect_op.push_back(op);
+    op_log_owed[op] = 1'b1;
+  endfunction
+
+  function automatic void expect_stray(bit write);
+    log_expect.push_back('{addr: '0, kid: '0, port: 1'b0, write: write, cause: ERR_STRAY});
+    log_expect_op.push_back(-1);
+  endfunction
+
+  // An RMW tag may go back to the pool once its op's completion and log entry are out
+  function automatic void rmw_free_check(int op);
+    if (!op_rmw[op] || op_free_due[op] || !op_done[op]) return;
+    if (op_log_owed[op] && !op_logged[op]) return;
+    op_free_due[op] = 1'b1;
+    rmw_free_owed[op_port[op]]++;
   endfunction
 
   function automatic void see_log(err_entry_t entry);
     foreach (log_expect[i]) begin
       if (log_expect[i] == entry) begin
+        int op;
+        op = log_expect_op[i];
         log_expect.delete(i);
+        log_expect_op.delete(i);
         errors_logged++;
+        if (op >= 0) begin
+          op_logged[op] = 1'b1;
+          rmw_free_check(op);
+        end
         return;
       end
     end
@@ -380,6 +425,7 @@ module tb_tracker;
     int line;
     if (op_finished[op]) return;
     op_finished[op] = 1'b1;
+    op_finish_at[op] = cycle;
     line = op_line[op];
     foreach (line_ops[line][i]) begin
       if (line_ops[line][i] == op) begin
@@ -423,6 +469,7 @@ module tb_tracker;
     end
     op_issued[op]   = 1'b1;
     op_issue_at[op] = cycle;
+    if (op_kind[op] == KIND_READ) op_grant_at[op] = cycle;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -487,6 +534,18 @@ module tb_tracker;
     op_done[op] = 1'b0;
     op_tag[op] = -1;
     op_bslot[op] = -1;
+    op_grant_at[op] = -1;
+    op_finish_at[op] = -1;
+    op_log_owed[op] = 1'b0;
+    op_logged[op] = 1'b0;
+    op_fetch_slverr[op] = 1'b0;
+    op_free_due[op] = 1'b0;
+    if (plan.size() != 0) begin
+      op_line[op] = plan_line;
+      op_kid[op]  = kid_t'(op + 1);
+      if (plan[0].rmw) op_port[op] = 1;
+      op_fetch_slverr[op] = plan[0].fetch_err;
+    end
     return op;
   endfunction
 
@@ -502,6 +561,7 @@ module tb_tracker;
     if (op_adm_err[op] == ERR_NONE) begin
       op_noop[op] = ($urandom % 100) < pct_noop;
       op_rmw[op]  = !op_noop[op] && (($urandom % 100) < pct_rmw);
+      if (plan.size() != 0) op_rmw[op] = plan[0].rmw;
     end
     if (op_adm_err[op] != ERR_NONE || op_noop[op]) op_counted[op] = 1'($urandom);
     if (op_adm_err[op] == ERR_NONE && !op_noop[op]) begin
@@ -576,6 +636,25 @@ module tb_tracker;
     end
   endfunction
 
+  function automatic void admit_planned();
+    int made;
+    int op;
+
+    // The refill waits for the line to wake, so that a line left locked fails on the lock bound
+    // and not on a CAM assertion when the stale tag is inserted again.
+    if (plan[0].refill && op_grant_at[plan_ops[1]] < 0) return;
+
+    made = num_ops_made;
+    if (plan[0].kind == KIND_WRITE) admit_write();
+    else admit_read();
+    if (num_ops_made == made) return;
+    op = num_ops_made - 1;
+    if (plan[0].fetch_err) failed_rmw = op;
+    if (plan[0].refill) refill_rmw = op;
+    plan_ops.push_back(op);
+    void'(plan.pop_front());
+  endfunction
+
   // ---------------------------------------------------------------------------
   // WRITE LANE MODEL
   // ---------------------------------------------------------------------------
@@ -605,6 +684,7 @@ module tb_tracker;
           fail_test($sformatf("go for idle tag %0d", go_tag[i]));
         if (wl_go[go_tag[i]]) fail_test($sformatf("second go for tag %0d", go_tag[i]));
         wl_go[go_tag[i]] = 1'b1;
+        op_grant_at[op]  = cycle;
       end
     end
     if (go_valid == 2'b11) cov_two_wr_done++;
@@ -701,6 +781,7 @@ module tb_tracker;
     op_done_at[op] = cycle;
     writes_done++;
     finish(op);
+    rmw_free_check(op);
     bslot_op[port][bslot] = -1;
     bslot_free[port].push_back(bslot);
     if (op_tag[op] >= 0) wt_tag_op[op_tag[op]] = -1;
@@ -735,6 +816,16 @@ module tb_tracker;
     wr_rel_late = 0;
     rmw_rel_late = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      if (check_rmw_free && int'(rmw_rel_cnt[p]) > rmw_free_owed[p]) begin
+        fail_test($sformatf(
+                  "%0d RMW tags of port %0d back in the pool, but only %0d RMW ops are completed and logged",
+                  rmw_rel_cnt[p],
+                  p,
+                  rmw_free_owed[p]
+                  ));
+      end
+      rmw_free_owed[p] -= int'(rmw_rel_cnt[p]);
+      rmw_released += int'(rmw_rel_cnt[p]);
       wr_rel_late += int'(wr_rel_cnt[p]);
       rmw_rel_late += int'(rmw_rel_cnt[p]);
       if (wr_rel_cnt[p] > 1) cov_rel_two++;
@@ -766,6 +857,7 @@ module tb_tracker;
       if (rmw_go[t-WR_TAGS]) begin
         if (wt_tag_op[t] < 0 || wl_go[t]) fail_test($sformatf("bad RMW grant for tag %0d", t));
         wl_go[t] = 1'b1;
+        op_grant_at[wt_tag_op[t]] = cycle;
       end
     end
     if (fetch_done_at.exists(cycle)) begin
@@ -894,7 +986,7 @@ module tb_tracker;
         m_rdata = '0;
         stray_sent++;
         cov_stray_r++;
-        log_expect.push_back('{addr: '0, kid: '0, port: 1'b0, write: 1'b0, cause: ERR_STRAY});
+        expect_stray(1'b0);
       end else begin
         foreach (ctl_r[i]) begin
           if (cycle >= ctl_r[i].at && ($urandom % 100) >= pct_hold) begin
@@ -915,7 +1007,7 @@ module tb_tracker;
         m_bresp = AXI_RESP_OKAY;
         stray_sent++;
         cov_stray_b++;
-        log_expect.push_back('{addr: '0, kid: '0, port: 1'b0, write: 1'b1, cause: ERR_STRAY});
+        expect_stray(1'b1);
       end else begin
         foreach (ctl_b[i]) begin
           if (cycle >= ctl_b[i].at && ($urandom % 100) >= pct_hold) begin
@@ -936,6 +1028,7 @@ module tb_tracker;
       if (($urandom % 100) < pct_write) admit_write();
       if (($urandom % 100) < pct_read) admit_read();
     end
+    if (plan.size() != 0) admit_planned();
 
     // Tag releases by the intakes, usable for admission from the next cycle
     rd_free_valid = '0;
@@ -968,6 +1061,7 @@ module tb_tracker;
       index = int'(wr_adm_tag);
       if (wr_adm_line.rmw != (index >= WR_TAGS)) fail_test("write-side index of the wrong pool");
       if (wt_tag_op[index] >= 0) fail_test($sformatf("write tag %0d handed out twice", index));
+      if (op == refill_rmw) check_refill(index);
       wt_tag_op[index] = op;
       op_tag[op] = index;
       wl_go[index] = 1'b0;
@@ -1006,6 +1100,7 @@ module tb_tracker;
       rsp.at = cycle + latency();
       rsp.resp = response();
       rsp.op = op;
+      if (op_fetch_slverr[op]) rsp.resp = AXI_RESP_SLVERR;
       op_ds_err[op] = (rsp.resp != AXI_RESP_OKAY);
       if (op_rmw[op]) op_fetch_k1_ue[op] = !op_ds_err[op] && (($urandom % 100) < pct_k1_ue);
       ctl_r.push_back(rsp);
@@ -1109,6 +1204,154 @@ module tb_tracker;
   end
 
   // ---------------------------------------------------------------------------
+  // RMW FETCH ERROR
+  // ---------------------------------------------------------------------------
+
+  // A locked line never wakes, so any bound well above the CAM's wake-up time will do
+  localparam int LOCK_LIMIT = 200;
+
+  // Every other RMW tag is held by an op waiting behind the failed RMW, so the refill can only
+  // take the failed RMW's tag.
+  function automatic void check_refill(int index);
+    int free_index[$];
+    for (int t = WR_TAGS; t < WT_TAGS; t++) begin
+      if (wt_tag_op[t] < 0) free_index.push_back(t);
+    end
+    if (free_index.size() != 1 || free_index[0] != op_tag[failed_rmw]) begin
+      fail_test($sformatf(
+                "refill RMW op %0d admitted with %0d RMW tags free in the model",
+                refill_rmw,
+                free_index.size()
+                ));
+    end
+    if (index != op_tag[failed_rmw]) begin
+      fail_test($sformatf(
+                "refill RMW op %0d took tag %0d, the only free tag is %0d of failed op %0d",
+                refill_rmw,
+                index,
+                op_tag[failed_rmw],
+                failed_rmw
+                ));
+    end
+  endfunction
+
+  function automatic bit write_type(int op);
+    return op_kind[op] == KIND_WRITE;
+  endfunction
+
+  function automatic void add_planned(kind_e kind, bit rmw, bit fetch_err = 1'b0,
+                                      bit refill = 1'b0);
+    plan.push_back('{kind: kind, rmw: rmw, fetch_err: fetch_err, refill: refill});
+  endfunction
+
+  // The first RMW fails its fetch while it holds the line, and every other op waits behind it.
+  // The RMWs behind it take every other RMW tag.
+  task automatic run_rmw_fetch_error();
+    admit_on  = 1'b0;
+    plan_line = 1;
+    add_planned(KIND_WRITE, 1'b1, 1'b1);
+    add_planned(KIND_WRITE, 1'b1);
+    add_planned(KIND_WRITE, 1'b0);
+    add_planned(KIND_READ, 1'b0);
+    add_planned(KIND_READ, 1'b0);
+    add_planned(KIND_WRITE, 1'b1);
+    add_planned(KIND_WRITE, 1'b0);
+    for (int i = 3; i < RMW_TAGS; i++) add_planned(KIND_WRITE, 1'b1);
+    add_planned(KIND_READ, 1'b0);
+    add_planned(KIND_WRITE, 1'b1, 1'b0, 1'b1);
+    add_planned(KIND_READ, 1'b0);
+    num_ops = plan.size();
+
+    // Line must wake after the failure
+    while (plan_ops.size() < 2 || op_finish_at[failed_rmw] < 0) @(cycle_done);
+    while (op_grant_at[plan_ops[1]] < 0) begin
+      if (cycle > op_finish_at[failed_rmw] + LOCK_LIMIT) begin
+        fail_test($sformatf(
+                  "line %0d still locked %0d cycles after the CAM completion of failed RMW op %0d",
+                  plan_line,
+                  LOCK_LIMIT,
+                  failed_rmw
+                  ));
+      end
+      @(cycle_done);
+    end
+    while (plan.size() != 0) @(cycle_done);
+  endtask
+
+  function automatic void check_rmw_fetch_error();
+    int failed;
+    int rmws;
+    failed = failed_rmw;
+
+    // Case reached
+    if (!op_issued[failed] || !op_ds_err[failed] || !op_fetch_fail[failed]) begin
+      fail_test($sformatf("fetch of RMW op %0d did not fail", failed));
+    end
+    if (op_grant_at[failed] < 0 || op_grant_at[failed] >= op_issue_at[failed]) begin
+      fail_test($sformatf("RMW op %0d fetched without a grant", failed));
+    end
+    if (refill_rmw < 0 || op_tag[refill_rmw] != op_tag[failed]) begin
+      fail_test("the failed RMW's tag was not taken again");
+    end
+
+    // Ending of the failed RMW
+    if (!op_logged[failed]) fail_test($sformatf("failed RMW op %0d was not logged", failed));
+    if (op_done_at[failed] <= op_finish_at[failed]) begin
+      fail_test($sformatf("failed RMW op %0d completed before its CAM completion", failed));
+    end
+
+    // Younger ops woken after it, in order
+    for (int j = 1; j < plan_ops.size(); j++) begin
+      int op;
+      op = plan_ops[j];
+      if (op_grant_at[op] <= op_finish_at[failed]) begin
+        fail_test($sformatf(
+                  "op %0d granted in cycle %0d, not after the CAM completion of failed RMW op %0d in cycle %0d",
+                  op,
+                  op_grant_at[op],
+                  failed,
+                  op_finish_at[failed]
+                  ));
+      end
+      for (int k = 1; k < j; k++) begin
+        int older;
+        older = plan_ops[k];
+        if ((write_type(op) || write_type(older)) && op_grant_at[op] <= op_finish_at[older]) begin
+          fail_test($sformatf(
+                    "op %0d granted in cycle %0d, before older op %0d of its line finished in cycle %0d",
+                    op,
+                    op_grant_at[op],
+                    older,
+                    op_finish_at[older]
+                    ));
+        end
+      end
+    end
+
+    // Nothing lost or doubled
+    rmws = 0;
+    foreach (plan_ops[j]) begin
+      if (op_rmw[plan_ops[j]]) rmws++;
+    end
+    if (num_ops_made != plan_ops.size() || writes_done + reads_done != num_ops_made) begin
+      fail_test($sformatf(
+                "%0d ops planned, %0d made, %0d completed",
+                plan_ops.size(),
+                num_ops_made,
+                writes_done + reads_done
+                ));
+    end
+    if (rmw_released != rmws) begin
+      fail_test($sformatf("%0d RMW tags released for %0d RMW ops", rmw_released, rmws));
+    end
+    $display("failed RMW op %0d tag %0d granted %0d fetch %0d CAM completion %0d done %0d", failed,
+             op_tag[failed], op_grant_at[failed], op_issue_at[failed], op_finish_at[failed],
+             op_done_at[failed]);
+    $display("next op %0d granted %0d, refill RMW op %0d admitted %0d", plan_ops[1],
+             op_grant_at[plan_ops[1]], refill_rmw, op_admit[refill_rmw]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // RUN
   // ---------------------------------------------------------------------------
 
@@ -1190,6 +1433,8 @@ module tb_tracker;
     ctl_w_seen  = 0;
     read_done_at.delete();
     log_expect.delete();
+    log_expect_op.delete();
+    rmw_free_owed = '{0, 0};
     close_expect = '{0, 0};
     close_seen = '{0, 0};
     held_rd = 0;
@@ -1311,6 +1556,22 @@ module tb_tracker;
       num_ops = MAX_OPS;
     end
 
+    if (test_name == "trk_rmw_fetch_error") begin
+      pct_adm_err = 0;
+      pct_noop = 0;
+      pct_k2_ue = 0;
+      pct_k1_ue = 0;
+      pct_ds_err = 0;
+      pct_stray = 0;
+      pct_stall = 0;
+      pct_ready = 100;
+      pct_hold = 0;
+      ctl_min = 20;
+      ctl_max = 20;
+      max_cycles = 20000;
+      check_rmw_free = 1'b1;
+    end
+
     for (int t = 0; t < RD_TAGS; t++) rd_tag_op[t] = -1;
     for (int t = 0; t < WT_TAGS; t++) wt_tag_op[t] = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1357,12 +1618,14 @@ module tb_tracker;
       "trk_read_throughput": run_throughput(1'b1);
       "trk_write_throughput": run_throughput(1'b0);
       "trk_reset": run_reset();
+      "trk_rmw_fetch_error": run_rmw_fetch_error();
       default: begin
         if (test_name.substr(0, 3) != "trk_") fail_test({"unknown test ", test_name});
         while (num_ops_made < num_ops) @(cycle_done);
       end
     endcase
     drain();
+    if (test_name == "trk_rmw_fetch_error") check_rmw_fetch_error();
 
     $display("ops %0d reads %0d writes %0d reset %0d logged %0d strays %0d cycles %0d",
              num_ops_made, reads_done, writes_done, dropped_by_reset, errors_logged, stray_sent,
