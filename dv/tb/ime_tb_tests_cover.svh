@@ -7,6 +7,7 @@
       "outcome_key_ue": outcome_key_ue();
       "read_reserve": read_reserve();
       "cap_each_port": cap_each_port();
+      "bypass_error_and_short_beats": bypass_error_and_short_beats();
       default: found = 0;
     endcase
   endtask
@@ -541,3 +542,42 @@
     cap_phase_port(PORT_COH, $urandom_range(200, 24));
     cap_phase_port(PORT_IO, $urandom_range(200, 24));
   endtask
+
+  // BYPASS WRITE ERROR AND TWO-BYTE BEATS
+
+  task bypass_error_and_short_beats();
+    line_idx_t line;
+    ime_req req;
+    bit [7:0] bytes[$];
+    bit enables[$];
+    start();
+    program_key(40, CIPH_XTS128);
+
+    // a bypass line on the coherent port whose controller write fails
+    line = page_lines(SWEEP_LINES);
+    ds.write_error_lines[line] = 1;
+    req = up[PORT_COH].write_line(addr_of(line), 0, random_line());
+    env.wait_req(req);
+    expect_resp(req, AXI_RESP_SLVERR);
+    pop_expect(addr_of(line), 0, PORT_COH, 1, ERR_DS_WR);
+    ds.write_error_lines.delete();
+
+    // four whole lines in 128 two-byte beats on the I/O port, written and read back
+    for (int c = 0; c < 2; c++) begin
+      kid_t kid;
+      kid = c == 0 ? kid_t'(0) : kid_t'(40);
+      line = page_lines(SWEEP_LINES);
+      bytes.delete();
+      enables.delete();
+      repeat (256) bytes.push_back(8'($urandom));
+      repeat (256) enables.push_back(1'b1);
+      req = up[PORT_IO].write_narrow(addr_of(line), 127, 1, kid, bytes, enables);
+      env.wait_req(req);
+      expect_resp(req, AXI_RESP_OKAY);
+      req = up[PORT_IO].read(addr_of(line), 127, kid, -1, 1);
+      env.wait_req(req);
+      foreach (req.r_resp[b])
+        if (req.r_resp[b] != AXI_RESP_OKAY) tb_fail($sformatf("%s: beat %0d failed", req.describe(), b));
+    end
+  endtask
+
