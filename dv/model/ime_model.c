@@ -713,13 +713,11 @@ int model_key_data(int word, int value) {
   return 0;
 }
 
+/* Only requests handshaken from here on may take the new key. One handshaken earlier latched the old
+   key, and it keeps it however late its lines are admitted. */
 static void open_window(int version) {
   command.version = version;
   command.window = 1;
-  for (int slot = 0; slot < requests.count; slot++) {
-    request_t *request = request_at(slot);
-    if (request->open && request->kid == command.kid && request->pinned < 0) add_candidate(request, version);
-  }
 }
 
 int model_key_command(int op, int mode, int kid) {

@@ -535,6 +535,7 @@ static void test_keys(void) {
 
   /* reads around a reprogram */
   model_req_begin(0, 0, 1, 0x100, 0, 6, 1, 9);
+  model_req_begin(1, 0, 4, 0x100, 0, 6, 1, 9);
   memset(&new_key, 0, sizeof(new_key));
   new_key.mode = 0;
   random_bytes(new_key.k1, 16);
@@ -551,10 +552,13 @@ static void test_keys(void) {
   ds_read(0x100, cipher, 0);
   ds_read(0x100, cipher, 0);
   ds_read(0x100, cipher, 0);
+  ds_read(0x100, cipher, 0);
   decrypt(&new_key, 0x100, cipher, back);
   r_beat(0, 1, back, 0, 1);
-  expect_clean("read open at KEY_CMD may use the new key");
+  expect_fault("read handshaken before KEY_CMD with the new key");
   decrypt(&old_key, 0x100, cipher, back);
+  r_beat(1, 4, back, 0, 1);
+  expect_clean("read handshaken before KEY_CMD with the old key");
   r_beat(0, 2, back, 0, 1);
   expect_clean("read between KEY_CMD and SWITCHED may use the old key");
   r_beat(1, 3, back, 0, 1);
