@@ -53,6 +53,7 @@ class ime_tb_tests;
       "key_reprogram_traffic": key_reprogram_traffic();
       "key_zeroize_traffic": key_zeroize_traffic();
       "key_burst_straddle": key_burst_straddle();
+      "key_late_admission": key_late_admission();
       "key_data_while_draining": key_data_while_draining();
       "key_random_stalled_zeroize": key_random_stalled_zeroize();
       "io_unaligned_256": io_unaligned_256();

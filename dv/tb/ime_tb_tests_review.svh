@@ -528,6 +528,157 @@
     burst_straddle(KEY_OP_ZEROIZE, CIPH_XTS256, next_k1, next_k2, '0, '0);
   endtask
 
+  // KEY SWITCH BEFORE ADMISSION
+
+  localparam int HOLD_CAP = 0;  // port stopped with CAP 0
+  localparam int HOLD_AHEAD = 1;  // W beat held back, or the port's read tags taken
+
+  function logic [APB_ADDR_W-1:0] line_counter(int port, bit write);
+    if (port == PORT_IO) return write ? REG_PORT1_WR_LINES : REG_PORT1_RD_LINES;
+    return write ? REG_PORT0_WR_LINES : REG_PORT0_RD_LINES;
+  endfunction
+
+  // Kid 0 reads that the controller holds, until the port's read quota is taken
+  task fill_read_tags(int port, line_idx_t first, int count);
+    bit [31:0] previous;
+    bit [31:0] admitted;
+    longint start;
+    for (int i = 0; i < count; i++) begin
+      ds.hold_read_lines[first + i] = 1;
+      void'(up[port].read(addr_of(first + i), 0, 0, i % 8));
+    end
+    start = cycle;
+    while (up[port].ar_queue.size() != 0 || up[port].ar_valid) begin
+      if (cycle - start > 4000) tb_fail($sformatf("bench error: port %0d took only part of %0d reads", port, count));
+      @(posedge env.ctrl.clk);
+    end
+    fw.read_ok(line_counter(port, 0), admitted);
+    do begin
+      previous = admitted;
+      env.wait_cycles(50);
+      fw.read_ok(line_counter(port, 0), admitted);
+    end while (admitted != previous);
+  endtask
+
+  // A line handshaken before a PROGRAM of its kid and admitted after the switch must use the old key.
+  task late_admission(int port, bit write, cipher_e mode, int hold);
+    bit [255:0] k1;
+    bit [255:0] k2;
+    bit [255:0] next_k1;
+    bit [255:0] next_k2;
+    cipher_e next_mode;
+    line_idx_t line;
+    line_data_t plain;
+    logic [APB_ADDR_W-1:0] counter;
+    bit [31:0] base;
+    bit [31:0] at_switch;
+    bit [31:0] after;
+    bit [31:0] status;
+    longint counted_at;
+    longint released_at;
+    longint start;
+    ime_req req;
+    ime_req check;
+    string name;
+
+    name = $sformatf("port %0d %s %s", port, direction_name(write), mode_name(mode));
+    if (hold == HOLD_CAP) name = {name, " behind CAP 0"};
+    else name = {name, write ? " with W held" : " behind a full read quota"};
+    k1 = random_key(mode);
+    k2 = random_key(mode);
+    install_key(17, mode, k1, k2);
+    install_key(18, mode, k1, k2);
+    next_mode = chance(50) ? CIPH_XTS128 : CIPH_XTS256;
+    next_k1 = random_key(next_mode);
+    next_k2 = random_key(next_mode);
+    line = page_lines(1);
+    plain = random_line();
+    counter = line_counter(port, write);
+    if (!write) begin
+      write_and_wait(1 - port, line, 17, plain, check);
+      expect_resp(check, AXI_RESP_OKAY);
+    end
+
+    // hold the port
+    if (hold == HOLD_CAP) begin
+      fw.ime_port_share(port, 1, 0);
+      env.wait_cycles(4);
+    end else if (!write) begin
+      fill_read_tags(port, page_lines(RD_TAGS / 2), RD_TAGS / 2);
+    end
+    fw.write_key_data(next_mode, next_k1, next_k2);
+    fw.read_ok(counter, base);
+
+    // handshake, then the command
+    if (write) begin
+      req = up[port].write_line(addr_of(line), 17, plain, 9);
+      if (hold == HOLD_AHEAD) begin
+        if (up[port].w_queue.size() != 1 || up[port].w_queue[0] != req)
+          tb_fail($sformatf("bench error: port %0d has other W beats queued", port));
+        up[port].w_queue.delete();
+      end
+    end else begin
+      req = up[port].read(addr_of(line), 0, 17, 9);
+    end
+    start = cycle;
+    while (req.hs_cycle < 0) begin
+      if (cycle - start > 2000) tb_fail($sformatf("bench error: %s never handshaken while its port was held", name));
+      @(posedge env.ctrl.clk);
+    end
+    send_command(KEY_OP_PROGRAM, 17, next_mode);
+    pool_mode[17] = next_mode;
+    wait_switch();
+    fw.read_ok(counter, at_switch);
+    counted_at = cycle;
+    read_key_status(status);
+
+    // The line counter read after SWITCHED shows that the line had not been admitted.
+    if (req.hs_cycle >= command_cycle || switch_seen_cycle < 0)
+      tb_fail($sformatf("bench error: %s handshaken at %0d, KEY_CMD at %0d, SWITCHED seen at %0d", name, req.hs_cycle,
+                        command_cycle, switch_seen_cycle));
+    if (at_switch != base || req.done)
+      tb_fail($sformatf("bench error: %s admitted before the switch (line counter %0d then %0d at %0d)", name, base,
+                        at_switch, counted_at));
+    if (!status[KEY_STS_BUSY])
+      tb_fail($sformatf("KEY_STS %h: PROGRAM kid 17 done while %s, handshaken before it, waits for admission", status,
+                        name));
+
+    // release the line
+    released_at = cycle;
+    if (hold == HOLD_CAP) fw.ime_port_share(port, 1, CAP_WINDOW);
+    else if (write) up[port].w_queue.push_back(req);
+    else ds.hold_read_lines.delete();
+    expect_command_ok($sformatf("PROGRAM kid 17 %s", mode_name(next_mode)));
+    env.wait_req(req);
+    fw.read_ok(counter, after);
+    if (after == at_switch) tb_fail($sformatf("%s completed without being counted as admitted", name));
+    tb_info($sformatf("%s: handshake %0d, KEY_CMD %0d, SWITCHED seen %0d, not admitted at %0d, released %0d, done %0d",
+                      name, req.hs_cycle, command_cycle, switch_seen_cycle, counted_at, released_at, req.done_cycle));
+
+    // old key only, with kid 18 holding it
+    if (write) begin
+      expect_resp(req, AXI_RESP_OKAY);
+      read_and_wait(1 - port, line, 18, check);
+      expect_data(check, 0, plain);
+      read_and_wait(port, line, 17, check);
+      expect_resp(check, AXI_RESP_OKAY);
+      if (check.r_data[0] == plain) tb_fail($sformatf("%s was stored under the new key", name));
+    end else begin
+      expect_data(req, 0, plain);
+    end
+    env.wait_idle();
+  endtask
+
+  task key_late_admission();
+    cipher_e modes[2];
+    int cases[$];
+    start();
+    modes = '{CIPH_XTS128, CIPH_XTS256};
+    for (int i = 0; i < 16; i++) cases.push_back(i);
+    cases.shuffle();
+    foreach (cases[i]) late_admission(cases[i] % 2, (cases[i] / 2) % 2, modes[(cases[i]/4)%2], cases[i] / 8);
+  endtask
+
   // KEY_DATA WHILE A COMMAND DRAINS
 
   // The controller holds every read for at least latency_min cycles, so the command cannot have drained.
