@@ -522,7 +522,7 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 - Fetch R beat taken as the completion. M's fetch returns and clears the write flag of its entry, as a read's R beat would. The entry then shows the line free while M's write is still to come, and a read admitted next would be granted ahead of it. (Top-level test ``rmw_fetch_not_completion``, which holds the RMW's B at the controller and fails if a read of the line reaches the controller before that B. It fails with this fault planted in a copy of the RTL.)
 - Write after a W-K1 failure. M is fetched and merged, its W-K1 word fails at lane entry, and its write is still sent. (Top-level test ``rmw_ue`` with the fault in W-K1 reads the line back and expects the old data.)
 - Waiting RMW freed at its W-K2 failure. R is in flight and M waits behind it. M's W-K2 word fails and M frees its tag at once. The wait list then names a free tag. (Top-level test ``rmw_k2_ue_waiting``, which holds a read of the line at the controller while an RMW with a bad W-K2 word waits behind it and all other RMW tags are taken. With this fault planted in a copy of the RTL it stops on the CAM's wait-list assertion.)
-- Key flags latched per line instead of per request. A one-line request for kid K is handshaken, kid K is reprogrammed, and the line is admitted after the switch. It reads the new key although the request preceded the command. (Top-level test not written yet.)
+- Key flags latched per line instead of per request. A one-line request for kid K is handshaken, kid K is reprogrammed, and the line is admitted after the switch. It reads the new key although the request preceded the command. (Top-level test ``key_late_admission``, which holds a one-line read or write back after its handshake with a CAP of 0, a held W beat or a full read quota, fails unless the port's line counter still shows the line waiting after SWITCHED is read, and expects the old key on both ports and in both modes.)
 - Second command before done. A request is handshaken after one switch, two more switches follow before it reads its key, and the single epoch bit makes it look current. It reads the newest key. (Key store testbench ``ku_refuse`` and top-level test ``key_data_busy`` check that a command written while busy is refused.)
 - No cancel on ZEROIZE. A RANDOM command waits for entropy, the source stops, and no command can ever run again. (Top-level test ``key_data_busy``, key store testbench ``ku_cancel``.)
 - Done without draining. The command ends right after S+1 and clears the shadow. An op of kid K handshaken before the switch then makes a key read with no shadow to serve it. (Key store testbench ``ks_traffic``.)
