@@ -310,9 +310,9 @@ A read-modify-write counts as a write of its line from its AW handshake until it
 
 Key switch window:
 
-- a request handshaken after software has seen KEY_STS.SWITCHED for a command uses the new key,
-- a request whose response left the engine before the KEY_CMD write uses the old key,
-- a request in between may use either, and uses one key for all its lines and all its key accesses.
+- a request handshaken before the KEY_CMD write uses the old key, however late its lines are admitted,
+- a request handshaken after software has seen KEY_STS.SWITCHED for the command uses the new key,
+- a request handshaken in between may use either, and uses one key for all its lines and all its key accesses.
 
 A line read with key k returns what was last written to it with key k. A line written with one key and read with another returns the decryption of the stored ciphertext under the reading key, which is not the plaintext.
 
