@@ -4,6 +4,7 @@ cd "$(dirname "$0")/.."
 build=$(realpath -m "${BUILD_DIR:-build}")
 out=$build/gls
 jobs=${JOBS:-2}
+parts=${GLS_PARTS:-regulator key_unit top}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 export TMPDIR=/tmp
@@ -52,7 +53,9 @@ declare -a rows
 # The unit bench runs closed-loop on the gates, with the known-value check beside it. The RTL
 # run on the same seed must print the same lines. Only the first seed of each test is run,
 # because a gate-level run takes minutes.
-if gates=$(netlist ime_regulator) && rtl_model ime_regulator; then
+if [[ " $parts " != *" regulator "* ]]; then
+  :
+elif gates=$(netlist ime_regulator) && rtl_model ime_regulator; then
   for model in rtl gates; do
     if [[ $model == rtl ]]; then design=$out/ime_regulator_rtl.v; else design="$gates"; fi
     iverilog -g2012 -DIME_GLS -o "$out/regulator_$model.vvp" -s tb_regulator -s gls_regulator \
@@ -89,7 +92,9 @@ fi
 # KEY UNIT
 # The key store bench runs on the RTL in Verilator and records the key unit ports every cycle.
 # The gates replay the inputs and must give the recorded outputs.
-if gates=$(netlist ime_key_unit) && rtl_model ime_key_unit; then
+if [[ " $parts " != *" key_unit "* ]]; then
+  :
+elif gates=$(netlist ime_key_unit) && rtl_model ime_key_unit; then
   capture=$out/ku_capture
   if ! {
     verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -129,11 +134,249 @@ else
   status=1
 fi
 
+# TOP WITH UNIT GATES
+# The top bench runs with the gates of the small units in place of their RTL and the rest of the
+# top as RTL. Each test must pass and print the same lines as the all-RTL run, once with the flops
+# of the RTL run's random start and once with another. The RTL run also records the ports of the
+# four units, and Icarus replays them on the gates from X.
+top_units="ime_regulator ime_csr ime_ds_port ime_key_unit"
+top_tests=${GLS_TOP_TESTS:-err_log key_reprogram_traffic thru_read rmw_storm}
+
+# Payload outputs and the condition that makes them valid. Every other output is a control output
+# and must be known from the first reset edge on.
+declare -A payload=(
+  [ime_regulator]="o_rd_adm_line=o_rd_adm_valid o_wr_adm_line=o_wr_adm_valid
+    o_wr_adm_data=o_wr_adm_valid o_wr_adm_mask=o_wr_adm_valid"
+  [ime_csr]="o_prdata=i_psel&i_penable&~i_pwrite o_kd_idx=o_kd_we o_kd_wdata=o_kd_we
+    o_cmd_op=o_cmd_we o_cmd_xts256=o_cmd_we o_cmd_kid=o_cmd_we"
+  [ime_ds_port]="o_m_awid=o_m_awvalid o_m_awaddr=o_m_awvalid o_m_awlen=o_m_awvalid
+    o_m_awsize=o_m_awvalid o_m_awburst=o_m_awvalid o_m_wdata=o_m_wvalid o_m_wstrb=o_m_wvalid
+    o_m_wlast=o_m_wvalid o_m_arid=o_m_arvalid o_m_araddr=o_m_arvalid o_m_arlen=o_m_arvalid
+    o_m_arsize=o_m_arvalid o_m_arburst=o_m_arvalid o_r_id=o_r_valid o_r_data=o_r_valid
+    o_r_err=o_r_valid o_b_id=o_b_valid o_b_err=o_b_valid o_err=o_err_valid"
+  [ime_key_unit]="o_sw_kid=o_sw_req o_sw_valid=o_sw_req o_sw_xts256=o_sw_req o_sw_k1=o_sw_req
+    o_sw_k2=o_sw_req o_sw_k1d=o_sw_req"
+)
+
+# Port list of a unit netlist, one "direction width name" a line
+netlist_ports() {
+  awk -v unit="$1" '$1 == "module" { inside = ($2 == unit || index($2, unit "(") == 1) }
+    inside && /^ *(input|output) / {
+      gsub(/;/, ""); width = 1
+      if ($2 ~ /^\[/) { split($2, range, /[\[:\]]/); width = range[2] - range[3] + 1; name = $3 }
+      else name = $2
+      print $1, width, name }
+    inside && /^ *endmodule/ { exit }' "$2" | sort -k3
+}
+
+# Verilator module bound into a unit, writing its ports every cycle under +CAPTURE
+capture_module() {
+  local unit=$1 ports=$2
+  awk -v unit="$unit" '{ dir[NR] = $1; width[NR] = $2; name[NR] = $3 }
+    END {
+      print "module gls_capture_" unit " ("
+      for (i = 1; i <= NR; i++)
+        printf "    input logic [%d:0] %s%s\n", width[i] - 1, name[i], i < NR ? "," : ""
+      print ");"
+      print "  integer trace = 0;"
+      print "  initial begin"
+      print "    string path;"
+      print "    if ($value$plusargs(\"CAPTURE=%s\", path)) trace = $fopen({path, \"." unit "\"}, \"w\");"
+      print "  end"
+      print "  always @(posedge i_clk) if (trace != 0) $fwrite(trace, \"%h %h\\n\", {"
+      sep = "      "
+      for (i = 1; i <= NR; i++) if (dir[i] == "input" && name[i] != "i_clk") { printf "%s%s", sep, name[i]; sep = ", " }
+      print "}, {"
+      sep = "      "
+      for (i = 1; i <= NR; i++) if (dir[i] == "output") { printf "%s%s", sep, name[i]; sep = ", " }
+      print "});"
+      print "  final if (trace != 0) $fclose(trace);"
+      print "endmodule"
+      print "bind " unit " gls_capture_" unit " u_gls_capture (.*);"
+    }' "$ports"
+}
+
+# Icarus bench that replays a capture on the unit gates from X
+replay_module() {
+  local unit=$1 ports=$2
+  awk -v unit="$unit" -v payload="${payload[$unit]}" '
+    BEGIN {
+      n = split(payload, pairs, /[ \n]+/)
+      for (i = 1; i <= n; i++) if (split(pairs[i], kv, "=") == 2) valid_when[kv[1]] = kv[2]
+    }
+    { dir[NR] = $1; width[NR] = $2; name[NR] = $3 }
+    END {
+      for (i = 1; i <= NR; i++) {
+        if (dir[i] == "input" && name[i] != "i_clk") in_w += width[i]
+        if (dir[i] == "output") out_w += width[i]
+      }
+      for (key in valid_when) {
+        found = 0
+        for (i = 1; i <= NR; i++) if (dir[i] == "output" && name[i] == key) found = 1
+        if (!found) { print "no output " key " in the " unit " netlist" > "/dev/stderr"; exit 1 }
+      }
+      print "`timescale 1ns / 10ps"
+      print "module gls_replay;"
+      print "  reg clk = 1'"'"'b0;"
+      printf "  reg [%d:0] stimulus;\n", in_w - 1
+      printf "  reg [%d:0] expected;\n", out_w - 1
+      printf "  wire [%d:0] seen;\n", out_w - 1
+      in_hi = in_w - 1; out_hi = out_w - 1
+      for (i = 1; i <= NR; i++) {
+        if (name[i] == "i_clk") continue
+        if (dir[i] == "input") {
+          printf "  wire [%d:0] %s = stimulus[%d:%d];\n", width[i] - 1, name[i], in_hi, in_hi - width[i] + 1
+          in_hi -= width[i]
+        } else {
+          printf "  wire [%d:0] %s = seen[%d:%d];\n", width[i] - 1, name[i], out_hi, out_hi - width[i] + 1
+          printf "  wire [%d:0] %s_rtl = expected[%d:%d];\n", width[i] - 1, name[i], out_hi, out_hi - width[i] + 1
+          lo[i] = out_hi - width[i] + 1; hi[i] = out_hi
+          out_hi -= width[i]
+        }
+      }
+      print "  integer cycle = 0, compared = 0, unknown = 0, mismatches = 0;"
+      print "  reg reset_seen = 1'"'"'b0;"
+      print ""
+      print "  " unit " dut ("
+      printf "      .i_clk(clk)"
+      for (i = 1; i <= NR; i++) {
+        if (name[i] == "i_clk") continue
+        if (dir[i] == "input") printf ",\n      .%s(%s)", name[i], name[i]
+        else printf ",\n      .%s(seen[%d:%d])", name[i], hi[i], lo[i]
+      }
+      print "\n  );"
+      print ""
+      print "  task note(input string kind, input string port);"
+      print "    if (unknown + mismatches <= 10) $display(\"%s cycle %0d %s\", kind, cycle, port);"
+      print "  endtask"
+      print ""
+      print "  initial begin : replay"
+      print "    reg [8*256-1:0] path;"
+      print "    integer trace;"
+      print "    if (!$value$plusargs(\"TRACE=%s\", path)) $fatal(1, \"no +TRACE\");"
+      print "    trace = $fopen(path, \"r\");"
+      print "    if (trace == 0) $fatal(1, \"cannot open the trace\");"
+      print "    while ($fscanf(trace, \"%h %h\\n\", stimulus, expected) == 2) begin"
+      print "      #4;"
+      print "      if (reset_seen) begin"
+      print "        compared = compared + 1;"
+      for (i = 1; i <= NR; i++) {
+        if (dir[i] != "output") continue
+        cond = (name[i] in valid_when) ? "(" valid_when[name[i]] ") === 1'"'"'b1 && " : ""
+        printf "        if (%s(^%s) === 1'"'"'bx) begin unknown = unknown + 1; note(\"UNKNOWN\", \"%s\"); end\n", cond, name[i], name[i]
+        printf "        if ((|(%s ^ %s_rtl)) === 1'"'"'b1) begin mismatches = mismatches + 1; note(\"MISMATCH\", \"%s\"); end\n", name[i], name[i], name[i]
+      }
+      print "      end"
+      print "      if (i_rst_n === 1'"'"'b0) reset_seen = 1'"'"'b1;"
+      print "      #1 clk = 1'"'"'b1;"
+      print "      #5 clk = 1'"'"'b0;"
+      print "      cycle = cycle + 1;"
+      print "    end"
+      print "    $display(\"cycles: %0d compared: %0d unknown: %0d mismatches: %0d\", cycle, compared, unknown, mismatches);"
+      print "    if (unknown != 0 || mismatches != 0 || compared < 100) $display(\"TEST FAILED\");"
+      print "    else $display(\"TEST PASSED\");"
+      print "    $finish;"
+      print "  end"
+      print "endmodule"
+    }' "$ports"
+}
+
+# Verilator build of the top bench, as make test builds it
+top_build() {
+  local dir=$1
+  shift
+  rm -rf "$dir"
+  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-initial unique --x-assign unique -j "$jobs" -LDFLAGS -lcrypto -Idv/model \
+    "$@" dv/model/*.c --top tb_top -Mdir "$dir" -o Vtb_top &&
+    make -s -j "$jobs" -C "$dir" -f Vtb_top.mk OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 Vtb_top
+}
+
+same_lines() {
+  diff -q <(grep -v '^- \(S i m u l a t i o n\|Verilator:\)' "$1") \
+    <(grep -v '^- \(S i m u l a t i o n\|Verilator:\)' "$2") >/dev/null
+}
+
+top_ok=0
+[[ " $parts " == *" top "* ]] && top_ok=1
+declare -A top_gates
+for unit in $top_units; do
+  ((top_ok)) || break
+  if grep -q "^ *$unit *#" rtl/ime_top.sv; then
+    echo "GLS FAILED: ime_top overrides parameters of $unit, which the netlist does not have"
+    top_ok=0
+  fi
+  top_gates[$unit]=$(netlist "$unit") || top_ok=0
+done
+if ((top_ok)); then
+  capture_sv=$out/top_capture.sv
+  : >"$capture_sv"
+  grep -v "/\($(echo "$top_units" | sed 's/ /\\|/g')\)\.sv$" rtl/ime.f >"$out/top_gates.f"
+  for unit in $top_units; do
+    echo "${top_gates[$unit]}" >>"$out/top_gates.f"
+    netlist_ports "$unit" "${top_gates[$unit]}" >"$out/${unit}_ports.txt"
+    capture_module "$unit" "$out/${unit}_ports.txt" >>"$capture_sv"
+    replay_module "$unit" "$out/${unit}_ports.txt" >"$out/${unit}_replay.v" || top_ok=0
+    iverilog -g2012 -o "$out/${unit}_replay.vvp" -s gls_replay "$out/${unit}_replay.v" \
+      "${top_gates[$unit]}" "$cells"/*RVT*.v "$cells/empty.v" >"$out/${unit}_replay.build.log" 2>&1 || {
+      echo "GLS FAILED: $unit replay did not build (see $out/${unit}_replay.build.log)"
+      top_ok=0
+    }
+  done
+fi
+if ((top_ok)); then
+  start=$SECONDS
+  top_build "$out/top_rtl" -f rtl/ime.f -f dv/bench/top/top.f "$capture_sv" \
+    >"$out/top_rtl.build.log" 2>&1 || {
+    echo "GLS FAILED: top RTL bench did not build (see $out/top_rtl.build.log)"
+    top_ok=0
+  }
+  # The cell models set a timescale, so they go last to leave the bench at the default one.
+  top_build "$out/top_gates" -f "$out/top_gates.f" -f dv/bench/top/top.f "$cells"/*RVT*.v \
+    "$cells/empty.v" >"$out/top_gates.build.log" 2>&1 || {
+    echo "GLS FAILED: top bench on unit gates did not build (see $out/top_gates.build.log)"
+    top_ok=0
+  }
+  echo "top benches built in $((SECONDS - start)) s" >&2
+fi
+if ((top_ok)); then
+  for name in $top_tests; do
+    seed=1
+    run_args=(+TEST="$name" +SEED="$seed" +verilator+rand+reset+2)
+    start=$SECONDS
+    timeout 3600 "$out/top_rtl/Vtb_top" "${run_args[@]}" +verilator+seed+"$seed" \
+      +CAPTURE="$out/${name}_${seed}" >"$out/top_${name}_${seed}_rtl.log" 2>&1
+    for init in 1 2; do
+      timeout 3600 "$out/top_gates/Vtb_top" "${run_args[@]}" +verilator+seed+"$init" \
+        >"$out/top_${name}_${seed}_gates$init.log" 2>&1
+    done
+    rtl=$(result "$out/top_${name}_${seed}_rtl.log")
+    gate=PASS
+    same=same
+    for init in 1 2; do
+      [[ $(result "$out/top_${name}_${seed}_gates$init.log") == PASS ]] || gate=FAIL
+      same_lines "$out/top_${name}_${seed}_rtl.log" "$out/top_${name}_${seed}_gates$init.log" ||
+        same=DIFFERENT
+    done
+    rows+=("ime_top $name $seed $rtl $gate $same")
+    for unit in $top_units; do
+      log=$out/top_${name}_${seed}_$unit.log
+      vvp -n "$out/${unit}_replay.vvp" +TRACE="$out/${name}_${seed}.$unit" >"$log" 2>&1 &&
+        [[ $(result "$log") == PASS ]] && rm -f "$out/${name}_${seed}.$unit"
+      rows+=("$unit $name $seed $rtl $(result "$log") $(grep -o 'unknown: [0-9]* mismatches: [0-9]*' \
+        "$log" || echo 'no summary')")
+    done
+    echo "top $name: $((SECONDS - start)) s" >&2
+  done
+elif [[ " $parts " == *" top "* ]]; then
+  status=1
+fi
+
 # SUMMARY
-printf '%-14s %-20s %4s %-12s %-6s %s\n' unit test seed rtl gates "against rtl"
+printf '%-14s %-22s %4s %-12s %-6s %s\n' unit test seed rtl gates "against rtl"
 for row in "${rows[@]}"; do
   read -r unit name seed rtl gate rest <<<"$row"
-  printf '%-14s %-20s %4s %-12s %-6s %s\n' "$unit" "$name" "$seed" "$rtl" "$gate" "$rest"
+  printf '%-14s %-22s %4s %-12s %-6s %s\n' "$unit" "$name" "$seed" "$rtl" "$gate" "$rest"
   [[ $rtl == PASS && $gate == PASS && $rest != DIFFERENT && $rest != "no summary" ]] || status=1
 done
 if [[ ${#rows[@]} -eq 0 || $status -ne 0 ]]; then

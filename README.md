@@ -168,12 +168,24 @@ The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.
 
 `make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench records the key unit's ports on the RTL in Verilator and the gates replay them in Icarus, with every known output bit compared.
 
+The whole top is too large to simulate at gate level here, so the top bench runs in Verilator with the gates of `ime_regulator`, `ime_csr`, `ime_ds_port` and `ime_key_unit` in place of their RTL and the rest of the top as RTL. The netlists are built at the default parameters, and the run stops if `ime_top` ever overrides one of them. Each test must pass and print the same lines as on the all-RTL top, both with the flops started from the same random values as the RTL run (`+verilator+seed+1`) and from others (`+verilator+seed+2`).
+
+Verilator has no X, so the known-value check on these four units is done in Icarus. The all-RTL run records the ports of the four units in every cycle, and each unit's gates replay the inputs from X. From the first reset edge on, we require that:
+
+- every control output is known (valids, readys, grants, status, interrupt and the port configuration),
+- a payload output (address, ID, data, strobes, key words, read data) is known whenever its valid or read access is asserted,
+- every known output bit equals the RTL.
+
+As a deliberate test fault, the reset was taken out of the `o_irq` flop in a copy of the `ime_csr` netlist, and the replay reported `o_irq` unknown in the cycle after the first reset edge. `GLS_TOP_TESTS` sets the top tests and `GLS_PARTS` the parts that run (`regulator`, `key_unit`, `top`).
+
 | Unit | Runs | Result |
 |---|---|---|
 | `ime_regulator` | 11 tests, seed 1, routed netlist | all pass, same output as the RTL, every control known after reset |
 | `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed | no mismatch, every control known after reset |
+| `ime_top` with four unit netlists | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, seed 1, two flop starts each | all pass, same output as the RTL |
+| the four units in the top, replayed | 135,935 cycles per unit | every control known after the first reset edge, no mismatch |
 
-The regulator ran on its routed netlist of this release and the key unit on its `make synth` netlist. The whole run took 17 minutes. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+The regulator and the CSR block ran on their routed netlists, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
 ## Release status
 
