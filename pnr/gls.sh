@@ -292,6 +292,7 @@ top_build() {
     make -s -j "$jobs" -C "$dir" -f Vtb_top.mk OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 Vtb_top
 }
 
+# Transcripts without the run-time report
 same_lines() {
   diff -q <(grep -v '^- \(S i m u l a t i o n\|Verilator:\)' "$1") \
     <(grep -v '^- \(S i m u l a t i o n\|Verilator:\)' "$2") >/dev/null
@@ -361,9 +362,13 @@ if ((top_ok)); then
     rows+=("ime_top $name $seed $rtl $gate $same")
     for unit in $top_units; do
       log=$out/top_${name}_${seed}_$unit.log
-      vvp -n "$out/${unit}_replay.vvp" +TRACE="$out/${name}_${seed}.$unit" >"$log" 2>&1 &&
-        [[ $(result "$log") == PASS ]] && rm -f "$out/${name}_${seed}.$unit"
-      rows+=("$unit $name $seed $rtl $(result "$log") $(grep -o 'unknown: [0-9]* mismatches: [0-9]*' \
+      trace=$out/${name}_${seed}.$unit
+      lines=$(cat "$trace" 2>/dev/null | wc -l)
+      vvp -n "$out/${unit}_replay.vvp" +TRACE="$trace" >"$log" 2>&1
+      replay=$(result "$log")
+      grep -q "^cycles: $lines " "$log" || replay=FAIL
+      [[ $replay == PASS ]] && rm -f "$trace"
+      rows+=("$unit $name $seed $rtl $replay $(grep -o 'unknown: [0-9]* mismatches: [0-9]*' \
         "$log" || echo 'no summary')")
     done
     echo "top $name: $((SECONDS - start)) s" >&2
