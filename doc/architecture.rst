@@ -587,7 +587,7 @@ internal    proved, 1-induction, bitwuzla       199.9    none
 
 A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``formal/cam/faults.sh`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
 
-The CAM's part of ``make formal`` (``FORMAL_ONLY=cam FORMAL_JOBS=1``), faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target was not run again with the proofs. With the bounded checks it took 970 CPU seconds, which is already over the five CPU minutes allowed for CI, so ``make formal`` runs outside it. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+The CAM's part of ``make formal`` (``FORMAL_ONLY=cam FORMAL_JOBS=1``), faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target, with the regulator's proofs and all 17 planted faults, took 1,755 CPU seconds and 21 minutes with ``FORMAL_JOBS=2``. That is over the five CPU minutes allowed for CI, so ``make formal`` runs outside it. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
 

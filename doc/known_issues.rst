@@ -9,7 +9,7 @@ Missed targets
 - The key store and the key unit are not laid out to the end (``make pnr``). The key store had three runs. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. The key unit had two runs, before the SDC change. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
-- The requirement that the synthesized netlist passes one top-level test is met only in part. GLS_NOTE
+- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.
 - ``make coverage`` takes about an hour with two jobs and ``make formal`` over half an hour of CPU time, so both run outside CI.
 
 Not built or not run

@@ -64,12 +64,41 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make synth` | synthesizes each unit to ASAP7, links the unit netlists under the top and times each unit and the top with OpenSTA at the slow corner (outside CI) |
 | `make synth UNITS="name ... top"` | runs only the named rows of `syn/units.txt`, and `top` re-times the top from the unit netlists already built |
 | `make pnr` | lays out the small units with the OpenROAD flow and prints their figures (outside CI, `PNR_UNITS=...` picks units) |
-| `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog (outside CI) |
+| `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog, and top tests with four units' gates in the top (outside CI) |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
 The CI command is `.ci/run`, which installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`) and runs `make lint`, `make elab`, `make test` and `make mutants`. The Verilator C++ builds go through ccache, so a mutant recompiles only the module it changes. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, and the design review `doc/design_review.rst`.
+
+## Release 1.0
+
+This is release 1.0 of Guiro-IME. Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in `doc/known_issues.rst`.
+
+| Requirement | Target | Measured | Measured by |
+|---|---|---|---|
+| Read throughput, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 line/cycle over 20,000 cycles | 1.000 | `make test TEST=thru_read` |
+| Write throughput, same conditions | at least 0.95 line/cycle | 1.000 | `make test TEST=thru_write` |
+| Added read latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32 | `make test TEST=latency_idle` |
+| Added write latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 25 / 33 | `make test TEST=latency_idle` |
+| Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.51% and 0.15% off | `make test TEST=fair_share` |
+| Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +1.0% and +3.0% | `make test TEST=rmw_share_latency` |
+| Stall of other key IDs during a program or zeroize | at most 4 cycles | 2 | `make test TEST=key_isolation` |
+| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +69.8 ps) and by the linked top (+127.9 ps) | `make synth` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key store and the key unit reached global route only, and the larger units and the top are not laid out | `make pnr` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | the gates of the regulator, the CSR block, the downstream port and the key unit pass four top tests inside the RTL top, and leave reset from X with every control output known. The whole top netlist is not simulated | `make gls` |
+| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 96.9% of lines and 94.7% of branches in every unit, with one unreachable arm excluded. Two cover points missed in the full run are hit by a test added after it | `make coverage` |
+| Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
+| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 42 rows, 21 in control: 38 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Lint and elaboration | clean | clean | `make lint`, `make elab` |
+| CI time | about half an hour | 20 min 53 s on six cores and 51 min 06 s on two, measured on the previous release | `.ci/run` |
+
+Not met, or met only in part:
+
+- Layout is finished for three units. The key store and the key unit reached global route with positive setup and hold slack but did not finish detailed route, and the units over 40,000 cells and the whole top are not laid out, neither whole nor at reduced sizes. Their timing rests on `make synth`.
+- The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
+- The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
+- The two equivalent mutants were proved with Yosys's `equiv_simple` and `equiv_induct` passes rather than eqy or mcy, and `m41` only with the CAM cut to 8 and 32 entries. One of the two waived mutants (`m24`) rests on reasoning with no proof.
 
 ## Measured results
 
@@ -99,36 +128,50 @@ A full `.ci/run` (lint, elab, 261 test runs and 42 mutants) took 20 min 53 s on 
 
 ### Mutants
 
-`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 42 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 21 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. In the last run 38 were killed, 2 are proved equivalent (`m37`, `m41`) and 2 are waived with their reasons (`m04`, `m24`), and none survived.
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 42 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 21 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. The last run gave the figures below.
+
+| Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
+|---|---|---|---|---|---|
+| 42 | 21 | 38 | 2 (`m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
+
+The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
 
 ### Formal
 
-`make formal` runs every SymbiYosys task of `formal/*/*.sby` and every planted fault of `formal/*/faults.tsv`. Each property also has a concurrent SVA twin that the CAM and regulator testbenches check at full size in CI.
+`make formal` runs every SymbiYosys task of `formal/*/*.sby` and every planted fault of `formal/*/faults.tsv`. Each property also has a concurrent SVA twin that the CAM and regulator testbenches check at full size in CI. The inductive invariants of the CAM proof have no twin.
 
 | Unit | Sizes | Properties | Result | Planted faults |
 |---|---|---|---|---|
-| `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes | proved (k-induction and abc pdr), 143 s CPU | 10, all fail their property |
-| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved (1-induction, bitwuzla), 1,204 s CPU | 6, all fail their property |
+| `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes | proved (k-induction and abc pdr), 95 s CPU | 10, all fail their property |
+| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved (1-induction, bitwuzla), 1,270 s CPU | 6, all fail their property |
 | `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The CAM's part of the target, its planted faults included, took 1,294 CPU seconds (`make formal FORMAL_ONLY=cam`). The last run of the whole target was made before the CAM proofs and took 970 CPU seconds, of which the CAM's bounded checks took about 80. The target is too long for CI, so it runs outside it. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
+The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`), so it runs outside CI. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
 
 ### Coverage
 
-`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL as it stood before the timing and regulator changes of this release, 32 of 33 units reach 100% of lines, and every unit but one reaches at least 94.7% of branches. The exception is `ime_hazard_cam_spare` at 88.9% of branches (8 of 9).
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL of this release every unit reaches at least 96.9% of lines and 94.7% of branches, and 32 of the 34 units reach 100% of both.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| `ime_intake` | 125 of 129 (96.9%) | 71 of 75 (94.7%) |
+| `ime_csr` | 126 of 126 (100%) | 53 of 54 (98.1%) |
+| every other unit | 100% | 100% |
+
+Three code exclusions are waived: the pairwise line check of the CAM array, which feeds one assertion and is built only at the sizes of the formal proofs, the default arm of the key unit's full state case, and the arm of the CAM's spare logic that would refill both candidates with fewer than two free entries, which cannot be reached (known issues).
 
 The top bench samples six covergroups from what it sees at the ports. The figures are bins hit of all bins, with the bins that cannot be reached by design counted apart.
 
 | Covergroup | Hit | Unreachable | Gaps |
 |---|---|---|---|
-| op kind x cipher x port x outcome | 101 of 240 | 106 | 33 |
+| op kind x cipher x port x outcome | 133 of 240 | 106 | 1 |
 | line hazard pairs, one port and across ports | 17 of 18 | 1 | 0 |
 | key command x work in flight on its key ID | 12 of 12 | 0 | 0 |
-| AxSIZE x alignment x partial head and tail | 36 of 56 | 19 | 1 |
+| AxSIZE x alignment x partial head and tail | 35 of 56 | 20 | 1 |
 | error log empty, full, overflowed | 4 of 4 | 0 | 0 |
-| regulator states | 3 of 7 | 0 | 4 |
+| regulator states | 7 of 7 | 0 | 0 |
 
-One full run took 84 minutes with three jobs on the shared machine.
+The full run took 61 minutes with two jobs. It ran 272 tests on the RTL of this release, before `trk_rmw_fetch_error`, `key_late_admission` and `bypass_error_and_short_beats` were added. The two gaps (a bypass line on the coherent port whose controller write fails, and whole lines in two-byte beats) were hit by random stimulus in earlier runs and not in this one. Both are hit by `bypass_error_and_short_beats`, which was added for them (`make coverage TEST=bypass_error_and_short_beats SEED=1`, run on that test alone).
 
 ### Synthesis
 
@@ -154,15 +197,17 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 ### Layout
 
-`make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
+`make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-The regulator is laid out at full size. The figures are from `make pnr PNR_UNITS=ime_regulator`, which took 16 minutes on five threads and 5.5 GB.
+Three units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner.
 
-| Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) |
-|---|---|---|---|---|---|---|---|---|
-| `ime_regulator` | 9,296 | 5,901 | 15.1% | +91.5 | 0 | +22.6 | 0 | 74,133 |
+| Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| `ime_regulator` | 9,170 | 5,901 | 14.9% | +120.6 | 0 | +47.0 | 0 | 73,958 | 51 min, 4.6 GB |
+| `ime_ds_port` | 14,238 | 5,851 | 33.1% | +456.3 | 0 | +22.6 | 0 | 66,912 | 66 min, 5.5 GB |
+| `ime_csr` | 12,433 | 3,704 | 41.0% | +192.2 | 0 | +35.9 | 0 | 67,075 | 44 min, 4.8 GB |
 
-The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.9%), +527.2 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners), and did not finish detailed route in either of two attempts (known issues). The CSR block, the downstream port and the key store have configurations that have not been run. The other units are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,165), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
+The key store, with its 16 RAM macros placed 16 um inside a fixed 280 um die, reached global route with 48,630 instances at 41% utilisation, +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC. Its detailed route was killed for memory at 18.7 GB. The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.9%), +527.2 ps of setup slack and +3.8 ps of hold slack, and did not finish detailed route in either of two runs, both made before the port delays were taken from a flop's clock. Both units are in the known issues with every attempt. The other units are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,380), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
 
 ### Gate-level simulation
 
@@ -185,8 +230,8 @@ As a deliberate test fault, the reset was taken out of the `o_irq` flop in a cop
 | `ime_top` with four unit netlists | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, seed 1, two flop starts each | all pass, same output as the RTL |
 | the four units in the top, replayed | 135,935 cycles per unit | every control known after the first reset edge, no mismatch |
 
-The regulator and the CSR block ran on their routed netlists, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+The regulator ran on its routed netlist of the layout above, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
-## Release status
+## Known issues
 
-This is not yet release 1.0. The features are all built and every test passes, but only the regulator has been laid out to the end, the tracker misses the clock by 76.5 ps, the hazard CAM's properties are bounded rather than proved, and one unit is under the branch coverage target. `doc/known_issues.rst` lists these with everything else that is open, and the list above is the short form.
+`doc/known_issues.rst` holds the full list: the targets above that are not met, what was not built or not run, and every weakness found by a probe or by reasoning. No test fails, and `dv/tests/known_failures.txt` is empty.
