@@ -15,6 +15,7 @@ Missed targets
 Not built or not run
 --------------------
 
+- The items that the requirements leave to later work are not built: a per-line integrity MAC, a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
 - ``make gls`` runs the key unit on its ``make synth`` netlist, because the key unit has no routed netlist.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
@@ -32,6 +33,7 @@ Weaknesses found by probes and by reasoning
 - ``rmw_k2_ue_waiting`` catches its planted fault through the CAM's wait-list assertion, not through its own data checks. With assertions off the fault has not been tried.
 - The spare refill arm of ``ime_hazard_cam_spare`` that would refill both candidates with fewer than two free entries is excluded from ``make coverage`` as unreachable. The reason is an argument over the entry count (242 entries for 240 tags, and an entry is freed before its tag can allocate again). ``make formal`` proves at the reduced size that both candidates are held in every cycle after reset, which implies it there, but the full size rests on the argument.
 - The read reserve bins of the top bench count the read lines a port holds from its AR handshakes. ``read_reserve`` reaches them only with lines that still wait in the intake, because at weights 15:1 the share is exactly 120 and the lines sent to the controller never pass it.
+- ``key_late_admission`` has not been run against a planted fault in the RTL. Its checks rest on the reference model, whose self-test now fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. ``m37`` was proved so with Yosys's ``equiv_simple`` and ``equiv_induct`` passes (``dv/mutants/equiv.sh``) with the RAM wrapper as a black box. ``m41`` was proved the same way with the CAM array cut to 8 and to 32 entries, and the run at the full 242 entries had not finished after 40 minutes.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index, and ``m24`` is equivalent by reasoning (the head bit of a free entry is never read and is overwritten at allocation). No eqy proof was run for ``m24``.

@@ -73,7 +73,7 @@ The specification is `doc/interface.rst`, the microarchitecture `doc/architectur
 
 ## Release 1.0
 
-This is release 1.0 of Guiro-IME. Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in `doc/known_issues.rst`.
+This is release 1.0 of Guiro-IME. Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in `doc/known_issues.rst`. The items that the requirements leave to later work are not in this release: a per-line integrity MAC, a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
