@@ -91,7 +91,7 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 42 rows, 21 in control: 38 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour | 20 min 53 s on six cores and 51 min 06 s on two, measured on the previous release | `.ci/run` |
+| CI time | about half an hour | 19 min 27 s on six cores for this release, and 51 min 06 s on two cores for the previous one | `.ci/run` |
 
 Not met, or met only in part:
 
@@ -124,7 +124,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
-A full `.ci/run` (lint, elab, 261 test runs and 42 mutants) took 20 min 53 s on a clean clone of this release with 6 of the 8 cores. Limited to two cores (`taskset -c 0,1`, which also sets the job count) it took 51 min 06 s, with an empty HOME and other jobs on the remaining cores. That two-core run was made on the tree just before the last changes of this release (the CAM's wake pick, and the proof note of mutant `m41`, which it therefore counted as a survivor), and has not been repeated on the final tree.
+A full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. The two-core run has not been repeated on this release.
 
 ### Mutants
 
