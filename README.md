@@ -98,6 +98,7 @@ Not met, or met only in part:
 - Layout is finished for three units. The key store and the key unit reached global route with positive setup and hold slack but did not finish detailed route, and the units over 40,000 cells and the whole top are not laid out, neither whole nor at reduced sizes. Their timing rests on `make synth`.
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
+- CI aims at half an hour. It takes 19 min 27 s on six cores, but the previous release took 51 min 06 s on two cores.
 - The two equivalent mutants were proved with Yosys's `equiv_simple` and `equiv_induct` passes rather than eqy or mcy, and `m41` only with the CAM cut to 8 and 32 entries. One of the two waived mutants (`m24`) rests on reasoning with no proof.
 
 ## Measured results
