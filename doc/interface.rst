@@ -36,6 +36,7 @@ Parameter      Value Meaning
 ``LINE_W``     512   data width of every AXI port, one 64-byte line
 ``APB_ADDR_W`` 12    APB address width
 ``ENT_W``      128   entropy word width
+``MAC_W``      32    integrity MAC width on WUSER and RUSER
 ============== ===== =========================================================
 
 Upstream ports
@@ -84,7 +85,16 @@ AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION are not present. The interconnect mu
 Downstream port
 ~~~~~~~~~~~~~~~
 
-One AXI4 master to the subchannel controller, with the same signal names prefixed ``m_`` (``o_m_awvalid``, ``i_m_awready`` and so on) and without AxUSER. Every transfer is one line: AxLEN 0, AxSIZE 6, AxBURST INCR, a 64-byte aligned address, WSTRB all ones and WLAST 1. The ID is ``{kind[1:0], tag[6:0]}`` with kind 0 for a read, 1 for a write and 2 for the fetch or the write of a read-modify-write. At most one request per ID is outstanding, so the controller may return R and B in any order across IDs. The W beat is sent with or after its AW. RRESP or BRESP other than OKAY is an error for the request. ``m_bready`` is high except in reset. ``m_rready`` can drop for two cycles during a key switch and while the tweak of the returned line is still being computed.
+One AXI4 master to the subchannel controller, with the same signal names prefixed ``m_`` (``o_m_awvalid``, ``i_m_awready`` and so on) and without AxUSER. It adds two user signals for the integrity MAC:
+
+=============== ========= ========= ===============================================
+Signal          Direction Width     Notes
+=============== ========= ========= ===============================================
+``o_m_wuser``   out       MAC_W     MAC of the line on the W beat, 0 for a line without integrity
+``i_m_ruser``   in        MAC_W     MAC stored with the line, returned on its R beat
+=============== ========= ========= ===============================================
+
+The controller must store WUSER with the line and return it on RUSER when the line is read. Every transfer is one line: AxLEN 0, AxSIZE 6, AxBURST INCR, a 64-byte aligned address, WSTRB all ones and WLAST 1. The ID is ``{kind[1:0], tag[6:0]}`` with kind 0 for a read, 1 for a write and 2 for the fetch or the write of a read-modify-write. At most one request per ID is outstanding, so the controller may return R and B in any order across IDs. The W beat is sent with or after its AW. RRESP or BRESP other than OKAY is an error for the request. ``m_bready`` is high except in reset. ``m_rready`` can drop for two cycles during a key switch and while the tweak of the returned line is still being computed.
 
 APB4 and other ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -118,6 +128,42 @@ Each line is one XTS data unit of four 16-byte blocks, as in IEEE Std 1619, clau
 
 A key ID holds one mode. XTS-128 uses a 128-bit k1 and a 128-bit k2, XTS-256 a 256-bit k1 and a 256-bit k2. Key byte 0 is the first byte of the key as FIPS-197 writes it.
 
+Integrity MAC
+-------------
+
+A key ID can be programmed with integrity on (KEY_CMD.INTEGRITY). Every line written under such a key ID carries a 32-bit MAC on ``o_m_wuser`` with its W beat, and every line read under it, by a read or by the fetch of a read-modify-write, is checked against the MAC that the controller returns on ``i_m_ruser``. Lines of key IDs without integrity, key ID 0 included, are written with WUSER 0, and their RUSER is ignored. The upstream ports do not change.
+
+The MAC keys are derived from the data keys when the command is prepared, before its switch. With AES-Enc under the key's mode (AES-128 for XTS-128, AES-256 for XTS-256):
+
+- ``H = AES-Enc(k2, D_H)`` and ``Km = AES-Enc(k1, D_M)``,
+- ``D_H`` is the block with byte 0 = 0x48, byte 15 = 0x80 and every other byte 0,
+- ``D_M`` is the block with byte 0 = 0x4D, byte 15 = 0x80 and every other byte 0.
+
+Read as 128-bit little-endian values, both are above every tweak input, so neither is ever the tweak of a line. H and Km are key material: no register, data beat or error log entry carries them, and a zeroize clears them.
+
+The MAC of a line with ciphertext blocks C0 to C3 (block j is bytes 16j to 16j+15) at line index ``idx`` under key ID ``kid`` is:
+
+- ``S = GHASH(H, C0 || C1 || C2 || C3 || L)``, the GHASH function of NIST SP 800-38D (section 6.4) over the 64 bytes of the line as additional authenticated data, no ciphertext, and the length block ``L`` of 512 bits of additional data and 0 bits of ciphertext (bytes 0 to 15 of L are 00 00 00 00 00 00 02 00 00 00 00 00 00 00 00 00). Byte k of a block is byte k of the GCM bit string, so bit 7 of byte 0 is its first bit.
+- ``B`` is the 128-bit little-endian value ``idx + kid x 2^112``: bytes 0 to 4 hold the line index, byte 14 holds kid[7:0], bit 0 of byte 15 holds kid[8], and every other bit is 0.
+- ``X = S xor B``, and the MAC is bytes 0 to 3 of ``AES-Enc(Km, X)`` under AES-128, byte 0 on WUSER[7:0].
+
+The integrity flag, like the mode, is fixed at a request's AR or AW handshake for every line of the request, and follows the key switch window of the ordering rules. A command that turns integrity on or off therefore applies to requests handshaken after its switch.
+
+Outcomes of a read line of a key ID with integrity on, in order of precedence:
+
+=========================================== ==================== ======================================================
+Case                                        RRESP, data          Error log cause, counters
+=========================================== ==================== ======================================================
+controller RRESP is not OKAY                SLVERR, zero         DS_RD, the MAC is not checked
+R-K1D or R-MAC word uncorrectable           SLVERR, zero         KEY_UE
+RUSER differs from the MAC of the line      SLVERR, zero         MAC, PORTn_MAC_FAIL + 1
+otherwise                                   OKAY, the plaintext  none
+=========================================== ==================== ======================================================
+
+The fetch of a read-modify-write is checked the same way. A fetch that fails its MAC makes the read-modify-write fail with cause MAC: nothing is written, the line keeps its old contents, the burst's B is SLVERR, PORT1_MAC_FAIL counts 1 and the log entry has the line's address, the key ID, port 1 and direction write. A W-MAC word that is uncorrectable fails a write or read-modify-write line with KEY_UE before it is issued.
+
+The MAC detects a changed ciphertext or MAC bit, a line moved to another address, a line written under another key ID and a line written under an earlier key of the same key ID, each except with probability 2^-32. It cannot detect the replay of an older line with its MAC at the same address under the same key, because the engine keeps no per-line state, so such a read returns the older line with OKAY. A line never written under an integrity key fails its check when read under that key (unless the stored RUSER happens to match), so firmware must write every line of a page before its first read.
+
 Registers
 ---------
 
@@ -126,12 +172,13 @@ All registers are 32 bits wide at 4-byte aligned offsets. A read of an offset no
 ================= ====== ====== ==========================================================
 Register          Offset Access Reset
 ================= ====== ====== ==========================================================
-VERSION           0x000  RO     0x0001_0000
+VERSION           0x000  RO     0x0001_0100
 STATUS            0x004  RO     0 until the scrub ends
 IRQ_STATUS        0x008  W1C    0
 IRQ_ENABLE        0x00C  RW     0
 KEY_CMD           0x010  WO     reads 0
 KEY_STS           0x014  RO     0
+KEY_INFO          0x018  RW     0
 KEY_DATA0..15     0x040  WO     reads 0, word i at 0x040 + 4i
 PORT0_ALLOW       0x080  RW     KID_LO 0, KID_HI 511
 PORT0_SHARE       0x084  RW     WEIGHT 1, CAP 4096
@@ -147,9 +194,11 @@ ECC_UE_COUNT      0x104  RW     0, any write clears
 PORT0_RD_LINES    0x140  RW     0, any write clears
 PORT0_WR_LINES    0x144  RW     0, any write clears
 PORT0_ERR_LINES   0x148  RW     0, any write clears
+PORT0_MAC_FAIL    0x14C  RW     0, any write clears
 PORT1_RD_LINES    0x150  RW     0, any write clears
 PORT1_WR_LINES    0x154  RW     0, any write clears
 PORT1_ERR_LINES   0x158  RW     0, any write clears
+PORT1_MAC_FAIL    0x15C  RW     0, any write clears
 ================= ====== ====== ==========================================================
 
 Fields:
@@ -167,6 +216,7 @@ IRQ_STATUS      4       ERR_OVF          an error log entry was lost because the
 IRQ_ENABLE      4:0     same bits        ``o_irq`` is high while (IRQ_STATUS and IRQ_ENABLE) is not zero
 KEY_CMD         1:0     OP               1 PROGRAM, 2 RANDOM, 3 ZEROIZE
 KEY_CMD         4       MODE             0 XTS-128, 1 XTS-256 (ignored by ZEROIZE)
+KEY_CMD         5       INTEGRITY        1 turns the integrity MAC on for the key ID (ignored by ZEROIZE)
 KEY_CMD         24:16   KID              key ID 1 to 511
 KEY_STS         0       BUSY             a command is running
 KEY_STS         1       SWITCHED         the running or last command has switched the key
@@ -174,6 +224,10 @@ KEY_STS         2       DONE             the last command ended
 KEY_STS         3       ERROR            the last command was refused or cancelled
 KEY_STS         7:4     CODE             1 K1_EQ_K2, 2 WORDS_MISSING, 3 CANCELLED
 KEY_STS         24:16   KID              key ID of the last command
+KEY_INFO        0       VALID            read only, the key ID in KID has a valid key (1 for key ID 0)
+KEY_INFO        4       MODE             read only, mode of the key ID in KID, 0 XTS-128, 1 XTS-256 (0 when not valid)
+KEY_INFO        5       INTEGRITY        read only, the key ID in KID has integrity on (0 when not valid)
+KEY_INFO        24:16   KID              key ID to report, written by software
 KEY_DATAi       31:0    WORD             key bytes 4i to 4i+3 of the staged key, byte 4i on bits [7:0]
 PORTn_ALLOW     8:0     KID_LO           lowest key ID the port may use
 PORTn_ALLOW     24:16   KID_HI           highest key ID the port may use
@@ -194,11 +248,12 @@ ECC_UE_COUNT    31:0    COUNT            uncorrectable key words read, saturatin
 PORTn_RD_LINES  31:0    COUNT            read lines admitted from the port, wrapping
 PORTn_WR_LINES  31:0    COUNT            write lines admitted from the port, wrapping
 PORTn_ERR_LINES 31:0    COUNT            error log entries of the port, lost ones included and STRAY excluded, wrapping
+PORTn_MAC_FAIL  31:0    COUNT            lines of the port that failed their MAC check, reads and read-modify-write fetches, wrapping
 =============== ======= ================ ============================================================
 
-The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, and a read-modify-write reads W-K2, R-K1D and W-K1. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. The switch of a key command reads the four bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
+The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, and a read-modify-write reads W-K2, R-K1D and W-K1. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. Banks R-MAC and W-MAC are read only by lines of key IDs with integrity on, R-MAC together with R-K1D and W-MAC together with W-K1, and each such read counts as one more bank read. The switch of a key command reads the six bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
 
-Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the four bank words of its key ID, which also removes any bit error in them.
+Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the six bank words of its key ID, which also removes any bit error in them.
 
 A request that fails at its handshake becomes exactly one line op, whatever its length. It adds 1 to PORTn_RD_LINES or PORTn_WR_LINES and costs one token, like any other line. IRQ_STATUS.ERR_LOG is set only by an entry that enters the log. An entry lost because the log is full sets ERR_OVF alone.
 
@@ -227,8 +282,9 @@ The tests and the C header ``sw/ime_regs.h`` implement these sequences by name.
 ===================================================== =============================================================================
 Sequence                                              Register steps
 ===================================================== =============================================================================
-``ime_key_program(kid, mode, k1, k2)``                write KEY_DATA words (0..3 and 8..11 for XTS-128, 0..15 for XTS-256), write KEY_CMD {OP 1, MODE, KID}, poll KEY_STS until BUSY is clear, return CODE
-``ime_key_random(kid, mode)``                         write KEY_CMD {OP 2, MODE, KID}, poll KEY_STS until BUSY is clear, return CODE
+``ime_key_program(kid, mode, k1, k2, integrity)``     write KEY_DATA words (0..3 and 8..11 for XTS-128, 0..15 for XTS-256), write KEY_CMD {OP 1, MODE, INTEGRITY, KID}, poll KEY_STS until BUSY is clear, return CODE
+``ime_key_random(kid, mode, integrity)``              write KEY_CMD {OP 2, MODE, INTEGRITY, KID}, poll KEY_STS until BUSY is clear, return CODE
+``ime_key_info(kid)``                                 write KEY_INFO {KID}, read KEY_INFO, return VALID, MODE and INTEGRITY
 ``ime_key_zeroize(kid)``                              write KEY_CMD {OP 3, KID}, poll KEY_STS until BUSY is clear, return CODE
 ``ime_port_allow(port, kid_lo, kid_hi)``              write PORTn_ALLOW
 ``ime_port_share(port, weight, cap_lines_per_4k)``    write PORTn_SHARE
@@ -277,6 +333,8 @@ DS_WR               5     the controller returned an error for a write   yes
 RMW_FETCH           6     the fetch of a read-modify-write got an error  the fetch only
 UNSUPPORTED         7     see the port rules above                       no
 STRAY               8     a downstream R or B arrived with no request    not applicable
+MAC                 9     the line read by a read or by the fetch of a   yes
+                          read-modify-write failed its MAC check
 =================== ===== ============================================== =====================
 
 When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0 and key ID 0. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
@@ -324,6 +382,7 @@ These are the targets of the block, measured by the tests named in the README.
 - One read line and one write line per cycle can be admitted. Sustained throughput is at least 0.95 line per cycle for an all-read and for an all-full-line-write stream, over 20,000 cycles, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency without backpressure.
 - Added read latency, from the controller's R handshake to the upstream RVALID, is at most 26 cycles for XTS-128 and 34 for XTS-256 when the engine is idle. Added write latency, from the upstream W handshake to the downstream WVALID, is held to the same figures. Key ID 0 has the XTS-128 latency.
 - A key command stalls other key IDs for at most 4 cycles.
+- With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. Write latency of a line with integrity on is at most 42 cycles for XTS-128 and 50 for XTS-256, because the MAC is formed over the finished ciphertext (3 GHASH stages, 10 AES rounds and 1 join cycle after the lanes). Lines without integrity keep the figures above.
 
 Sharing between ports
 ---------------------
@@ -332,4 +391,4 @@ The two ports share admission by weighted deficit round-robin with the PORTn_SHA
 
 The cap is a ceiling over any window. Port p admits at most CAP lines in any 4,096 consecutive cycles, whether or not the window is aligned to anything. A port that has a line waiting in every cycle of a window, and that is not held back by its weight, its tracker quota or a full tag pool, admits at least CAP - 16 lines in that window. A CAP of 0 stops the port, and a CAP of 4,096 removes the cap. A port that is held back by its cap loses its turn, and the other port takes the slot. After reset no line has been admitted and the bounds hold from the first cycle. A write of PORTn_SHARE takes effect in the second cycle after its APB access phase, and both bounds hold with the new CAP and WEIGHT for every window that starts in that cycle or later.
 
-The tracker has 128 read, 96 write and 16 read-modify-write entries. A port may hold at most its weighted share of the read entries (128 x WEIGHTp / (WEIGHT0 + WEIGHT1)) at any time, and 8 read entries are always kept for each port. A read entry is held from admission until the last R beat has left, so a master that stalls RREADY holds only its own share. Write entries are freed at the controller's B. A port may take more than its share of the write entries while the other port has no write waiting.
+The tracker has 128 read, 128 write and 16 read-modify-write entries. The requirements give 96 write entries, a size set for a write loop without the integrity MAC. The MAC path holds a loaded write's tag about 14 cycles longer (about 112 cycles from admission to the controller's B), at which 96 entries would give only about 0.86 line per cycle, so the write tracker has 128 entries. A port may hold at most its weighted share of the read entries (128 x WEIGHTp / (WEIGHT0 + WEIGHT1)) at any time, and 8 read entries are always kept for each port. A read entry is held from admission until the last R beat has left, so a master that stalls RREADY holds only its own share. Write entries are freed at the controller's B. A port may take more than its share of the write entries while the other port has no write waiting.

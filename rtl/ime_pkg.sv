@@ -49,6 +49,15 @@ package ime_pkg;
   localparam int EPOCH_CNT_W = 10;
   localparam int ENT_W = 128;
 
+  // INTEGRITY MAC
+  localparam int MAC_W = 32;
+  localparam int MAC_LATENCY = 13;  // three GHASH stages, ten AES-128 rounds
+  localparam int BANK_RMAC = 4;
+  localparam int BANK_WMAC = 5;
+  localparam logic [BLOCK_W-1:0] MAC_DERIVE_H = {8'h80, 112'h0, 8'h48};
+  localparam logic [BLOCK_W-1:0] MAC_DERIVE_M = {8'h80, 112'h0, 8'h4D};
+  localparam logic [BLOCK_W-1:0] MAC_LENGTH_BLOCK = {64'h0, 64'h0002_0000_0000_0000};
+
   // TRACKER
   localparam int RD_TAGS = 128;
   localparam int WR_TAGS = 96;
@@ -117,7 +126,8 @@ package ime_pkg;
     ERR_DS_WR       = 4'd5,
     ERR_RMW_FETCH   = 4'd6,
     ERR_UNSUPPORTED = 4'd7,
-    ERR_STRAY       = 4'd8
+    ERR_STRAY       = 4'd8,
+    ERR_MAC         = 4'd9
   } err_cause_e;
 
   typedef enum logic [DS_KIND_W-1:0] {
@@ -161,6 +171,12 @@ package ime_pkg;
     bslot_t     bslot;
   } wr_line_t;
 
+  // MAC keys as held in banks R-MAC and W-MAC
+  typedef struct packed {
+    block_t km;
+    block_t h;
+  } mac_key_t;
+
   // Error log entry
   typedef struct packed {
     addr_t      addr;
@@ -195,6 +211,7 @@ package ime_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_CMD = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_STS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_INFO = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_DATA0 = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_ALLOW = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_SHARE = 12'h084;
@@ -210,11 +227,13 @@ package ime_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_RD_LINES = 12'h140;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_WR_LINES = 12'h144;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_ERR_LINES = 12'h148;
+  localparam logic [APB_ADDR_W-1:0] REG_PORT0_MAC_FAIL = 12'h14C;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_RD_LINES = 12'h150;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_WR_LINES = 12'h154;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_ERR_LINES = 12'h158;
+  localparam logic [APB_ADDR_W-1:0] REG_PORT1_MAC_FAIL = 12'h15C;
 
-  localparam logic [APB_DATA_W-1:0] IME_VERSION = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] IME_VERSION = 32'h0001_0100;
 
   // Interrupt status bits
   localparam int IRQ_ERR_LOG = 0;
