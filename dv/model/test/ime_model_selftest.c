@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "ime_aes.h"
+#include "ime_mac.h"
 #include "ime_xts.h"
 
 static int failures;
@@ -291,6 +292,148 @@ static void test_equal_keys(void) {
 
 int run_model_scenarios(void);
 
+
+/* GHASH AND MAC */
+
+/* GCM test case 2 of the GCM submission: zero key, zero IV, one zero plaintext block */
+static void test_ghash_vector(void) {
+  int before = failures;
+  uint8_t key[16] = {0};
+  uint8_t zero[16] = {0};
+  uint8_t h[16];
+  uint8_t blocks[32];
+  uint8_t s[16];
+  uint8_t j0[16] = {0};
+  uint8_t mask[16];
+  uint8_t expected[16];
+  ime_aes_schedule_t schedule;
+
+  ime_aes_expand(&schedule, key, 4);
+  ime_aes_encrypt(&schedule, zero, h);
+  from_hex("66e94bd4ef8a2c3b884cfa59ca342b2e", expected, 16);
+  check_bytes("GCM test case 2 H", h, expected, 16);
+  from_hex("0388dace60b6a392f328c2b971b2fe78", blocks, 16);
+  memset(blocks + 16, 0, 16);
+  blocks[31] = 0x80;
+  ime_ghash(h, blocks, 2, s);
+  j0[15] = 1;
+  ime_aes_encrypt(&schedule, j0, mask);
+  for (int b = 0; b < 16; b++) s[b] ^= mask[b];
+  from_hex("ab6e47d42cec13bdf53a67b21257bddf", expected, 16);
+  check_bytes("GCM test case 2 tag", s, expected, 16);
+  report("GHASH against GCM test case 2", before);
+}
+
+/* Tag of an empty plaintext with the line as additional data: tag = GHASH_H(A || L) xor AES_K(J0),
+   H = AES_K(0^128), J0 = IV || 0^31 || 1 */
+static void test_ghash_random(int nk, int lines) {
+  int before = failures;
+  char name[64];
+
+  for (int n = 0; n < lines && failures - before < 5; n++) {
+    uint8_t key[32];
+    uint8_t iv[12];
+    uint8_t line[IME_LINE_BYTES];
+    uint8_t zero[16] = {0};
+    uint8_t h[16];
+    uint8_t j0[16];
+    uint8_t mask[16];
+    uint8_t ours[16];
+    uint8_t power[16];
+    uint8_t theirs[16];
+    ime_aes_schedule_t schedule;
+
+    random_bytes(key, sizeof(key));
+    random_bytes(iv, sizeof(iv));
+    random_bytes(line, sizeof(line));
+    ime_aes_expand(&schedule, key, nk);
+    ime_aes_encrypt(&schedule, zero, h);
+    memcpy(j0, iv, 12);
+    j0[12] = j0[13] = j0[14] = 0;
+    j0[15] = 1;
+    ime_aes_encrypt(&schedule, j0, mask);
+    ime_mac_hash(h, line, ours);
+    ime_mac_hash_power(h, line, power);
+    snprintf(name, sizeof(name), "GHASH power form, Nk %d line %d", nk, n);
+    check_bytes(name, power, ours, 16);
+    if (!ime_ossl_gcm_tag(key, nk, iv, line, IME_LINE_BYTES, theirs)) {
+      printf("FAIL OpenSSL AES-GCM refused key %d\n", n);
+      failures++;
+      continue;
+    }
+    for (int b = 0; b < 16; b++) theirs[b] ^= mask[b];
+    snprintf(name, sizeof(name), "GHASH against OpenSSL AES-GCM, Nk %d line %d", nk, n);
+    check_bytes(name, ours, theirs, 16);
+  }
+  snprintf(name, sizeof(name), "GHASH against OpenSSL AES-GCM, Nk %d, %d lines", nk, lines);
+  report(name, before);
+}
+
+/* MAC keys from the derivation blocks, and the MAC of a line worked by hand from the steps */
+static void test_mac_steps(int lines) {
+  int before = failures;
+
+  for (int n = 0; n < lines && failures - before < 5; n++) {
+    int nk = n % 2 ? 8 : 4;
+    uint8_t k1[32];
+    uint8_t k2[32];
+    uint8_t h[16];
+    uint8_t km[16];
+    uint8_t block[16] = {0};
+    uint8_t expected[16];
+    uint8_t line[IME_LINE_BYTES];
+    uint8_t x[16];
+    uint8_t tag[16];
+    uint64_t index = next_random() & 0x3ffffffffull;
+    int kid = (int)(next_random() % 512);
+    ime_aes_schedule_t schedule;
+    uint32_t mac;
+
+    random_bytes(k1, sizeof(k1));
+    random_bytes(k2, sizeof(k2));
+    random_bytes(line, sizeof(line));
+    ime_mac_keys(k1, k2, nk, h, km);
+    block[0] = 0x48;
+    block[15] = 0x80;
+    ime_aes_expand(&schedule, k2, nk);
+    ime_aes_encrypt(&schedule, block, expected);
+    check_bytes("H = AES_k2(D_H)", h, expected, 16);
+    block[0] = 0x4d;
+    ime_aes_expand(&schedule, k1, nk);
+    ime_aes_encrypt(&schedule, block, expected);
+    check_bytes("Km = AES_k1(D_M)", km, expected, 16);
+
+    /* B as a 128-bit little-endian number: idx + kid * 2^112 */
+    ime_mac_hash(h, line, x);
+    for (int b = 0; b < 16; b++) {
+      unsigned value = 0;
+      if (b < 8) value = (unsigned)(index >> (8 * b)) & 0xff;
+      if (b == 14) value = (unsigned)kid & 0xff;
+      if (b == 15) value = (unsigned)kid >> 8;
+      x[b] ^= (uint8_t)value;
+    }
+    ime_aes_expand(&schedule, km, 4);
+    ime_aes_encrypt(&schedule, x, tag);
+    mac = ime_mac_line(h, &schedule, index, kid, line);
+    check_value("MAC bytes 0 to 3", mac,
+                (unsigned)tag[0] | (unsigned)tag[1] << 8 | (unsigned)tag[2] << 16 | (unsigned)tag[3] << 24);
+
+    /* any changed bit, line index or key ID changes it */
+    line[n % 64] ^= (uint8_t)(1u << (n % 8));
+    if (ime_mac_line(h, &schedule, index, kid, line) == mac) {
+      printf("FAIL MAC unchanged by a flipped ciphertext bit, line %d\n", n);
+      failures++;
+    }
+    line[n % 64] ^= (uint8_t)(1u << (n % 8));
+    if (ime_mac_line(h, &schedule, index ^ 1, kid, line) == mac ||
+        ime_mac_line(h, &schedule, index, kid ^ 256, line) == mac) {
+      printf("FAIL MAC unchanged by the line index or key ID, line %d\n", n);
+      failures++;
+    }
+  }
+  report("MAC keys and MAC from their definitions", before);
+}
+
 int main(int argc, char **argv) {
   int lines = argc > 1 ? atoi(argv[1]) : 2000;
 
@@ -301,6 +444,10 @@ int main(int argc, char **argv) {
   test_xts_random(4, lines);
   test_xts_random(8, lines);
   test_equal_keys();
+  test_ghash_vector();
+  test_ghash_random(4, lines);
+  test_ghash_random(8, lines);
+  test_mac_steps(200);
   failures += run_model_scenarios();
 
   if (failures) {
