@@ -13,7 +13,7 @@ extern "C" {
 
 #define PORTS      2
 #define KIDS       512
-#define BANKS      4
+#define BANKS      6
 #define CODE_WORDS 4
 #define CODE_BITS  72
 #define LOG_DEPTH  16
@@ -23,6 +23,8 @@ extern "C" {
 #define BANK_RK1D 1
 #define BANK_WK2  2
 #define BANK_WK1  3
+#define BANK_RMAC 4
+#define BANK_WMAC 5
 
 #define REG_STATUS       0x004
 #define REG_IRQ_STATUS   0x008
@@ -36,6 +38,8 @@ extern "C" {
 #define REG_ECC_UE_COUNT 0x104
 #define REG_PORT0_RD     0x140
 #define REG_PORT1_RD     0x150
+#define REG_PORT0_MAC    0x14C
+#define REG_PORT1_MAC    0x15C
 
 #define IRQ_ERR_LOG  0
 #define IRQ_KEY_DONE 1
@@ -55,7 +59,8 @@ enum {
   CNT_UE,
   CNT_LOG,   /* ERR_STATUS */
   CNT_LINES, /* then 3 per port: read, write, error */
-  CNT_TOTAL = CNT_LINES + PORTS * 3
+  CNT_MAC = CNT_LINES + PORTS * 3, /* then 1 per port */
+  CNT_TOTAL = CNT_MAC + PORTS
 };
 
 /* TYPES */
@@ -107,6 +112,7 @@ static unsigned err_clears[PORTS];
 static bank_t banks[KIDS][BANKS];
 static int flip_unknown[KIDS]; /* a zeroize may or may not have rewritten flipped words */
 static int kid_valid[KIDS];
+static int kid_integrity[KIDS];
 static int kid_lo[PORTS];
 static int kid_hi[PORTS];
 
@@ -116,6 +122,7 @@ static struct {
   int kid;
   int switched;
   int cleared_done; /* KEY_DONE was written while the command ran */
+  int integrity;
 } command;
 static int scrub_seen;
 
@@ -298,6 +305,7 @@ void count_reset(void) {
   memset(banks, 0, sizeof(banks));
   memset(flip_unknown, 0, sizeof(flip_unknown));
   memset(kid_valid, 0, sizeof(kid_valid));
+  memset(kid_integrity, 0, sizeof(kid_integrity));
   kid_valid[0] = 1;
   for (int p = 0; p < PORTS; p++) {
     kid_lo[p] = 0;
@@ -390,10 +398,13 @@ int count_request(int port, int write, unsigned long long addr, int len, int siz
     lose_ecc("a partial write used a key ID with flipped bits");
     return handle;
   }
+  /* R-MAC is read with R-K1D and W-MAC with W-K1, only for a key ID with integrity */
   for (int line = 0; line < request->lines; line++) {
     if (write) {
-      if (!bank_read(kid, BANK_WK2, &request->ce, &request->ue))
+      if (!bank_read(kid, BANK_WK2, &request->ce, &request->ue)) {
         bank_read(kid, BANK_WK1, &request->ce, &request->ue);
+        if (kid_integrity[kid]) bank_read(kid, BANK_WMAC, &request->ce, &request->ue);
+      }
     } else if (!bank_read(kid, BANK_RK2, &request->ce, &request->ue)) {
       int corrected;
       int uncorrectable;
@@ -401,6 +412,11 @@ int count_request(int port, int write, unsigned long long addr, int len, int siz
       bank_read(kid, BANK_RK1D, &request->ce, &request->ue);
       bank_state(kid, BANK_RK1D, &corrected, &uncorrectable, &unsure);
       if (corrected || uncorrectable) request->k1d_exposed = 1;
+      if (kid_integrity[kid]) {
+        bank_read(kid, BANK_RMAC, &request->ce, &request->ue);
+        bank_state(kid, BANK_RMAC, &corrected, &uncorrectable, &unsure);
+        if (corrected || uncorrectable) request->k1d_exposed = 1;
+      }
     }
   }
   apply_ecc(request->ce, request->ue);
@@ -432,6 +448,9 @@ void count_ds_read_error(unsigned long long addr) {
       lose_ecc("a controller read error met an R-K1D word with flipped bits");
   }
 }
+
+/* A line of the port failed its MAC check */
+void count_mac_fail(int port) { value[CNT_MAC + (port & 1)]++; }
 
 /* ERROR LOG EVENTS */
 
@@ -474,7 +493,7 @@ void count_key_flip(int bank, int kid, int bit) {
   banks[kid][bank].flipped[word][bit % CODE_BITS] ^= 1;
 }
 
-/* The switch reads the four old bank words of the key ID once and then writes new ones. */
+/* The switch reads the six old bank words of the key ID once and then writes new ones. */
 static void key_switch(void) {
   int ce = 0;
   int ue = 0;
@@ -486,6 +505,7 @@ static void key_switch(void) {
   memset(banks[kid], 0, sizeof(banks[kid]));
   flip_unknown[kid] = command.op == OP_ZEROIZE && had_flips;
   kid_valid[kid] = command.op != OP_ZEROIZE;
+  kid_integrity[kid] = command.op != OP_ZEROIZE && command.integrity;
   command.switched = 1;
 }
 
@@ -530,6 +550,7 @@ static void key_command(uint32_t data) {
   if (command.active && !command.switched && op == OP_ZEROIZE && command.op == OP_RANDOM) {
     command.op = op;
     command.kid = kid;
+    command.integrity = 0;
     return;
   }
 
@@ -544,6 +565,7 @@ static void key_command(uint32_t data) {
   command.kid = kid;
   command.switched = 0;
   command.cleared_done = 0;
+  command.integrity = (int)((data >> 5) & 1);
   if (kid_flipped(kid) && open_for_kid(kid))
     lose_ecc("a command started on a key ID with flipped bits and requests open");
 }
@@ -573,6 +595,10 @@ void count_csr_write(int addr, int data) {
     if (kind == 2) err_clears[port]++;
     clear_counter(lines_counter(port, kind), kind != 2 && open_with(port, kind),
                   "a line counter was cleared with requests of its port open");
+  } else if (addr == REG_PORT0_MAC || addr == REG_PORT1_MAC) {
+    int port = addr == REG_PORT1_MAC;
+    clear_counter(CNT_MAC + port, open_with(port, 0) || open_with(port, 1),
+                  "a MAC failure counter was cleared with requests of its port open");
   }
 }
 
@@ -616,6 +642,9 @@ int count_expect(int addr, int *expected) {
   } else if (line_register(addr)) {
     counter = lines_counter(addr >= REG_PORT1_RD, (addr & 0xf) / 4);
     result = value[counter];
+  } else if (addr == REG_PORT0_MAC || addr == REG_PORT1_MAC) {
+    counter = CNT_MAC + (addr == REG_PORT1_MAC);
+    result = value[counter];
   } else {
     mask = 0;
   }
@@ -637,6 +666,7 @@ const char *count_reason(int addr) {
   if (addr == REG_ECC_CE_COUNT) return why[CNT_CE];
   if (addr == REG_ECC_UE_COUNT) return why[CNT_UE];
   if (line_register(addr)) return why[lines_counter(addr >= REG_PORT1_RD, (addr & 0xf) / 4)];
+  if (addr == REG_PORT0_MAC || addr == REG_PORT1_MAC) return why[CNT_MAC + (addr == REG_PORT1_MAC)];
   return "not predicted";
 }
 

@@ -3,6 +3,7 @@
 
 #include "ime_aes.h"
 #include "ime_dpi_util.h"
+#include "ime_mac.h"
 #include "ime_xts.h"
 
 /* Verilator compiles this file as C++, so the DPI symbols need C linkage */
@@ -108,6 +109,48 @@ void dpi_xts_tweaks(const uint32_t *k2, int nk, unsigned long long line_index, u
   ime_sv_to_bytes(k2, k2_bytes, IME_KEY_BYTES);
   if (ime_xts_tweaks(k2_bytes, nk, (uint64_t)line_index, tweaks)) memset(tweaks, 0, sizeof(tweaks));
   ime_bytes_to_sv(tweaks, t, IME_LINE_BYTES);
+}
+
+/* INTEGRITY MAC */
+
+void dpi_ghash_mul(const uint32_t *x, const uint32_t *y, uint32_t *out) {
+  uint8_t x_bytes[IME_AES_BLOCK_BYTES];
+  uint8_t y_bytes[IME_AES_BLOCK_BYTES];
+  uint8_t product[IME_AES_BLOCK_BYTES];
+
+  ime_sv_to_bytes(x, x_bytes, IME_AES_BLOCK_BYTES);
+  ime_sv_to_bytes(y, y_bytes, IME_AES_BLOCK_BYTES);
+  ime_ghash_mul(x_bytes, y_bytes, product);
+  ime_bytes_to_sv(product, out, IME_AES_BLOCK_BYTES);
+}
+
+void dpi_mac_keys(const uint32_t *k1, const uint32_t *k2, int nk, uint32_t *h, uint32_t *km) {
+  uint8_t k1_bytes[IME_KEY_BYTES];
+  uint8_t k2_bytes[IME_KEY_BYTES];
+  uint8_t h_bytes[IME_AES_BLOCK_BYTES] = {0};
+  uint8_t km_bytes[IME_AES_BLOCK_BYTES] = {0};
+
+  ime_sv_to_bytes(k1, k1_bytes, IME_KEY_BYTES);
+  ime_sv_to_bytes(k2, k2_bytes, IME_KEY_BYTES);
+  ime_mac_keys(k1_bytes, k2_bytes, nk, h_bytes, km_bytes);
+  ime_bytes_to_sv(h_bytes, h, IME_AES_BLOCK_BYTES);
+  ime_bytes_to_sv(km_bytes, km, IME_AES_BLOCK_BYTES);
+}
+
+int dpi_mac_line(const uint32_t *h, const uint32_t *km, unsigned long long line_index, int kid, const uint32_t *ct) {
+  uint8_t h_bytes[IME_AES_BLOCK_BYTES];
+  uint8_t km_bytes[IME_AES_BLOCK_BYTES];
+  uint8_t line[IME_LINE_BYTES];
+  ime_aes_schedule_t schedule;
+  uint32_t mac;
+
+  ime_sv_to_bytes(h, h_bytes, IME_AES_BLOCK_BYTES);
+  ime_sv_to_bytes(km, km_bytes, IME_AES_BLOCK_BYTES);
+  ime_sv_to_bytes(ct, line, IME_LINE_BYTES);
+  ime_aes_expand(&schedule, km_bytes, 4);
+  mac = ime_mac_line(h_bytes, &schedule, (uint64_t)line_index, kid, line);
+  memset(&schedule, 0, sizeof(schedule));
+  return (int)mac;
 }
 
 #ifdef __cplusplus

@@ -71,4 +71,25 @@ package ime_dpi_pkg;
     output bit [511:0] pt
   );
 
+  // Integrity MAC, blocks as GCM bit strings with byte b on bits [8b+7:8b]
+  import "DPI-C" function void dpi_ghash_mul(
+    input bit [127:0] x,
+    input bit [127:0] y,
+    output bit [127:0] product
+  );
+  import "DPI-C" function void dpi_mac_keys(
+    input bit [255:0] k1,
+    input bit [255:0] k2,
+    input int nk,
+    output bit [127:0] h,
+    output bit [127:0] km
+  );
+  import "DPI-C" function int dpi_mac_line(
+    input bit [127:0] h,
+    input bit [127:0] km,
+    input longint unsigned line_index,
+    input int kid,
+    input bit [511:0] ct
+  );
+
 endpackage

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "ime_dpi_util.h"
+#include "ime_mac.h"
 #include "ime_xts.h"
 
 /* SIZES AND CODES */
@@ -54,6 +55,7 @@
 #define CAUSE_RMW_FETCH   6
 #define CAUSE_UNSUPPORTED 7
 #define CAUSE_STRAY       8
+#define CAUSE_MAC         9
 
 #define VERSION_BYPASS  0
 #define VERSION_INVALID 1
@@ -63,6 +65,8 @@
 #define BANK_RK1D 1
 #define BANK_WK2  2
 #define BANK_WK1  3
+#define BANK_RMAC 4
+#define BANK_WMAC 5
 
 /* line operation states */
 #define LINE_WAIT    0 /* no W beat yet, or a read not answered */
@@ -81,10 +85,13 @@ typedef struct {
   int read_fault;
   int write_fault;
   int rmw_fault; /* R-K1D, or a read-side bank that was not named */
+  int integrity;
   uint8_t k1[IME_KEY_BYTES];
   uint8_t k2[IME_KEY_BYTES];
   ime_aes_schedule_t s1;
   ime_aes_schedule_t s2;
+  uint8_t h[IME_AES_BLOCK_BYTES];
+  ime_aes_schedule_t skm;
 } version_t;
 
 typedef struct {
@@ -130,12 +137,14 @@ typedef struct {
   uint64_t seq;
   int kind;
   int error;
+  uint32_t mac;
   uint8_t data[IME_LINE_BYTES];
 } ds_read_t;
 
 typedef struct {
   uint64_t line;
   int stored;
+  uint32_t mac;
   uint8_t data[IME_LINE_BYTES];
   ds_read_t *reads; /* controller reads not yet matched to an R beat */
   int read_count;
@@ -191,6 +200,7 @@ static uint64_t now;
 static unsigned long long cycle;
 static int faults;
 static int request_numbers;
+static uint32_t mac_failures[PORTS];
 
 static array_t versions; /* version_t */
 static int kid_version[KIDS];
@@ -349,8 +359,29 @@ static int key_bytes_for(int cipher) { return cipher == CIPHER_XTS256 ? 32 : 16;
 static int nk_for(int cipher) { return cipher == CIPHER_XTS256 ? 8 : 4; }
 
 static void expand_version(version_t *version) {
+  uint8_t km[IME_AES_BLOCK_BYTES];
+
   ime_aes_expand(&version->s1, version->k1, nk_for(version->cipher));
   ime_aes_expand(&version->s2, version->k2, nk_for(version->cipher));
+
+  /* H and Km are key material, so they join the leak scan */
+  ime_mac_keys(version->k1, version->k2, nk_for(version->cipher), version->h, km);
+  ime_aes_expand(&version->skm, km, 4);
+  key_bytes_add(version->h, IME_AES_BLOCK_BYTES);
+  key_bytes_add(km, IME_AES_BLOCK_BYTES);
+  memset(km, 0, sizeof(km));
+}
+
+/* WUSER the engine must send with a line, 0 without integrity */
+static uint32_t mac_of(int index, uint64_t line, int kid, const uint8_t *data) {
+  const version_t *version = version_at(index);
+
+  if (!version->integrity || version->cipher == CIPHER_BYPASS) return 0;
+  return ime_mac_line(version->h, &version->skm, line, kid, data);
+}
+
+static int mac_checked(int index) {
+  return version_at(index)->integrity && version_at(index)->cipher != CIPHER_BYPASS;
 }
 
 static void line_crypt(int index, uint64_t line, const uint8_t *in, uint8_t *out, int decrypt) {
@@ -413,6 +444,9 @@ static void initial_bytes(uint64_t line, uint8_t *data) {
   }
 }
 
+/* RUSER of a line the controller never stored */
+static uint32_t initial_mac(uint64_t line) { return (uint32_t)hash64(line ^ 0x4d41430000000000ull); }
+
 static void stored_bytes(uint64_t line, uint8_t *data) {
   line_t *entry = find_line(line, 0);
 
@@ -420,6 +454,12 @@ static void stored_bytes(uint64_t line, uint8_t *data) {
     memcpy(data, entry->data, IME_LINE_BYTES);
   else
     initial_bytes(line, data);
+}
+
+static uint32_t stored_mac(uint64_t line) {
+  line_t *entry = find_line(line, 0);
+
+  return entry && entry->stored ? entry->mac : initial_mac(line);
 }
 
 static void drop_reads(line_t *entry, int index) {
@@ -540,6 +580,10 @@ static void close_request(int slot) {
 
       if (op->state == LINE_FAILED)
         log_expect(line_addr, line_addr, request->kid, request->port, request->write, op->cause);
+      if (op->state == LINE_FAILED && op->cause == CAUSE_MAC) {
+        mac_failures[request->port]++;
+        count_mac_fail(request->port);
+      }
     }
   }
 
@@ -720,7 +764,7 @@ static void open_window(int version) {
   command.window = 1;
 }
 
-int model_key_command(int op, int mode, int kid) {
+int model_key_command(int op, int mode, int kid, int integrity) {
   int cipher = mode ? CIPHER_XTS256 : CIPHER_XTS128;
   int before = faults;
 
@@ -771,6 +815,7 @@ int model_key_command(int op, int mode, int kid) {
     } else {
       index = new_version(1, cipher);
       version = version_at(index);
+      version->integrity = integrity != 0;
       for (int b = 0; b < bytes; b++) {
         version->k1[b] = (uint8_t)(staged[b / 4] >> (8 * (b % 4)));
         version->k2[b] = (uint8_t)(staged[8 + b / 4] >> (8 * (b % 4)));
@@ -787,6 +832,7 @@ int model_key_command(int op, int mode, int kid) {
   } else if (op == OP_RANDOM) {
     command.entropy_needed = cipher == CIPHER_XTS256 ? 4 : 2;
     open_window(new_version(1, cipher));
+    version_at(command.version)->integrity = integrity != 0;
   } else {
     open_window(new_version(0, CIPHER_BYPASS));
   }
@@ -883,6 +929,32 @@ void model_port_allow(int port, int lo, int hi) {
   kid_hi[port] = hi & (KIDS - 1);
 }
 
+/* KEY_INFO read after KID was written: VALID, MODE and INTEGRITY of the key ID, either key in its window */
+int model_key_info(int kid, int value) {
+  int list[2];
+  int count = 0;
+  int before = faults;
+
+  step();
+  kid &= KIDS - 1;
+  list[count++] = kid_version[kid];
+  if (command.window && command.kid == kid && command.version >= 0 && !version_at(command.version)->dead)
+    list[count++] = command.version;
+  for (int i = 0; i < count; i++) {
+    const version_t *version = version_at(list[i]);
+    int expected = kid << 16;
+
+    if (version->valid) {
+      expected |= 1;
+      expected |= (version->cipher == CIPHER_XTS256) << 4;
+      expected |= (version->integrity && version->cipher != CIPHER_BYPASS) << 5;
+    }
+    if (value == expected) return 0;
+  }
+  fault("KEY_INFO %08x for kid %d matches no key state of the key ID", (unsigned)value, kid);
+  return faults - before;
+}
+
 void model_key_fault(int kid, int side) {
   version_t *version = version_at(kid_version[kid & (KIDS - 1)]);
 
@@ -899,11 +971,11 @@ void model_key_fault_bank(int kid, int bank) {
   version_t *version = version_at(kid_version[kid & (KIDS - 1)]);
 
   step();
-  if (bank == BANK_WK2 || bank == BANK_WK1) {
+  if (bank == BANK_WK2 || bank == BANK_WK1 || bank == BANK_WMAC) {
     version->write_fault = 1;
   } else {
     version->read_fault = 1;
-    if (bank == BANK_RK1D) version->rmw_fault = 1;
+    if (bank == BANK_RK1D || bank == BANK_RMAC) version->rmw_fault = 1;
   }
 }
 
@@ -1043,11 +1115,30 @@ static int find_fetch(const line_t *entry, const request_t *request, int want_er
   return -1;
 }
 
-/* A merge that has not been written may still fail on its fetch or its key */
+/* Whether a controller read without error passes the MAC check of a key */
+static int read_mac_ok(const line_t *entry, const ds_read_t *read, const request_t *request, int version) {
+  return !mac_checked(version) || read->mac == mac_of(version, entry->line, request->kid, read->data);
+}
+
+/* Oldest fetch without a controller error that fails its MAC under the key */
+static int find_fetch_mac_fail(const line_t *entry, const request_t *request, int version) {
+  if (!entry || !mac_checked(version)) return -1;
+  for (int r = 0; r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind == KIND_RMW && read->seq > request->seq && !read->error &&
+        !read_mac_ok(entry, read, request, version))
+      return r;
+  }
+  return -1;
+}
+
+/* A merge that has not been written may still fail on its fetch, its MAC or its key */
 static int rmw_may_fail(const request_t *request, int index, int version) {
   const line_t *entry = find_line(request->first_line + (uint64_t)index, 0);
 
-  return find_fetch(entry, request, 1) >= 0 || version_at(version)->write_fault || version_at(version)->rmw_fault;
+  return find_fetch(entry, request, 1) >= 0 || find_fetch_mac_fail(entry, request, version) >= 0 ||
+         version_at(version)->write_fault || version_at(version)->rmw_fault;
 }
 
 /* R BEATS */
@@ -1081,11 +1172,40 @@ static int find_read(const line_t *entry, const request_t *request, int version,
       if (read->error) return r;
       continue;
     }
-    if (read->error) continue;
+    if (read->error || !read_mac_ok(entry, read, request, version)) continue;
     line_crypt(version, entry->line, read->data, plain, 1);
     if (memcmp(plain, data, IME_LINE_BYTES) == 0) return r;
   }
   return -1;
+}
+
+/* Earliest controller read of the line after the handshake that fails its MAC under the key */
+static int find_read_mac_fail(const line_t *entry, const request_t *request, int version) {
+  if (!entry || !mac_checked(version)) return -1;
+  for (int r = 0; r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error) continue;
+    if (!read_mac_ok(entry, read, request, version)) return r;
+  }
+  return -1;
+}
+
+/* Message for an OKAY beat whose line decrypts right but fails its MAC */
+static void describe_mac(const line_t *entry, const request_t *request, int version, const uint8_t *data) {
+  uint8_t plain[IME_LINE_BYTES];
+
+  if (!entry || !mac_checked(version) || faults > MAX_MESSAGES) return;
+  for (int r = 0; r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error) continue;
+    line_crypt(version, entry->line, read->data, plain, 1);
+    if (memcmp(plain, data, IME_LINE_BYTES) == 0)
+      printf("ime_model:   the controller read of this line has RUSER %08x, the MAC of its ciphertext is %08x, "
+             "so SLVERR with cause MAC is expected\n",
+             read->mac, mac_of(version, entry->line, request->kid, read->data));
+  }
 }
 
 /* Latest line the read could have seen, decrypted, for the message */
@@ -1184,6 +1304,9 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       outcome->ok = 1;
       outcome->cause = CAUSE_KEY_UE;
       outcome->record = find_read(entry, request, list[c], data, 0, 1);
+    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c])) >= 0) {
+      outcome->ok = 1;
+      outcome->cause = CAUSE_MAC;
     }
     if (outcome->ok) {
       explained++;
@@ -1205,6 +1328,7 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
             request->number, request->kid, (unsigned long long)line, beat);
       print_line("got", data);
       print_line("expected", expected);
+      describe_mac(entry, request, list[0], data);
       leak_scan("R beat", data, expected);
     } else {
       fault("port %d id %d request %d: no key left to explain the beat", port, id, request->number);
@@ -1316,9 +1440,13 @@ int model_b_check(int port, int id, int resp) {
           op->cause = CAUSE_KEY_UE;
         } else if (op->state == LINE_RMW) {
           /* a failed fetch explains the failure, else the key did, perhaps after its fetch */
+          /* precedence: controller error, bad key word, MAC */
           op->state = LINE_FAILED;
           record = find_fetch(entry, request, 1);
           op->cause = record >= 0 ? CAUSE_RMW_FETCH : CAUSE_KEY_UE;
+          if (record < 0 && !version_at(list[chosen])->rmw_fault &&
+              (record = find_fetch_mac_fail(entry, request, list[chosen])) >= 0)
+            op->cause = CAUSE_MAC;
           if (record < 0) record = find_fetch(entry, request, 0);
           if (record >= 0) drop_reads(entry, record);
         }
@@ -1338,7 +1466,28 @@ void model_initial_line(unsigned long long addr, uint32_t *data) {
   ime_bytes_to_sv(bytes, data, IME_LINE_BYTES);
 }
 
-int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, int resp) {
+int model_initial_mac(unsigned long long addr) { return (int)initial_mac(addr >> 6); }
+
+/* The controller model changed what it holds for a line (a tamper command of the test) */
+void model_ds_store(unsigned long long addr, const uint32_t *data_words, int mac) {
+  line_t *entry;
+
+  step();
+  entry = find_line(addr >> 6, 1);
+  ime_sv_to_bytes(data_words, entry->data, IME_LINE_BYTES);
+  entry->mac = (uint32_t)mac;
+  entry->stored = 1;
+}
+
+/* WUSER the engine sends with a line of the key ID as the current key has it, 0 without integrity */
+int model_line_mac(int kid, unsigned long long addr, const uint32_t *data_words) {
+  uint8_t bytes[IME_LINE_BYTES];
+
+  ime_sv_to_bytes(data_words, bytes, IME_LINE_BYTES);
+  return (int)mac_of(kid_version[kid & (KIDS - 1)], addr >> 6, kid & (KIDS - 1), bytes);
+}
+
+int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, int resp, int ruser) {
   int kind = (id >> DS_TAG_W) & 3;
   uint64_t line = addr >> 6;
   uint8_t data[IME_LINE_BYTES];
@@ -1356,6 +1505,9 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   stored_bytes(line, stored);
   if (resp == RESP_OKAY && memcmp(stored, data, IME_LINE_BYTES) != 0)
     fault("controller returned line %09llx other than the one it stored", (unsigned long long)line);
+  if (resp == RESP_OKAY && stored_mac(line) != (uint32_t)ruser)
+    fault("controller returned RUSER %08x with line %09llx, it stored %08x", (unsigned)ruser,
+          (unsigned long long)line, stored_mac(line));
 
   entry = find_line(line, 1);
   if (entry->read_count == entry->read_capacity) {
@@ -1366,6 +1518,7 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   read->seq = now;
   read->kind = kind;
   read->error = resp != RESP_OKAY;
+  read->mac = (uint32_t)ruser;
   memcpy(read->data, data, IME_LINE_BYTES);
 
   /* every controller read must belong to a read of the line, or a merge into it, that can still issue */
@@ -1424,7 +1577,7 @@ static void merge_line(int version, uint64_t line, const uint8_t *fetched, const
     if ((op->mask >> b) & 1) plain[b] = op->data[b];
 }
 
-int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, int resp) {
+int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, int resp, int wuser) {
   int kind = (id >> DS_TAG_W) & 3;
   uint64_t line = addr >> 6;
   uint8_t data[IME_LINE_BYTES];
@@ -1438,6 +1591,8 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
   int match_record = -1;
   int match_in_order = 0;
   int pending = 0;
+  int mac_mismatches = 0;
+  uint32_t wanted_mac = 0;
   line_t *entry;
   request_t *request;
   line_op_t *op;
@@ -1475,12 +1630,18 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
         if (kind == KIND_RMW) {
           const ds_read_t *read = &entry->reads[r];
           if (read->kind != KIND_RMW || read->error || read->seq <= candidate->seq) continue;
+          if (!read_mac_ok(entry, read, candidate, list[c])) continue;
           merge_line(list[c], line, read->data, &candidate->op[index], plain);
         } else {
           memcpy(plain, candidate->op[index].data, IME_LINE_BYTES);
         }
         line_crypt(list[c], line, plain, expected, 0);
         if (memcmp(expected, data, IME_LINE_BYTES) != 0) continue;
+        if (mac_of(list[c], line, candidate->kid, data) != (uint32_t)wuser) {
+          mac_mismatches++;
+          wanted_mac = mac_of(list[c], line, candidate->kid, data);
+          continue;
+        }
 
         in_order = !older_pending(candidate, line);
         if (match_slot < 0 || in_order > match_in_order ||
@@ -1495,6 +1656,11 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
     }
   }
 
+  if (match_slot < 0 && mac_mismatches) {
+    fault("controller %s of line %09llx: ciphertext as expected, WUSER %08x, expected %08x",
+          kind == KIND_RMW ? "merge write" : "write", (unsigned long long)line, (unsigned)wuser, wanted_mac);
+    return faults - before;
+  }
   if (match_slot < 0) {
     fault("controller %s of line %09llx matches none of its %d pending %s", kind == KIND_RMW ? "merge write" : "write",
           (unsigned long long)line, pending, kind == KIND_RMW ? "merges with their fetches" : "writes");
@@ -1534,6 +1700,7 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
   if (resp == RESP_OKAY) {
     entry = find_line(line, 1);
     memcpy(entry->data, data, IME_LINE_BYTES);
+    entry->mac = (uint32_t)wuser;
     entry->stored = 1;
     op->state = LINE_DONE;
   } else {

@@ -27,17 +27,19 @@ int model_final_check(void);
 
 /* Accepted KEY_DATA write */
 int model_key_data(int word, int value);
-/* Accepted KEY_CMD write (OP, MODE 0 XTS-128 or 1 XTS-256, KID) */
-int model_key_command(int op, int mode, int kid);
+/* Accepted KEY_CMD write (OP, MODE 0 XTS-128 or 1 XTS-256, KID, INTEGRITY) */
+int model_key_command(int op, int mode, int kid, int integrity);
 /* Entropy word taken by the engine */
 int model_entropy_word(const uint32_t *word);
 /* KEY_STS read; the first read showing SWITCHED commits the new key */
 int model_key_status(int value);
+/* KEY_INFO read with the key ID that was written to its KID field */
+int model_key_info(int kid, int value);
 /* Accepted PORTn_ALLOW write */
 void model_port_allow(int port, int kid_lo, int kid_hi);
 /* Test has put an uncorrectable error into a key word of the key ID (side 0 read banks, 1 write banks) */
 void model_key_fault(int kid, int side);
-/* Same, for one bank (0 R-K2, 1 R-K1D, 2 W-K2, 3 W-K1); only R-K1D and the write banks fail a merge */
+/* Same, for one bank (0 R-K2, 1 R-K1D, 2 W-K2, 3 W-K1, 4 R-MAC, 5 W-MAC); R-K2 alone fails no merge */
 void model_key_fault_bank(int kid, int bank);
 /* Entry popped by ime_err_pop */
 int model_err_entry(unsigned long long addr, int kid, int port, int write, int cause);
@@ -62,14 +64,19 @@ int model_b_check(int port, int id, int resp);
 
 /* CONTROLLER */
 
-/* Controller R handshake for downstream ID {kind, tag}, with the data and response it returns */
-int model_ds_read(int id, unsigned long long addr, const uint32_t *data, int resp);
-/* Controller takes a W beat and will answer resp; an error leaves the line unchanged */
-int model_ds_write(int id, unsigned long long addr, const uint32_t *data, int resp);
+/* Controller R handshake for downstream ID {kind, tag}, with the data, response and RUSER it returns */
+int model_ds_read(int id, unsigned long long addr, const uint32_t *data, int resp, int ruser);
+/* Controller takes a W beat with its WUSER and will answer resp; an error leaves the line unchanged */
+int model_ds_write(int id, unsigned long long addr, const uint32_t *data, int resp, int wuser);
 /* Controller B handshake */
 int model_ds_b(int id);
-/* Contents of a line the controller never stored */
+/* Contents and RUSER of a line the controller never stored */
 void model_initial_line(unsigned long long addr, uint32_t *data);
+int model_initial_mac(unsigned long long addr);
+/* The controller model replaced a stored line and its MAC on the test's command */
+void model_ds_store(unsigned long long addr, const uint32_t *data, int mac);
+/* MAC of a ciphertext line under the key ID's current key, 0 without integrity */
+int model_line_mac(int kid, unsigned long long addr, const uint32_t *data);
 
 /* REGISTER COUNTERS (ime_counters.c) */
 
@@ -96,6 +103,8 @@ int count_expect(int addr, int *expected);
 const char *count_reason(int addr);
 /* Expected o_irq, -1 when unknown */
 int count_irq_expect(void);
+/* A line of the port failed its MAC check, as the reference model decided */
+void count_mac_fail(int port);
 
 #ifdef __cplusplus
 }

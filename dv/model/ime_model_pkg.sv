@@ -15,7 +15,12 @@ package ime_model_pkg;
   import "DPI-C" function int model_key_command(
     input int op,
     input int mode,
-    input int kid
+    input int kid,
+    input int integrity
+  );
+  import "DPI-C" function int model_key_info(
+    input int kid,
+    input int value
   );
   import "DPI-C" function int model_entropy_word(input bit [127:0] word);
   import "DPI-C" function int model_key_status(input int value);
@@ -78,18 +83,31 @@ package ime_model_pkg;
     input int id,
     input longint unsigned addr,
     input bit [511:0] data,
-    input int resp
+    input int resp,
+    input int ruser
   );
   import "DPI-C" function int model_ds_write(
     input int id,
     input longint unsigned addr,
     input bit [511:0] data,
-    input int resp
+    input int resp,
+    input int wuser
   );
   import "DPI-C" function int model_ds_b(input int id);
   import "DPI-C" function void model_initial_line(
     input longint unsigned addr,
     output bit [511:0] data
+  );
+  import "DPI-C" function int model_initial_mac(input longint unsigned addr);
+  import "DPI-C" function void model_ds_store(
+    input longint unsigned addr,
+    input bit [511:0] data,
+    input int mac
+  );
+  import "DPI-C" function int model_line_mac(
+    input int kid,
+    input longint unsigned addr,
+    input bit [511:0] data
   );
 
   // REGISTER COUNTERS

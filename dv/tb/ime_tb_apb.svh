@@ -145,8 +145,9 @@ class ime_firmware;
     end while (!status[STATUS_SCRUB_DONE]);
   endtask
 
-  function bit [31:0] key_cmd_word(key_op_e op, kid_t kid, cipher_e mode);
-    return (32'(kid) << KEY_CMD_KID) | (32'(mode == CIPH_XTS256) << KEY_CMD_MODE) | 32'(op);
+  function bit [31:0] key_cmd_word(key_op_e op, kid_t kid, cipher_e mode, bit integrity = 0);
+    return (32'(kid) << KEY_CMD_KID) | (32'(integrity) << KEY_CMD_INTEGRITY) |
+        (32'(mode == CIPH_XTS256) << KEY_CMD_MODE) | 32'(op);
   endfunction
 
   task write_key_data(cipher_e mode, bit [255:0] k1, bit [255:0] k2);
@@ -156,8 +157,8 @@ class ime_firmware;
     end
   endtask
 
-  task start_command(key_op_e op, kid_t kid, cipher_e mode, output bit slverr);
-    apb.write(REG_KEY_CMD, key_cmd_word(op, kid, mode), slverr);
+  task start_command(key_op_e op, kid_t kid, cipher_e mode, output bit slverr, input bit integrity = 0);
+    apb.write(REG_KEY_CMD, key_cmd_word(op, kid, mode, integrity), slverr);
   endtask
 
   // Poll KEY_STS until BUSY clears, returns CODE and ERROR.
@@ -174,21 +175,34 @@ class ime_firmware;
     error = status[KEY_STS_ERROR];
   endtask
 
-  task run_command(key_op_e op, kid_t kid, cipher_e mode, output int code);
+  task run_command(key_op_e op, kid_t kid, cipher_e mode, output int code, input bit integrity = 0);
     bit slverr;
     bit error;
-    start_command(op, kid, mode, slverr);
+    start_command(op, kid, mode, slverr, integrity);
     if (slverr) tb_fail($sformatf("PSLVERR on KEY_CMD %s for kid %0d", op.name(), kid));
     finish_command(kid, code, error);
   endtask
 
-  task ime_key_program(kid_t kid, cipher_e mode, bit [255:0] k1, bit [255:0] k2, output int code);
+  task ime_key_program(kid_t kid, cipher_e mode, bit [255:0] k1, bit [255:0] k2, output int code,
+                       input bit integrity = 0);
     write_key_data(mode, k1, k2);
-    run_command(KEY_OP_PROGRAM, kid, mode, code);
+    run_command(KEY_OP_PROGRAM, kid, mode, code, integrity);
   endtask
 
-  task ime_key_random(kid_t kid, cipher_e mode, output int code);
-    run_command(KEY_OP_RANDOM, kid, mode, code);
+  task ime_key_random(kid_t kid, cipher_e mode, output int code, input bit integrity = 0);
+    run_command(KEY_OP_RANDOM, kid, mode, code, integrity);
+  endtask
+
+  // The scoreboard checks the read against the reference model.
+  task ime_key_info(kid_t kid, output bit valid, output cipher_e mode, output bit integrity);
+    bit [31:0] info;
+    write_ok(REG_KEY_INFO, 32'(kid) << KEY_INFO_KID);
+    read_ok(REG_KEY_INFO, info);
+    if (info[KEY_INFO_KID+:KID_W] != kid)
+      tb_fail($sformatf("KEY_INFO reads %h, its KID field was written with %0d", info, kid));
+    valid = info[KEY_INFO_VALID];
+    mode = (kid == 0) ? CIPH_BYPASS : info[KEY_INFO_MODE] ? CIPH_XTS256 : CIPH_XTS128;
+    integrity = info[KEY_INFO_INTEGRITY];
   endtask
 
   task ime_key_zeroize(kid_t kid, output int code);

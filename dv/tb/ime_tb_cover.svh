@@ -42,12 +42,16 @@ class ime_tb_cover;
   int shape_partial;
   int log_state;
   int regulator_state;
+  int mac_case;
+  int mac_tamper;
 
   // bench state
   int kid_cipher[int];  // last cipher of a key ID, kept after a zeroize
   bit kid_valid[int];
+  bit kid_integrity[int];
   int pending_op[int];
   int pending_cipher[int];
+  bit pending_integrity[int];
   int allow_low[NUM_PORTS];
   int allow_high[NUM_PORTS];
   ime_cover_touch open_lines[line_idx_t][$];
@@ -147,6 +151,53 @@ class ime_tb_cover;
     }
   endgroup
 
+  // MAC results of lines with integrity: what was checked or formed, and how it ended
+  localparam int MAC_READ = 0;
+  localparam int MAC_FETCH = 1;
+  localparam int MAC_WRITE = 2;
+  localparam int MAC_PASS = 0;
+  localparam int MAC_FAIL = 1;
+  localparam int MAC_DS_ERROR = 2;
+  localparam int MAC_KEY_UE = 3;
+
+  // One value per kind, result and port (kind * 8 + result * 2 + port), listing only the cases
+  // that can happen, because the simulator ignores binsof.
+  covergroup cg_mac;
+    cp_case: coverpoint mac_case {
+      bins read_pass[] = {0, 1};
+      bins read_mac_fail[] = {2, 3};
+      bins read_ds_error[] = {4, 5};
+      bins read_key_ue[] = {6, 7};
+      bins fetch_pass = {9};
+      bins fetch_mac_fail = {11};
+      bins fetch_ds_error = {13};
+      bins fetch_key_ue = {15};
+      bins write_pass[] = {16, 17};
+      bins write_key_ue[] = {22, 23};
+    }
+  endgroup
+
+  // Controller-side changes that a MAC must catch, or (replay) cannot
+  localparam int TAMPER_DATA = 0;
+  localparam int TAMPER_MAC = 1;
+  localparam int TAMPER_SWAP = 2;
+  localparam int TAMPER_REPLAY = 3;
+  localparam int TAMPER_NEVER_WRITTEN = 4;
+  localparam int TAMPER_OTHER_KID = 5;
+  localparam int TAMPER_OLD_KEY = 6;
+
+  covergroup cg_tamper;
+    cp_tamper: coverpoint mac_tamper {
+      bins data_bit = {TAMPER_DATA};
+      bins mac_bit = {TAMPER_MAC};
+      bins swap = {TAMPER_SWAP};
+      bins replay = {TAMPER_REPLAY};
+      bins never_written = {TAMPER_NEVER_WRITTEN};
+      bins other_kid = {TAMPER_OTHER_KID};
+      bins old_key = {TAMPER_OLD_KEY};
+    }
+  endgroup
+
   covergroup cg_regulator;
     cp_state: coverpoint regulator_state {
       bins both_saturated = {0};
@@ -166,6 +217,8 @@ class ime_tb_cover;
     cg_shape = new();
     cg_log = new();
     cg_regulator = new();
+    cg_mac = new();
+    cg_tamper = new();
     reset();
   endfunction
 
@@ -178,8 +231,10 @@ class ime_tb_cover;
   function void reset();
     kid_cipher.delete();
     kid_valid.delete();
+    kid_integrity.delete();
     pending_op.delete();
     pending_cipher.delete();
+    pending_integrity.delete();
     kid_cipher[0] = CIPH_BYPASS;
     kid_valid[0] = 1;
     open_lines.delete();
@@ -302,6 +357,27 @@ class ime_tb_cover;
 
     // failed requests are counted when their log entry is read
     if (!error) sample_op(req, OUTCOME_OKAY);
+    if (!error && has_integrity(req.kid)) begin
+      int kind;
+      kind = request_kind(req);
+      if (kind == KIND_READ || kind == KIND_NARROW_READ) sample_mac(MAC_READ, MAC_PASS, req.port);
+      else if (kind == KIND_RMW) sample_mac(MAC_FETCH, MAC_PASS, req.port);
+      else if (kind == KIND_WRITE) sample_mac(MAC_WRITE, MAC_PASS, req.port);
+    end
+  endfunction
+
+  function bit has_integrity(kid_t kid);
+    return kid_integrity.exists(int'(kid)) && kid_integrity[int'(kid)];
+  endfunction
+
+  function void sample_mac(int kind, int result, int port);
+    mac_case = kind * 8 + result * 2 + port;
+    cg_mac.sample();
+  endfunction
+
+  function void sample_tamper(int kind);
+    mac_tamper = kind;
+    cg_tamper.sample();
   endfunction
 
   function void sample_hazards(ime_cover_touch touch);
@@ -331,6 +407,17 @@ class ime_tb_cover;
       if (req.write == entry.write && req.kid == entry.kid && line_of(entry.addr) >= line_of(req.addr) &&
           line_of(entry.addr) <= line_of(req.end_addr() - 1)) begin
         sample_op(req, int'(entry.cause));
+        if (has_integrity(req.kid) && (entry.cause == ERR_MAC || entry.cause == ERR_DS_RD ||
+                                       entry.cause == ERR_RMW_FETCH || entry.cause == ERR_KEY_UE)) begin
+          int result;
+          case (entry.cause)
+            ERR_MAC: result = MAC_FAIL;
+            ERR_KEY_UE: result = MAC_KEY_UE;
+            default: result = MAC_DS_ERROR;
+          endcase
+          sample_mac(entry.write ? ((entry.cause == ERR_KEY_UE && request_kind(req) == KIND_WRITE) ? MAC_WRITE :
+                                    MAC_FETCH) : MAC_READ, result, req.port);
+        end
         return;
       end
     end
@@ -380,9 +467,11 @@ class ime_tb_cover;
       kid = int'(data[KEY_CMD_KID+:KID_W]);
       if (pending_op.exists(kid) && pending_op[kid] == KEY_OP_ZEROIZE) begin
         kid_valid.delete(kid);
+        kid_integrity.delete(kid);
       end else if (pending_op.exists(kid)) begin
         kid_cipher[kid] = pending_cipher[kid];
         kid_valid[kid] = 1;
+        kid_integrity[kid] = pending_integrity[kid];
       end
       pending_op.delete(kid);
     end
@@ -396,6 +485,7 @@ class ime_tb_cover;
     key_op = int'(data[1:0]);
     pending_op[kid] = key_op;
     pending_cipher[kid] = data[KEY_CMD_MODE] ? CIPH_XTS256 : CIPH_XTS128;
+    pending_integrity[kid] = data[KEY_CMD_INTEGRITY];
 
     foreach (open_lines[line]) begin
       foreach (open_lines[line][i]) begin

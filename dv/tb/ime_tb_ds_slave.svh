@@ -39,6 +39,13 @@ class ime_ds_slave;
   bit hold_fetches;  // merge fetches get no R until cleared
   bit hold_merge_b;  // merge writes get no B until cleared
   bit hold_read_lines[line_idx_t];  // plain reads of these lines get no R until cleared
+  bit hold_all_reads;  // reads and merge fetches get no R unless their ID is released
+  bit release_ids[ds_id_t];
+  bit tamper_ids[ds_id_t];  // the R of these IDs carries one flipped ciphertext bit, the stored line is kept
+
+  // WUSER seen on controller writes
+  longint wuser_nonzero;
+  longint wuser_zero;
 
   // handshakes at the controller, kept while log_events is set
   bit log_events;
@@ -52,12 +59,15 @@ class ime_ds_slave;
   ime_ds_job b_jobs[$];
   ime_ds_job aw_waiting[$];  // AW taken, W not yet
   line_data_t w_early_data[$];  // W taken ahead of its AW
+  bit [MAC_W-1:0] w_early_user[$];
   int reads_in_flight[line_idx_t];
   int writes_in_flight[line_idx_t];
   bit ids_out[ds_id_t];
   ime_ds_job r_current;
   ime_ds_job b_current;
   line_data_t r_data;
+  bit [MAC_W-1:0] r_user;
+  bit r_tampered;
   bit ar_ready;
   bit aw_ready;
   bit w_ready;
@@ -92,6 +102,50 @@ class ime_ds_slave;
     forbidden[line] = 1;
   endfunction
 
+  // TAMPERING
+
+  // The stored line and its MAC change as if DRAM were attacked. The reference model is told, so
+  // that it still checks every R beat against what the controller holds. A line must be idle here.
+  function void store(line_idx_t line, line_data_t data, bit [MAC_W-1:0] user);
+    if ((reads_in_flight.exists(line) && reads_in_flight[line] != 0) ||
+        (writes_in_flight.exists(line) && writes_in_flight[line] != 0))
+      tb_fail($sformatf("bench error: line %h tampered with while the controller serves it", line));
+    dram.write(line, data, user);
+    model_ds_store({line, 6'd0}, data, int'(user));
+  endfunction
+
+  function void flip_data_bit(line_idx_t line, int bit_index);
+    line_data_t data;
+    data = dram.read(line);
+    data[bit_index] = ~data[bit_index];
+    store(line, data, dram.read_mac(line));
+  endfunction
+
+  function void flip_mac_bit(line_idx_t line, int bit_index);
+    bit [MAC_W-1:0] user;
+    user = dram.read_mac(line);
+    user[bit_index] = ~user[bit_index];
+    store(line, dram.read(line), user);
+  endfunction
+
+  function void swap_lines(line_idx_t first, line_idx_t second);
+    line_data_t data;
+    bit [MAC_W-1:0] user;
+    data = dram.read(first);
+    user = dram.read_mac(first);
+    store(first, dram.read(second), dram.read_mac(second));
+    store(second, data, user);
+  endfunction
+
+  // Puts back the version written age writes before the current one, with its MAC
+  function void replay(line_idx_t line, int age = 1);
+    int count;
+    count = dram.versions(line);
+    if (age < 1 || age > count)
+      tb_fail($sformatf("bench error: line %h has %0d older versions, %0d asked for", line, count, age));
+    store(line, dram.old_data[line][count-age], dram.old_mac[line][count-age]);
+  endfunction
+
   // CYCLE STEP
 
   function void step();
@@ -101,6 +155,7 @@ class ime_ds_slave;
       merges_out = 0;
       aw_waiting.delete();
       w_early_data.delete();
+      w_early_user.delete();
       reads_in_flight.delete();
       writes_in_flight.delete();
       ids_out.delete();
@@ -110,6 +165,7 @@ class ime_ds_slave;
       aw_ready = 0;
       w_ready = 0;
       r_valid = 0;
+      r_tampered = 0;
       b_valid = 0;
       w_valid_since = -1;
       drive();
@@ -180,6 +236,7 @@ class ime_ds_slave;
         tb_fail($sformatf("controller W with WSTRB %h WLAST %0d", vif.wstrb, vif.wlast));
       if (aw_waiting.size() == 0 && !vif.awvalid) tb_fail("controller W before its AW");
       w_early_data.push_back(vif.wdata);
+      w_early_user.push_back(vif.wuser);
       last_w_valid_first = w_valid_since;
       w_valid_since = -1;
     end
@@ -188,10 +245,14 @@ class ime_ds_slave;
     while (aw_waiting.size() != 0 && w_early_data.size() != 0) begin
       ime_ds_job job;
       line_data_t data;
+      bit [MAC_W-1:0] user;
       job = aw_waiting.pop_front();
       data = w_early_data.pop_front();
-      sb.ds_write(job.id, job.addr, data, job.error);
-      if (!job.error) dram.write(line_of(job.addr), data);
+      user = w_early_user.pop_front();
+      if (user != 0) wuser_nonzero++;
+      else wuser_zero++;
+      sb.ds_write(job.id, job.addr, data, user, job.error);
+      if (!job.error) dram.write(line_of(job.addr), data, user);
       job.due = cycle + pick_latency() - 1;
       b_jobs.push_back(job);
     end
@@ -199,8 +260,11 @@ class ime_ds_slave;
     if (r_valid && vif.rready) begin
       line_idx_t line;
       line = line_of(r_current.addr);
-      sb.ds_read_response(r_current.id, r_current.addr, r_data, r_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+      sb.ds_read_response(r_current.id, r_current.addr, r_data, r_user,
+                          r_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
       note("R", r_current.id, r_current.addr);
+      if (r_tampered) model_ds_store(r_current.addr, dram.read(line), int'(dram.read_mac(line)));
+      r_tampered = 0;
       reads_in_flight[line]--;
       ids_out.delete(r_current.id);
       if (is_merge(r_current.id)) merges_out--;
@@ -266,6 +330,7 @@ class ime_ds_slave;
     foreach (jobs[i]) begin
       if (reads && hold_fetches && is_merge(jobs[i].id)) continue;
       if (reads && !is_merge(jobs[i].id) && hold_read_lines.exists(line_of(jobs[i].addr))) continue;
+      if (reads && hold_all_reads && !release_ids.exists(jobs[i].id)) continue;
       if (!reads && hold_merge_b && is_merge(jobs[i].id)) continue;
       if (jobs[i].due <= cycle) due.push_back(i);
     end
@@ -285,6 +350,15 @@ class ime_ds_slave;
       if (r_current != null) begin
         r_valid = 1;
         r_data = r_current.error ? random_line() : dram.read(line_of(r_current.addr));
+        r_user = r_current.error ? MAC_W'($urandom) : dram.read_mac(line_of(r_current.addr));
+
+        // The model sees the tampered line as stored until the R handshake, then the real one again.
+        if (!r_current.error && tamper_ids.exists(r_current.id)) begin
+          r_data[$urandom_range(LINE_W-1)] ^= 1'b1;
+          r_tampered = 1;
+          tamper_ids.delete(r_current.id);
+          model_ds_store(r_current.addr, r_data, int'(r_user));
+        end
       end
     end
     if (!b_valid && (fixed_mode || !chance(b_gap))) begin
@@ -303,6 +377,7 @@ class ime_ds_slave;
       vif.rdata <= r_data;
       vif.rresp <= r_current.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       vif.rlast <= 1;
+      vif.ruser <= r_user;
     end
     vif.bvalid <= b_valid;
     if (b_valid) begin
@@ -320,6 +395,7 @@ class ime_ds_slave;
     vif.rdata = 0;
     vif.rresp = 0;
     vif.rlast = 0;
+    vif.ruser = 0;
     vif.bvalid = 0;
     vif.bid = 0;
     vif.bresp = 0;

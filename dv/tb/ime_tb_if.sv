@@ -59,6 +59,7 @@ interface ime_ds_if (
   line_data_t             wdata;
   line_mask_t             wstrb;
   logic                   wlast;
+  logic [MAC_W-1:0]       wuser;
   logic                   wvalid;
   logic                   wready;
   ds_id_t                 bid;
@@ -76,6 +77,7 @@ interface ime_ds_if (
   line_data_t             rdata;
   logic [AXI_RESP_W-1:0]  rresp;
   logic                   rlast;
+  logic [MAC_W-1:0]       ruser;
   logic                   rvalid;
   logic                   rready;
 endinterface

@@ -12,6 +12,12 @@ package ime_tb_pkg;
   localparam int STATUS_SCRUB_DONE = 0;
   localparam int STATUS_KEY_BUSY = 1;
   localparam int KEY_CMD_MODE = 4;
+  localparam int KEY_CMD_INTEGRITY = 5;
+  localparam int KEY_INFO_VALID = 0;
+  localparam int KEY_INFO_MODE = 4;
+  localparam int KEY_INFO_INTEGRITY = 5;
+  localparam int KEY_INFO_KID = 16;
+  localparam bit [31:0] VERSION_1_1 = 32'h0001_0100;  // the specification's VERSION, not the package's
   localparam int KEY_CMD_KID = 16;
   localparam int KEY_STS_BUSY = 0;
   localparam int KEY_STS_ERROR = 3;

@@ -12,6 +12,7 @@ class ime_scoreboard;
 
   int count_handle[int];  // counter model handle by request serial
   int log_expected;  // error log entries the reference model expected at the last look
+  kid_t info_kid;  // KID field of KEY_INFO
 
   // The model orders key switches against handshakes by the order of its calls, so every
   // event must be passed on at the edge it is seen, registers first.
@@ -25,6 +26,7 @@ class ime_scoreboard;
     count_handle.delete();
     log_expected = 0;
     staged_mask = '0;
+    info_kid = 0;
     cov.reset();
   endfunction
 
@@ -94,8 +96,10 @@ class ime_scoreboard;
       check(model_key_data(word, data), $sformatf("KEY_DATA%0d write", word));
     end else if (addr == REG_KEY_CMD) begin
       staged_mask = '0;
-      check(model_key_command(int'(data[1:0]), int'(data[KEY_CMD_MODE]), int'(data[KEY_CMD_KID+:KID_W])),
-            $sformatf("KEY_CMD write %h", data));
+      check(model_key_command(int'(data[1:0]), int'(data[KEY_CMD_MODE]), int'(data[KEY_CMD_KID+:KID_W]),
+                              int'(data[KEY_CMD_INTEGRITY])), $sformatf("KEY_CMD write %h", data));
+    end else if (addr == REG_KEY_INFO) begin
+      info_kid = data[KEY_INFO_KID+:KID_W];
     end else if (addr == REG_PORT0_ALLOW || addr == REG_PORT1_ALLOW) begin
       model_port_allow(addr == REG_PORT1_ALLOW, int'(data[KID_W-1:0]), int'(data[ALLOW_HI+:KID_W]));
     end
@@ -106,6 +110,7 @@ class ime_scoreboard;
   function void csr_read(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
     check(model_leak_check(data), $sformatf("read of register %h", addr));
     if (addr == REG_KEY_STS) check(model_key_status(data), $sformatf("KEY_STS read %h", data));
+    if (addr == REG_KEY_INFO) check(model_key_info(int'(info_kid), data), $sformatf("KEY_INFO read %h", data));
     count_csr_read(int'(addr), int'(data));
     cov.csr_read(addr, data);
   endfunction
@@ -164,19 +169,22 @@ class ime_scoreboard;
 
   // CONTROLLER
 
-  function void ds_read_response(ds_id_t id, addr_t addr, line_data_t data, bit [AXI_RESP_W-1:0] resp);
+  function void ds_read_response(ds_id_t id, addr_t addr, line_data_t data, bit [MAC_W-1:0] ruser,
+                                 bit [AXI_RESP_W-1:0] resp);
     ds_reads++;
     if (resp != AXI_RESP_OKAY) count_ds_read_error(longint'(addr));
     cov.ds_read(id, addr);
-    check(model_ds_read(int'(id), longint'(addr), data, int'(resp)), $sformatf("controller R, ID %h addr %h", id, addr));
+    check(model_ds_read(int'(id), longint'(addr), data, int'(resp), int'(ruser)),
+          $sformatf("controller R, ID %h addr %h", id, addr));
   endfunction
 
-  function void ds_write(ds_id_t id, addr_t addr, line_data_t data, bit error);
+  // The model checks WUSER with the ciphertext of every W beat, 0 for a line without integrity.
+  function void ds_write(ds_id_t id, addr_t addr, line_data_t data, bit [MAC_W-1:0] wuser, bit error);
     ds_writes++;
     scan_beat(data, "downstream W");
     cov.ds_write(id, addr);
-    check(model_ds_write(int'(id), longint'(addr), data, error ? int'(AXI_RESP_SLVERR) : int'(AXI_RESP_OKAY)),
-          $sformatf("controller W, ID %h addr %h", id, addr));
+    check(model_ds_write(int'(id), longint'(addr), data, error ? int'(AXI_RESP_SLVERR) : int'(AXI_RESP_OKAY),
+                         int'(wuser)), $sformatf("controller W, ID %h addr %h WUSER %h", id, addr, wuser));
   endfunction
 
   function void ds_write_response(ds_id_t id);

@@ -66,6 +66,7 @@ class ime_tb_tests;
       default: begin
         bit found;
         run_rmw(name, found);
+        if (!found) run_mac(name, found);
         if (!found) run_csr(name, found);
         if (!found) run_cover(name, found);
         if (!found) tb_fail($sformatf("unknown test %s", name));
@@ -78,6 +79,7 @@ class ime_tb_tests;
   `include "ime_tb_tests_rmw.svh"
   `include "ime_tb_tests_csr.svh"
   `include "ime_tb_tests_cover.svh"
+  `include "ime_tb_tests_mac.svh"
 
   // COMMON STEPS
 
@@ -251,7 +253,7 @@ class ime_tb_tests;
     logic [APB_ADDR_W-1:0] counter_base;
     start();
     fw.read_ok(REG_VERSION, value);
-    if (value != IME_VERSION) tb_fail($sformatf("VERSION reads %h, expected %h", value, IME_VERSION));
+    if (value != VERSION_1_1) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_1));
     program_pool(2);
     kids = {kid_t'(0), pool[0], pool[1]};
     first = fresh_lines(64);

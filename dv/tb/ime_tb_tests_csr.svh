@@ -30,6 +30,9 @@
       REG_PORT1_RD_LINES: return "PORT1_RD_LINES";
       REG_PORT1_WR_LINES: return "PORT1_WR_LINES";
       REG_PORT1_ERR_LINES: return "PORT1_ERR_LINES";
+      REG_PORT0_MAC_FAIL: return "PORT0_MAC_FAIL";
+      REG_PORT1_MAC_FAIL: return "PORT1_MAC_FAIL";
+      REG_KEY_INFO: return "KEY_INFO";
       REG_PORT0_SHARE: return "PORT0_SHARE";
       default: return $sformatf("register %h", addr);
     endcase

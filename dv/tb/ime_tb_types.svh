@@ -103,8 +103,13 @@ endclass
 
 // CONTROLLER STORAGE
 
+// Each line is stored with the WUSER it was written with. Every earlier version of a line is kept,
+// so a test can put an older line and its MAC back.
 class ime_dram;
   line_data_t mem[line_idx_t];
+  bit [MAC_W-1:0] mac[line_idx_t];
+  line_data_t old_data[line_idx_t][$];
+  bit [MAC_W-1:0] old_mac[line_idx_t][$];
 
   function line_data_t read(line_idx_t line);
     bit [511:0] value;
@@ -113,7 +118,21 @@ class ime_dram;
     return value;
   endfunction
 
-  function void write(line_idx_t line, line_data_t value);
+  function bit [MAC_W-1:0] read_mac(line_idx_t line);
+    if (mac.exists(line)) return mac[line];
+    return MAC_W'(model_initial_mac({line, 6'd0}));
+  endfunction
+
+  function void write(line_idx_t line, line_data_t value, bit [MAC_W-1:0] user = '0);
+    if (mem.exists(line)) begin
+      old_data[line].push_back(mem[line]);
+      old_mac[line].push_back(mac[line]);
+    end
     mem[line] = value;
+    mac[line] = user;
+  endfunction
+
+  function int versions(line_idx_t line);
+    return old_data.exists(line) ? old_data[line].size() : 0;
   endfunction
 endclass

@@ -102,6 +102,7 @@ module tb_top;
     .o_m_wdata   (ds.wdata),
     .o_m_wstrb   (ds.wstrb),
     .o_m_wlast   (ds.wlast),
+    .o_m_wuser   (ds.wuser),
     .o_m_wvalid  (ds.wvalid),
     .i_m_wready  (ds.wready),
     .i_m_bid     (ds.bid),
@@ -119,6 +120,7 @@ module tb_top;
     .i_m_rdata   (ds.rdata),
     .i_m_rresp   (ds.rresp),
     .i_m_rlast   (ds.rlast),
+    .i_m_ruser   (ds.ruser),
     .i_m_rvalid  (ds.rvalid),
     .o_m_rready  (ds.rready),
     .i_psel      (apb.psel),
@@ -201,7 +203,7 @@ module tb_top;
   else tb_fail("downstream AW changed before AWREADY");
   a_m_w_hold :
   assert property (@(posedge clk) disable iff (!ctrl.rst_n) ds.wvalid && !ds.wready |=> ds.wvalid && $stable(
-      {ds.wdata, ds.wstrb, ds.wlast}))
+      {ds.wdata, ds.wstrb, ds.wlast, ds.wuser}))
   else tb_fail("downstream W changed before WREADY");
   a_m_ar_hold :
   assert property (@(posedge clk) disable iff (!ctrl.rst_n) ds.arvalid && !ds.arready |=> ds.arvalid && $stable(

@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "ime_dpi_util.h"
+#include "ime_mac.h"
 #include "ime_model.h"
 #include "ime_xts.h"
 
@@ -71,6 +72,7 @@ static void logged(unsigned long long addr, int kid, int port, int write, int ca
 
 static struct {
   uint64_t addr;
+  uint32_t mac;
   uint8_t data[IME_LINE_BYTES];
 } memory[MEMORY_LINES];
 static int memory_count;
@@ -88,12 +90,22 @@ static void memory_read(uint64_t addr, uint8_t *data) {
   ime_sv_to_bytes(words, data, IME_LINE_BYTES);
 }
 
+static uint32_t memory_mac(uint64_t addr) {
+  for (int i = 0; i < memory_count; i++)
+    if (memory[i].addr == addr) return memory[i].mac;
+  return (uint32_t)model_initial_mac(addr);
+}
+
+/* WUSER of the next controller write, 0 unless a test sets it */
+static uint32_t next_wuser;
+
 static void memory_write(uint64_t addr, const uint8_t *data) {
   int i;
 
   for (i = 0; i < memory_count && memory[i].addr != addr; i++) continue;
   if (i == memory_count) memory_count++;
   memory[i].addr = addr;
+  memory[i].mac = next_wuser;
   memcpy(memory[i].data, data, IME_LINE_BYTES);
 }
 
@@ -143,7 +155,7 @@ static void program(int kid, int mode, test_key_t *key) {
   random_bytes(key->k1, mode ? 32 : 16);
   random_bytes(key->k2, mode ? 32 : 16);
   stage_key(key);
-  model_key_command(1, mode, kid);
+  model_key_command(1, mode, kid, 0);
   model_key_status(status_value(kid, 1, 0, 0, 0));
   model_key_status(status_value(kid, 0, 1, 1, 0));
 }
@@ -164,9 +176,10 @@ static void ds_write_kind(int kind, uint64_t addr, const uint8_t *data, int resp
 
   next_tag = (next_tag + 1) % 96;
   ime_bytes_to_sv(data, words, IME_LINE_BYTES);
-  model_ds_write(id, addr, words, resp);
+  model_ds_write(id, addr, words, resp, (int)next_wuser);
   model_ds_b(id);
   if (!resp) memory_write(addr, data);
+  next_wuser = 0;
 }
 
 static void ds_write(uint64_t addr, const uint8_t *data, int resp) { ds_write_kind(1, addr, data, resp); }
@@ -177,7 +190,7 @@ static void ds_read(uint64_t addr, uint8_t *data, int resp) {
 
   memory_read(addr, data);
   ime_bytes_to_sv(data, words, IME_LINE_BYTES);
-  model_ds_read(next_tag++ % 128, addr, words, resp);
+  model_ds_read(next_tag++ % 128, addr, words, resp, (int)memory_mac(addr));
 }
 
 /* Fetch and write of a merge into a line, the strobed bytes of plain replacing the line's */
@@ -189,7 +202,7 @@ static void ds_merge(uint64_t addr, const test_key_t *key, const uint8_t *plain,
 
   memory_read(addr, cipher);
   ime_bytes_to_sv(cipher, words, IME_LINE_BYTES);
-  model_ds_read(id, addr, words, fetch_resp);
+  model_ds_read(id, addr, words, fetch_resp, (int)memory_mac(addr));
   if (fetch_resp) return;
   decrypt(key, addr, cipher, merged);
   for (int b = 0; b < IME_LINE_BYTES; b++)
@@ -343,7 +356,7 @@ static void test_wrong(void) {
   {
     uint32_t words[16];
     ime_bytes_to_sv(cipher, words, IME_LINE_BYTES);
-    model_ds_write(1 << 7 | 100, addr + 0xc00, words, 0);
+    model_ds_write(1 << 7 | 100, addr + 0xc00, words, 0, 0);
     model_b_check(0, 7, 0);
     expect_fault("upstream B before the controller B");
     model_ds_b(1 << 7 | 100);
@@ -541,7 +554,7 @@ static void test_keys(void) {
   random_bytes(new_key.k1, 16);
   random_bytes(new_key.k2, 16);
   stage_key(&new_key);
-  model_key_command(1, 0, 9);
+  model_key_command(1, 0, 9, 0);
   model_req_begin(0, 0, 2, 0x100, 0, 6, 1, 9);
   model_req_begin(1, 1, 2, 0x140, 0, 6, 1, 9);
   w_beat(1, plain, FULL, 1);
@@ -580,7 +593,7 @@ static void test_keys(void) {
   begin();
 
   /* zeroize */
-  model_key_command(3, 0, 9);
+  model_key_command(3, 0, 9, 0);
   model_key_status(status_value(9, 0, 1, 1, 0));
   failed_read(0, 4, 0x100, 0, 9);
   logged(0x100, 9, 0, 0, 1);
@@ -591,21 +604,21 @@ static void test_keys(void) {
   random_bytes(new_key.k1, 16);
   memcpy(new_key.k2, new_key.k1, 16);
   stage_key(&new_key);
-  model_key_command(1, 0, 10);
+  model_key_command(1, 0, 10, 0);
   model_key_status(status_value(10, 0, 0, 1, 1));
   expect_clean("k1 equal to k2 refused");
   model_key_data(0, 1);
-  model_key_command(1, 0, 10);
+  model_key_command(1, 0, 10, 0);
   model_key_status(status_value(10, 0, 1, 1, 0));
   expect_fault("missing words must not switch");
-  model_key_command(1, 0, 10);
-  model_key_command(1, 0, 10);
+  model_key_command(1, 0, 10, 0);
+  model_key_command(1, 0, 10, 0);
   model_key_status(status_value(10, 0, 0, 1, 2));
   expect_clean("a refused command ends at once");
   fresh();
 
   /* random key drawn from entropy */
-  model_key_command(2, 1, 11);
+  model_key_command(2, 1, 11, 0);
   for (int w = 0; w < 4; w++) {
     uint32_t packed[4];
     random_bytes(words[w], 16);
@@ -628,12 +641,12 @@ static void test_keys(void) {
   expect_clean("zero register read");
 
   /* zeroize cancels a random command waiting for entropy */
-  model_key_command(2, 0, 12);
-  model_key_command(3, 0, 13);
+  model_key_command(2, 0, 12, 0);
+  model_key_command(3, 0, 13, 0);
   model_key_status(status_value(13, 0, 1, 1, 3));
   expect_clean("zeroize cancels random");
-  model_key_command(2, 0, 14);
-  model_key_command(1, 0, 15);
+  model_key_command(2, 0, 14, 0);
+  model_key_command(1, 0, 15, 0);
   expect_fault("program while a random command waits");
   model_key_data(3, 0x1234);
   expect_fault("KEY_DATA taken while a command is busy");
@@ -877,7 +890,7 @@ static void sim_program(int kid) {
   random_bytes(key->k1, key->mode ? 32 : 16);
   random_bytes(key->k2, key->mode ? 32 : 16);
   stage_key(key);
-  model_key_command(1, key->mode, kid);
+  model_key_command(1, key->mode, kid, 0);
 }
 
 /* Random key: the engine takes k1 and k2 in 16-byte parts from the entropy port */
@@ -887,7 +900,7 @@ static void sim_random(int kid) {
 
   key->mode = (int)(next_random() & 1);
   parts = key->mode ? 4 : 2;
-  model_key_command(2, key->mode, kid);
+  model_key_command(2, key->mode, kid, 0);
   for (int part = 0; part < parts; part++) {
     uint8_t bytes[16];
     uint32_t packed[4];
@@ -1049,6 +1062,180 @@ static void test_random_engine(void) {
   report("random legal engine", before);
 }
 
+
+/* INTEGRITY MAC */
+
+static void program_integrity(int kid, int mode, test_key_t *key) {
+  memset(key, 0, sizeof(*key));
+  key->mode = mode;
+  random_bytes(key->k1, mode ? 32 : 16);
+  random_bytes(key->k2, mode ? 32 : 16);
+  stage_key(key);
+  model_key_command(1, mode, kid, 1);
+  model_key_status(status_value(kid, 1, 0, 0, 0));
+  model_key_status(status_value(kid, 0, 1, 1, 0));
+}
+
+static uint32_t line_mac(const test_key_t *key, int kid, uint64_t addr, const uint8_t *cipher) {
+  uint8_t h[16];
+  uint8_t km[16];
+  ime_aes_schedule_t schedule;
+
+  ime_mac_keys(key->k1, key->k2, key->mode ? 8 : 4, h, km);
+  ime_aes_expand(&schedule, km, 4);
+  return ime_mac_line(h, &schedule, addr >> 6, kid, cipher);
+}
+
+static void write_mac_line(int port, int id, uint64_t addr, int kid, const test_key_t *key, const uint8_t *plain) {
+  uint8_t cipher[IME_LINE_BYTES];
+
+  model_req_begin(port, 1, id, addr, 0, 6, 1, kid);
+  w_beat(port, plain, FULL, 1);
+  encrypt(key, addr, plain, cipher);
+  next_wuser = line_mac(key, kid, addr, cipher);
+  ds_write(addr, cipher, 0);
+  model_b_check(port, id, 0);
+}
+
+static void store_line(uint64_t addr, const uint8_t *data, uint32_t mac) {
+  uint32_t words[16];
+
+  next_wuser = mac;
+  memory_write(addr, data);
+  next_wuser = 0;
+  ime_bytes_to_sv(data, words, IME_LINE_BYTES);
+  model_ds_store(addr, words, (int)mac);
+}
+
+static void mac_failed_read(int port, int id, uint64_t addr, int kid) {
+  uint8_t cipher[IME_LINE_BYTES];
+  uint8_t zero[IME_LINE_BYTES] = {0};
+
+  model_req_begin(port, 0, id, addr, 0, 6, 1, kid);
+  ds_read(addr, cipher, 0);
+  r_beat(port, id, zero, SLVERR, 1);
+}
+
+static void test_mac(void) {
+  test_key_t key, other, bypass;
+  uint8_t plain[3][IME_LINE_BYTES];
+  uint8_t old_cipher[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint8_t back[IME_LINE_BYTES];
+  uint32_t old_mac;
+  uint64_t base = 0x7654300000ull;
+  int expected;
+  int before = scenario_failures;
+
+  fresh();
+  count_reset();
+  memset(&bypass, 0, sizeof(bypass));
+  bypass.mode = -1;
+  program_integrity(30, 1, &key);
+  program(31, 0, &other);
+  for (int i = 0; i < 3; i++) random_bytes(plain[i], IME_LINE_BYTES);
+  expect_clean("program keys with and without integrity");
+
+  write_mac_line(0, 1, base, 30, &key, plain[0]);
+  read_line(1, 2, base, 30, &key, back);
+  write_line(1, 3, base + 64, 31, &other, plain[1]);
+  read_line(0, 3, base + 64, 31, &other, back);
+  write_line(0, 4, base + 128, 0, &bypass, plain[1]);
+  expect_clean("integrity line written with its MAC and read back, others with WUSER 0");
+
+  /* replay of an older line and its MAC at the same address is accepted */
+  memory_read(base, old_cipher);
+  old_mac = memory_mac(base);
+  write_mac_line(0, 1, base, 30, &key, plain[2]);
+  store_line(base, old_cipher, old_mac);
+  read_line(0, 5, base, 30, &key, back);
+  if (memcmp(back, plain[0], IME_LINE_BYTES) != 0) {
+    printf("FAIL replayed line does not decrypt to the older data\n");
+    scenario_failures++;
+  }
+  expect_clean("replay of an older line and MAC is accepted");
+
+  /* a flipped ciphertext bit, a flipped MAC bit, a moved line */
+  memory_read(base, cipher);
+  cipher[5] ^= 0x10;
+  store_line(base, cipher, memory_mac(base));
+  mac_failed_read(0, 6, base, 30);
+  logged(base, 30, 0, 0, 9);
+  cipher[5] ^= 0x10;
+  store_line(base, cipher, old_mac ^ 0x80000000u);
+  mac_failed_read(1, 6, base, 30);
+  logged(base, 30, 1, 0, 9);
+  store_line(base + 0x1000, old_cipher, old_mac);
+  mac_failed_read(1, 7, base + 0x1000, 30);
+  logged(base + 0x1000, 30, 1, 0, 9);
+  expect_clean("tampered lines fail with cause MAC");
+
+  /* never written, or written under a key ID without integrity */
+  mac_failed_read(0, 8, base + 0x2000, 30);
+  logged(base + 0x2000, 30, 0, 0, 9);
+  mac_failed_read(0, 8, base + 64, 30);
+  logged(base + 64, 30, 0, 0, 9);
+  expect_clean("lines not written under the key fail with cause MAC");
+
+  /* a controller error takes precedence and the MAC is not checked */
+  model_req_begin(0, 0, 9, base + 0x2000, 0, 6, 1, 30);
+  ds_read(base + 0x2000, cipher, SLVERR);
+  memset(back, 0, sizeof(back));
+  r_beat(0, 9, back, SLVERR, 1);
+  logged(base + 0x2000, 30, 0, 0, 4);
+  expect_clean("controller error ahead of the MAC");
+
+  /* a merge whose fetch fails its MAC writes nothing */
+  store_line(base + 0x3000, plain[0], 0x12345678u);
+  model_req_begin(1, 1, 10, base + 0x3000, 0, 3, 1, 30);
+  w_beat(1, plain[1], FULL, 1);
+  {
+    uint32_t words[16];
+    memory_read(base + 0x3000, cipher);
+    ime_bytes_to_sv(cipher, words, IME_LINE_BYTES);
+    model_ds_read(2 << 7 | 3, base + 0x3000, words, 0, (int)memory_mac(base + 0x3000));
+  }
+  model_b_check(1, 10, SLVERR);
+  logged(base + 0x3000, 30, 1, 1, 9);
+  expect_clean("merge whose fetch fails its MAC");
+
+  model_final_check();
+  expect_clean("final check after MAC traffic");
+  for (int port = 0; port < 2; port++) {
+    if (count_expect(port ? 0x15C : 0x14C, &expected) != -1 || expected != 3) {
+      printf("FAIL PORT%d_MAC_FAIL predicted %d, expected 3\n", port, expected);
+      scenario_failures++;
+    }
+  }
+
+  /* wrong outcomes */
+  model_req_begin(0, 0, 11, base + 0x1000, 0, 6, 1, 30);
+  ds_read(base + 0x1000, cipher, 0);
+  decrypt(&key, base + 0x1000, cipher, back);
+  r_beat(0, 11, back, 0, 1);
+  expect_fault("OKAY for a line moved to another address");
+
+  model_req_begin(0, 0, 12, base, 0, 6, 1, 30);
+  ds_read(base, cipher, 0);
+  r_beat(0, 12, back, SLVERR, 1);
+  expect_fault("SLVERR for a line whose MAC matches");
+
+  model_req_begin(0, 1, 13, base + 0x4000, 0, 6, 1, 30);
+  w_beat(0, plain[0], FULL, 1);
+  encrypt(&key, base + 0x4000, plain[0], cipher);
+  next_wuser = line_mac(&key, 30, base + 0x4000, cipher) ^ 1;
+  ds_write(base + 0x4000, cipher, 0);
+  expect_fault("WUSER one bit off");
+
+  model_req_begin(0, 1, 14, base + 0x4040, 0, 6, 1, 31);
+  w_beat(0, plain[0], FULL, 1);
+  encrypt(&other, base + 0x4040, plain[0], cipher);
+  next_wuser = 1;
+  ds_write(base + 0x4040, cipher, 0);
+  expect_fault("WUSER not 0 for a key ID without integrity");
+  report("integrity MAC outcomes", before);
+}
+
 int run_model_scenarios(void) {
   printf("NOTE the model errors printed below are provoked on purpose\n");
   test_traffic();
@@ -1057,5 +1244,6 @@ int run_model_scenarios(void) {
   test_keys();
   test_meeting();
   test_random_engine();
+  test_mac();
   return scenario_failures;
 }

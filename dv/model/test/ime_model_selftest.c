@@ -437,6 +437,16 @@ static void test_mac_steps(int lines) {
 int main(int argc, char **argv) {
   int lines = argc > 1 ? atoi(argv[1]) : 2000;
 
+  /* "ghash" runs the GHASH and MAC checks alone, on more lines */
+  if (argc > 1 && strcmp(argv[1], "ghash") == 0) {
+    test_ghash_vector();
+    test_ghash_random(4, 20000);
+    test_ghash_random(8, 20000);
+    test_mac_steps(2000);
+    printf(failures ? "FAILED %d checks\n" : "PASS all\n", failures);
+    return failures ? 1 : 0;
+  }
+
   test_field();
   test_expansion();
   test_cipher();
