@@ -1,5 +1,6 @@
 rtl/ime_pkg.sv
 rtl/ime_aes_pkg.sv
+rtl/ime_ghash_pkg.sv
 rtl/ime_secded_pkg.sv
 rtl/ime_fifo.sv
 rtl/ime_ram_1rw.sv
@@ -13,6 +14,8 @@ rtl/ime_key_expander.sv
 rtl/ime_key_store.sv
 rtl/ime_key_unit.sv
 rtl/ime_aes_enc_pipe.sv
+rtl/ime_ghash_mul.sv
+rtl/ime_mac_core.sv
 rtl/ime_tweak_engine.sv
 rtl/ime_write_lanes.sv
 rtl/ime_read_pipe.sv
