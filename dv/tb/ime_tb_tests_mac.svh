@@ -12,7 +12,7 @@
       "mac_zeroize_rmw": mac_zeroize_rmw();
       "mac_key_ue": mac_key_ue();
       "mac_tag_alias": mac_tag_alias();
-      "mac_reset": mac_reset();
+      "mac_reset_traffic": mac_reset_traffic();
       "mac_thru_read_all": mac_throughput(0, 64);
       "mac_thru_read_half": mac_throughput(0, 32);
       "mac_thru_write_all": mac_throughput(1, 64);
@@ -802,7 +802,7 @@
 
   // Reset with integrity lines in flight on both ports, requests presented from the first cycle after
   // it, and integrity traffic after the keys are programmed again.
-  task mac_reset();
+  task mac_reset_traffic();
     line_idx_t lines[$];
     line_idx_t first;
     line_data_t plain[$];
