@@ -1318,6 +1318,10 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     if (resp == RESP_SLVERR) {
       fault("port %d id %d request %d (kid %d addr %010llx) beat %d: SLVERR with no cause", port, id, request->number,
             request->kid, (unsigned long long)request->addr, beat);
+      for (int r = 0; entry && count && mac_checked(list[0]) && r < entry->read_count && faults <= MAX_MESSAGES; r++)
+        if (entry->reads[r].kind == KIND_READ && entry->reads[r].seq > request->seq && !entry->reads[r].error)
+          printf("ime_model:   controller read with RUSER %08x, the MAC of its ciphertext is %08x\n", entry->reads[r].mac,
+                 mac_of(list[0], entry->line, request->kid, entry->reads[r].data));
     } else if (count && cause_under(request, list[0]) != CAUSE_NONE) {
       fault("port %d id %d request %d (kid %d addr %010llx) beat %d: OKAY, expected SLVERR cause %d", port, id,
             request->number, request->kid, (unsigned long long)request->addr, beat, cause_under(request, list[0]));
