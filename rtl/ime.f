@@ -12,9 +12,11 @@ rtl/ime_rr_candidate.sv
 rtl/ime_key_expander.sv
 rtl/ime_key_store.sv
 rtl/ime_key_unit.sv
+rtl/ime_aes_enc_round.sv
 rtl/ime_aes_enc_pipe.sv
 rtl/ime_tweak_engine.sv
 rtl/ime_write_lanes.sv
+rtl/ime_aes_dec_round.sv
 rtl/ime_read_pipe.sv
 rtl/ime_read_lanes.sv
 rtl/ime_resp_order.sv

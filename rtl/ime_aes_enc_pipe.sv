@@ -3,8 +3,9 @@ module ime_aes_enc_pipe
   import ime_pkg::*;
   import ime_aes_pkg::*;
 #(
-    parameter int LANES  = 1,
-    parameter int SIDE_W = 8
+    parameter int LANES = 1,
+    parameter int SIDE_W = 8,
+    parameter bit AES256 = 1'b1  // 14 stages with the XTS-128 tap, else 10 stages for XTS-128 alone
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,7 +29,7 @@ module ime_aes_enc_pipe
     output logic   [SIDE_W-1:0] o_exit_side
 );
 
-  localparam int STAGES = NR_XTS256;
+  localparam int STAGES = AES256 ? NR_XTS256 : NR_XTS128;
   localparam int TAP = NR_XTS128;
 
   typedef struct packed {
@@ -41,17 +42,19 @@ module ime_aes_enc_pipe
   } stage_t;
 
   // ROUND INPUTS, OUTPUTS AND REGISTERS
-  logic   [  STAGES:1] valid_in;
-  stage_t [  STAGES:1] stage_in;
-  stage_t [  STAGES:1] stage_out;
-  logic   [STAGES-1:1] valid_r;
-  stage_t [STAGES-1:1] stage_r;
-  logic                late_exit;
-  logic                early_exit;
+  logic   [  STAGES:1]            valid_in;
+  stage_t [  STAGES:1]            stage_in;
+  stage_t [  STAGES:1]            stage_out;
+  logic   [STAGES-1:1]            valid_r;
+  stage_t [STAGES-1:1]            stage_r;
+  block_t [  STAGES:1][LANES-1:0] state_next;
+  key_t   [  STAGES:1]            window_next;
+  logic                           late_exit;
+  logic                           early_exit;
 
   assign valid_in[1] = i_valid;
   assign stage_in[1] = '{
-          xts256: i_xts256,
+          xts256: AES256 && i_xts256,
           bypass: i_bypass,
           done: 1'b0,
           state: i_state,
@@ -66,55 +69,24 @@ module ime_aes_enc_pipe
 
   // ROUNDS
   for (genvar r = 1; r <= STAGES; r++) begin : g_round
-    localparam logic [3:0] ROUND = 4'(r);
-    localparam logic [3:0] NEXT = 4'(r + 1);
-    localparam logic ROTATE_256 = (((r + 1) % 2) == 0);
-    localparam byte_t RCON_128 = rcon(ROUND);
-    localparam byte_t RCON_256 = rcon(4'(NEXT / 2));
-
-    key_t               window_next;
-    block_t             round_key;
-    block_t [LANES-1:0] state_next;
-    logic               compute;
-
-    // Only XTS-256 lines compute past the tap, so the later stages build the Nk = 8 step alone.
-    if (r <= TAP) begin : g_both_modes
-      assign window_next = key_forward_step(
-          stage_in[r].window,
-          stage_in[r].xts256,
-          stage_in[r].xts256 ? ROTATE_256 : 1'b1,
-          stage_in[r].xts256 ? RCON_256 : RCON_128
-      );
-    end else if (r < STAGES) begin : g_long_only
-      assign window_next = key_forward_step(stage_in[r].window, 1'b1, ROTATE_256, RCON_256);
-    end else begin : g_final
-      assign window_next = {128'h0, stage_in[r].window[255:128]};
-    end
-
-    assign round_key = window_next[127:0];
-    assign compute   = !stage_in[r].bypass && !stage_in[r].done;
-
-    // The tap stage shares SubBytes and ShiftRows between the full and the final round.
-    for (genvar b = 0; b < LANES; b++) begin : g_lane
-      block_t shifted;
-      block_t round_out;
-
-      assign shifted = shift_rows(sub_bytes(stage_in[r].state[b]));
-      if (r == STAGES) begin : g_final_round
-        assign round_out = shifted ^ round_key;
-      end else if (r == TAP) begin : g_either_round
-        assign round_out = (stage_in[r].xts256 ? mix_columns(shifted) : shifted) ^ round_key;
-      end else begin : g_full_round
-        assign round_out = mix_columns(shifted) ^ round_key;
-      end
-      assign state_next[b] = compute ? round_out : stage_in[r].state[b];
-    end
+    ime_aes_enc_round #(
+        .LANES (LANES),
+        .ROUND (r),
+        .AES256(AES256)
+    ) u_round (
+        .i_xts256(stage_in[r].xts256),
+        .i_skip  (stage_in[r].bypass || stage_in[r].done),
+        .i_state (stage_in[r].state),
+        .i_window(stage_in[r].window),
+        .o_state (state_next[r]),
+        .o_window(window_next[r])
+    );
 
     always_comb begin
       stage_out[r] = stage_in[r];
-      stage_out[r].window = window_next;
+      stage_out[r].window = window_next[r];
       stage_out[r].done = stage_in[r].done || (r >= TAP && !stage_in[r].xts256);
-      stage_out[r].state = state_next;
+      stage_out[r].state = state_next[r];
     end
   end
 
@@ -122,15 +94,26 @@ module ime_aes_enc_pipe
   // A line in the last register always leaves, so an XTS-128 line at the tap leaves early only
   // when that slot is empty and otherwise rides on unchanged.
   assign late_exit = valid_r[STAGES-1];
-  assign early_exit = valid_r[TAP-1] && !stage_r[TAP-1].xts256 && !late_exit;
+  if (AES256) begin : g_tap_exit
+    assign early_exit = valid_r[TAP-1] && !stage_r[TAP-1].xts256 && !late_exit;
 
+    assign o_exit_bypass = late_exit ? stage_out[STAGES].bypass : stage_out[TAP].bypass;
+    assign o_exit_state = late_exit ? stage_out[STAGES].state : stage_out[TAP].state;
+    assign o_exit_side = late_exit ? stage_out[STAGES].side : stage_out[TAP].side;
+
+    assign o_soon_valid = valid_r[STAGES-2] || (valid_r[TAP-2] && !stage_r[TAP-2].xts256);
+    assign o_soon_side = valid_r[STAGES-2] ? stage_r[STAGES-2].side : stage_r[TAP-2].side;
+  end else begin : g_last_exit
+    assign early_exit = 1'b0;
+
+    assign o_exit_bypass = stage_out[STAGES].bypass;
+    assign o_exit_state = stage_out[STAGES].state;
+    assign o_exit_side = stage_out[STAGES].side;
+
+    assign o_soon_valid = valid_r[STAGES-2];
+    assign o_soon_side = stage_r[STAGES-2].side;
+  end
   assign o_exit_valid = late_exit || early_exit;
-  assign o_exit_bypass = late_exit ? stage_out[STAGES].bypass : stage_out[TAP].bypass;
-  assign o_exit_state = late_exit ? stage_out[STAGES].state : stage_out[TAP].state;
-  assign o_exit_side = late_exit ? stage_out[STAGES].side : stage_out[TAP].side;
-
-  assign o_soon_valid = valid_r[STAGES-2] || (valid_r[TAP-2] && !stage_r[TAP-2].xts256);
-  assign o_soon_side = valid_r[STAGES-2] ? stage_r[STAGES-2].side : stage_r[TAP-2].side;
 
   // STAGE REGISTERS
   always_ff @(posedge i_clk) begin
@@ -138,7 +121,7 @@ module ime_aes_enc_pipe
       valid_r <= '0;
     end else begin
       for (int r = 1; r < STAGES; r++) valid_r[r] <= valid_in[r];
-      valid_r[TAP] <= valid_in[TAP] && !early_exit;
+      if (AES256) valid_r[TAP] <= valid_in[TAP] && !early_exit;
     end
   end
 
@@ -148,13 +131,11 @@ module ime_aes_enc_pipe
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic              tap_ready;
   int                occupancy;
   int                occupancy_expected_r;
   logic              soon_valid_r;
   logic [SIDE_W-1:0] soon_side_r;
 
-  assign tap_ready = valid_r[TAP-1] && !stage_r[TAP-1].xts256;
   assign occupancy = $countones(valid_r);
 
   always_ff @(posedge i_clk) begin
@@ -168,18 +149,6 @@ module ime_aes_enc_pipe
     soon_side_r <= o_soon_side;
   end
 
-  a_tap_rides_when_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tap_ready && valid_r[STAGES-1] |=> valid_r[TAP] && stage_r[TAP].done);
-
-  a_tap_leaves_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tap_ready && !valid_r[STAGES-1] |=> !valid_r[TAP]);
-
-  a_past_tap_long_or_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[TAP] |-> (stage_r[TAP].xts256 != stage_r[TAP].done));
-
   a_no_line_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy == occupancy_expected_r);
 
@@ -189,6 +158,27 @@ module ime_aes_enc_pipe
 
   a_exit_was_soon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_exit_valid |-> soon_valid_r);
+
+  if (AES256) begin : g_tap_checks
+    logic tap_ready;
+
+    assign tap_ready = valid_r[TAP-1] && !stage_r[TAP-1].xts256;
+
+    a_tap_rides_when_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tap_ready && valid_r[STAGES-1] |=> valid_r[TAP] && stage_r[TAP].done);
+
+    a_tap_leaves_when_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tap_ready && !valid_r[STAGES-1] |=> !valid_r[TAP]);
+
+    a_past_tap_long_or_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[TAP] |-> (stage_r[TAP].xts256 != stage_r[TAP].done));
+  end else begin : g_short_checks
+    a_short_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !i_xts256);
+  end
 `endif
 
 endmodule

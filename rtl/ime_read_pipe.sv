@@ -38,6 +38,8 @@ module ime_read_pipe
   line_data_t  data_q     [STAGES+1];
   block_t      tweak_q    [STAGES+1];
   key_t        key_q      [STAGES+1];
+  line_data_t  data_nxt   [1:STAGES];
+  key_t        key_nxt    [1:STAGES];
 
   logic        take_early;
 
@@ -53,27 +55,33 @@ module ime_read_pipe
     key_q[0]         = i_key;
   end
 
-  // STAGES
+  // ROUNDS
   // Odd stages do InvShiftRows and InvSubBytes and step the key schedule back by four
   // words. Even stages add the round key and do InvMixColumns, or finish the line.
-  for (genvar s = 1; s <= STAGES; s++) begin : g_stage
-    localparam int ROUND = (s + 1) / 2;
-    localparam bit SUB_HALF = (s % 2) == 1;
-    localparam bit NK4_LIVE = s <= TAP_STAGE;
-    localparam bit NK4_STEP = SUB_HALF && (ROUND <= NR_XTS128);
-    localparam bit NK8_STEP = SUB_HALF && (ROUND >= 2);
-    localparam bit NK8_ROTATE = (ROUND % 2) == 0;
-    localparam logic [3:0] NK4_RCON_INDEX = 4'(NR_XTS128 + 1 - ROUND);
-    localparam logic [3:0] NK8_RCON_INDEX = 4'((NR_XTS256 + 2 - ROUND) / 2);
+  for (genvar r = 1; r <= NR_XTS256; r++) begin : g_round
+    ime_aes_dec_round #(
+        .ROUND(r)
+    ) u_round (
+        .i_sub_xts256(ctrl_q[2*r-2].xts256),
+        .i_sub_bypass(ctrl_q[2*r-2].bypass),
+        .i_sub_data(data_q[2*r-2]),
+        .i_sub_key(key_q[2*r-2]),
+        .o_sub_data(data_nxt[2*r-1]),
+        .o_sub_key(key_nxt[2*r-1]),
+        .i_mix_xts256(ctrl_q[2*r-1].xts256),
+        .i_mix_bypass(ctrl_q[2*r-1].bypass),
+        .i_mix_data(data_q[2*r-1]),
+        .i_mix_key(key_q[2*r-1][127:0]),
+        .i_mix_tweak(tweak_q[2*r-1]),
+        .o_mix_data(data_nxt[2*r])
+    );
 
+    assign key_nxt[2*r] = key_q[2*r-1];
+  end
+
+  // STAGE REGISTERS
+  for (genvar s = 1; s <= STAGES; s++) begin : g_stage
     stage_ctrl_t ctrl_in;
-    stage_ctrl_t ctrl_nxt;
-    line_data_t  data_nxt;
-    key_t        key_nxt;
-    block_t      first_key;
-    block_t      tweaks    [BLOCKS];
-    logic        active;
-    logic        last_half;
 
     // XTS-128 lines that ride past the tap keep their place but are not processed again
     always_comb begin
@@ -81,53 +89,19 @@ module ime_read_pipe
       if (s == TAP_STAGE + 1) ctrl_in.valid = ctrl_q[s-1].valid && !take_early;
     end
 
-    always_comb begin
-      ctrl_nxt  = ctrl_in;
-      data_nxt  = data_q[s-1];
-      key_nxt   = key_q[s-1];
-      active    = !ctrl_in.bypass && (ctrl_in.xts256 || NK4_LIVE);
-      last_half = ctrl_in.xts256 ? (s == STAGES) : (s == TAP_STAGE);
-      first_key = '0;
-      if (s == 1) first_key = ctrl_in.xts256 ? key_q[s-1][255:128] : key_q[s-1][127:0];
-
-      tweaks[0] = tweak_q[s-1];
-      for (int j = 1; j < BLOCKS; j++) tweaks[j] = xts_double(tweaks[j-1]);
-
-      if (active && SUB_HALF) begin
-        for (int j = 0; j < BLOCKS; j++) begin
-          data_nxt[BLOCK_W*j+:BLOCK_W] = dec_round_sub(data_q[s-1][BLOCK_W*j+:BLOCK_W] ^ first_key);
-        end
-        if (ctrl_in.xts256 && NK8_STEP) begin
-          key_nxt = key_reverse_step(key_q[s-1], 1'b1, NK8_ROTATE, rcon(NK8_RCON_INDEX));
-        end else if (!ctrl_in.xts256 && NK4_STEP) begin
-          key_nxt = key_reverse_step(key_q[s-1], 1'b0, 1'b1, rcon(NK4_RCON_INDEX));
-        end
-      end else if (active && last_half) begin
-        for (int j = 0; j < BLOCKS; j++) begin
-          data_nxt[BLOCK_W*j+:BLOCK_W] = data_q[s-1][BLOCK_W*j+:BLOCK_W] ^ key_q[s-1][127:0]
-              ^ tweaks[j];
-        end
-      end else if (active) begin
-        for (int j = 0; j < BLOCKS; j++) begin
-          data_nxt[BLOCK_W*j+:BLOCK_W] =
-              dec_round_mix(data_q[s-1][BLOCK_W*j+:BLOCK_W], key_q[s-1][127:0]);
-        end
-      end
-    end
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) ctrl_q[s].valid <= 1'b0;
-      else ctrl_q[s].valid <= ctrl_nxt.valid;
+      else ctrl_q[s].valid <= ctrl_in.valid;
     end
 
     always_ff @(posedge i_clk) begin
-      ctrl_q[s].tag    <= ctrl_nxt.tag;
-      ctrl_q[s].err    <= ctrl_nxt.err;
-      ctrl_q[s].xts256 <= ctrl_nxt.xts256;
-      ctrl_q[s].bypass <= ctrl_nxt.bypass;
-      data_q[s]        <= data_nxt;
+      ctrl_q[s].tag    <= ctrl_in.tag;
+      ctrl_q[s].err    <= ctrl_in.err;
+      ctrl_q[s].xts256 <= ctrl_in.xts256;
+      ctrl_q[s].bypass <= ctrl_in.bypass;
+      data_q[s]        <= data_nxt[s];
       tweak_q[s]       <= tweak_q[s-1];
-      key_q[s]         <= key_nxt;
+      key_q[s]         <= key_nxt[s];
     end
   end
 

@@ -31,6 +31,7 @@ ime_secded_dec    key_store     ks_ecc                1
 ime_key_unit      key_store     ku_random             1
 ime_read_lanes    read_lanes    read_lanes_random     1
 ime_read_pipe     read_lanes    read_lanes_random     1
+ime_aes_dec_round read_lanes    read_lanes_random     1
 ime_ram_1r1w      read_lanes    read_lanes_random     1
 ime_regulator     regulator     reg_mixed             1
 ime_tracker       tracker       trk_mixed             1
@@ -41,6 +42,7 @@ ime_tag_pool      tracker       trk_mixed             1
 ime_tag_queue     tracker       trk_mixed             1
 ime_tweak_engine  tweak_engine  tweak_mix             1
 ime_aes_enc_pipe  tweak_engine  tweak_mix             1
+ime_aes_enc_round tweak_engine  tweak_mix             1
 ime_write_lanes   write_lanes   wl_errors_stalls      9
 ime_fifo          write_lanes   wl_errors_stalls      9
 ime_rmw_engine    rmw_engine    rmw_engine_merge      1

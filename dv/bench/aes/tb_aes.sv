@@ -1,13 +1,61 @@
-// Unit testbench of the AES arithmetic package against published vectors and the C model.
+// Unit testbench of the AES arithmetic package and the XTS-128 pipe against the C model.
 module tb_aes;
 
   import ime_pkg::*;
   import ime_aes_pkg::*;
   import ime_dpi_pkg::*;
 
-  string test_name;
-  int    seed;
-  int    checks;
+  localparam int PIPE_LANES = 2;
+  localparam int PIPE_SIDE_W = 32;
+  localparam int PIPE_LATENCY = NR_XTS128 - 1;
+
+  string                    test_name;
+  int                       seed;
+  int                       checks;
+
+  // AES-128 PIPE
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic                     pipe_valid = 1'b0;
+  logic                     pipe_bypass = 1'b0;
+  block_t [ PIPE_LANES-1:0] pipe_state = '0;
+  key_t                     pipe_key = '0;
+  logic   [PIPE_SIDE_W-1:0] pipe_side = '0;
+  logic                     soon_valid;
+  logic   [PIPE_SIDE_W-1:0] soon_side;
+  logic                     exit_valid;
+  logic                     exit_bypass;
+  block_t [ PIPE_LANES-1:0] exit_state;
+  logic   [PIPE_SIDE_W-1:0] exit_side;
+
+  always #1 clk = ~clk;
+
+  typedef struct {
+    logic                    bypass;
+    block_t [PIPE_LANES-1:0] state;
+    logic [PIPE_SIDE_W-1:0]  side;
+  } pipe_line_t;
+
+  ime_aes_enc_pipe #(
+      .LANES (PIPE_LANES),
+      .SIDE_W(PIPE_SIDE_W),
+      .AES256(1'b0)
+  ) u_pipe128 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(pipe_valid),
+      .i_xts256(1'b0),
+      .i_bypass(pipe_bypass),
+      .i_state(pipe_state),
+      .i_key(pipe_key),
+      .i_side(pipe_side),
+      .o_soon_valid(soon_valid),
+      .o_soon_side(soon_side),
+      .o_exit_valid(exit_valid),
+      .o_exit_bypass(exit_bypass),
+      .o_exit_state(exit_state),
+      .o_exit_side(exit_side)
+  );
 
   // CHECKING
   task automatic fail(input string reason);
@@ -226,6 +274,70 @@ module tb_aes;
     end
   endtask
 
+  // Random AES-128 blocks and bypass lines through the 10-stage pipe, one line offered per cycle
+  // at random. Each line's side carries its entry cycle, so the exit cycle is checked too.
+  task automatic test_pipe128();
+    pipe_line_t                   expected     [$];
+    pipe_line_t                   line;
+    logic       [          127:0] model_out;
+    logic       [PIPE_SIDE_W-1:0] soon_side_r;
+    logic                         soon_valid_r;
+    key_t                         key;
+    block_t     [ PIPE_LANES-1:0] plain;
+    int                           cycle;
+    int                           lines;
+
+    cycle = 0;
+    lines = 0;
+    soon_valid_r = 1'b0;
+    soon_side_r = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (cycle < 4000 || expected.size() != 0) begin
+      // Outputs of this cycle
+      if (soon_valid_r && !exit_valid) fail("notice without an exit");
+      if (exit_valid) begin
+        if (!soon_valid_r) fail("exit without a notice");
+        if (soon_side_r != exit_side) fail("notice side differs from the exit");
+        if (expected.size() == 0) fail("exit with no line in the pipe");
+        line = expected.pop_front();
+        expect_eq(256'(exit_side), 256'(line.side), "exit side");
+        expect_eq(256'(cycle - int'(exit_side)), 256'(PIPE_LATENCY), "exit cycle");
+        expect_eq(256'(exit_bypass), 256'(line.bypass), "exit bypass");
+        for (int b = 0; b < PIPE_LANES; b++) begin
+          expect_eq(256'(exit_state[b]), 256'(line.state[b]), $sformatf("lane %0d state", b));
+        end
+      end
+      soon_valid_r = soon_valid;
+      soon_side_r = soon_side;
+
+      // Inputs of the next cycle
+      pipe_valid = cycle < 4000 && ($urandom_range(99) < 70);
+      pipe_bypass = $urandom_range(99) < 15;
+      pipe_side = PIPE_SIDE_W'(cycle);
+      key = random_key(1'b0);
+      pipe_key = $urandom_range(3) == 0 ? key : {random_block(), key[127:0]};
+      for (int b = 0; b < PIPE_LANES; b++) begin
+        plain[b] = random_block();
+        pipe_state[b] = pipe_bypass ? plain[b] : plain[b] ^ key[127:0];
+      end
+      if (pipe_valid) begin
+        line.bypass = pipe_bypass;
+        line.side   = pipe_side;
+        for (int b = 0; b < PIPE_LANES; b++) begin
+          dpi_aes_encrypt(key, 4, plain[b], model_out);
+          line.state[b] = pipe_bypass ? plain[b] : model_out;
+        end
+        expected.push_back(line);
+        lines++;
+      end
+      @(negedge clk);
+      cycle++;
+    end
+    if (lines < 2000) fail($sformatf("only %0d lines", lines));
+    $display("%0d lines through the AES-128 pipe", lines);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "aes_fips";
@@ -236,6 +348,7 @@ module tb_aes;
       "aes_gf_products": test_gf_products();
       "aes_sbox": test_sbox();
       "aes_fips": test_fips();
+      "aes_pipe128": test_pipe128();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%0d checks", checks);
