@@ -69,7 +69,7 @@ Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithm
 Tags
 ----
 
-A line op holds a tag from admission until the engine is done with it. There are 128 read tags, 96 write tags and 16 RMW tags. The downstream ID is ``{kind, tag}`` (kind 0 read, 1 write, 2 RMW), so the controller sees at most one request per ID and can return R and B in any order. The CAM links its wait lists through one 8-bit tag space in which read tag t is t, write tag t is 128 + t and RMW tag t is 224 + t.
+A line op holds a tag from admission until the engine is done with it. There are 128 read tags, 128 write tags and 16 RMW tags. The downstream ID is ``{kind, tag}`` (kind 0 read, 1 write, 2 RMW), so the controller sees at most one request per ID and can return R and B in any order. The CAM links its wait lists through one 9-bit tag space of 272 tags in which read tag t is t, write tag t is 128 + t and RMW tag t is 256 + t. A CAM tag is a read tag exactly when it is below 128.
 
 Write and RMW tags are freed by the tracker's completion pick. The freed tag is registered first, which keeps the free decode and the pool's refill out of the pick's cycle. In the next cycle the pool takes the tag and can hand it out from the second cycle after the pick. The release counts to the regulator are formed from the same register, and the regulator registers its tag flags, so it never grants a tag sooner than the pool has it. Read tags are freed by the intakes and can be handed out in the next cycle.
 
@@ -104,7 +104,7 @@ Read-modify-write
 
 A partial-mask line from the I/O port is fetched, decrypted, merged and encrypted again by ``ime_rmw_engine``. The engine has 16 contexts, one per RMW tag, and each holds the line index, the new data with its byte mask (16 x 576 flops) and T0 (16 x 128 flops). Contexts run independently, so all 16 can be in flight, and a fetch can issue and a merged line can launch in the cycle where other contexts wait on DRAM.
 
-RMW tag t is CAM tag 224 + t and write-side index 96 + t. The write-side index is the tag that the tweak pipe, the write lanes and the downstream port carry, and the tracker's write records use it too. The downstream port turns an index of 96 or more into the ID {2, t}.
+RMW tag t is CAM tag 256 + t and write-side index 128 + t. The write-side index (8 bits, 144 positions) is the tag that the tweak pipe, the write lanes and the downstream port carry, and the tracker's write records use it too. The downstream port turns an index of 128 or more into the ID {2, t}.
 
 1. At admission the line takes an RMW tag and enters the CAM as a write. Its data and mask go to the engine, not to the WDB, and its kid, mode and epoch are written into a 16-entry table in the read lanes and into the write lanes' tag table.
 2. The write tweak pipe reads W-K2 and computes T0 once. T0 goes to the engine and serves both passes.
@@ -173,7 +173,7 @@ The CAM holds one entry per line that has ops in the engine. An entry keeps the 
 
 An op that fails after admission (an uncorrectable k2 word found by the tweak pipe) keeps its tag and its place in the list. When its turn comes, the CAM completes it without a request. Its tag is freed only after that and, for a read, after its SLVERR beat has left. If the failure is found after the CAM granted the op but before the request was sent, the failure itself is the op's CAM completion. Freeing the tag any earlier would leave a stale tag in the list, which the next holder of that tag would then receive as its wake-up.
 
-The CAM has 242 entries, one per tag and two spares that are picked a cycle ahead, so allocation never searches. A lookup against all entries followed by the entry update does not fit in one 2.35 ns cycle. The CAM therefore has a lookup register, a compare stage and an update stage, and each new lookup is also compared against the two ops in the update stage. An entry that is emptying is kept when a lookup in the compare stage matches it, because that lookup inserts into it in the next cycle. A grant leaves three cycles after the lookup. Completions and failures arrive through their own registered stage, indexed by tag. Two wake slots pick ready entries a cycle ahead, and a slot follows a chain of waiting reads at one per cycle. The CAM result is needed only at AR issue or lane entry, several cycles later, so no latency budget moves.
+The CAM has 274 entries, one per tag and two spares that are picked a cycle ahead, so allocation never searches. A lookup against all entries followed by the entry update does not fit in one 2.35 ns cycle. The CAM therefore has a lookup register, a compare stage and an update stage, and each new lookup is also compared against the two ops in the update stage. An entry that is emptying is kept when a lookup in the compare stage matches it, because that lookup inserts into it in the next cycle. A grant leaves three cycles after the lookup. Completions and failures arrive through their own registered stage, indexed by tag. Two wake slots pick ready entries a cycle ahead, and a slot follows a chain of waiting reads at one per cycle. The CAM result is needed only at AR issue or lane entry, several cycles later, so no latency budget moves.
 
 Key updates
 -----------
@@ -256,7 +256,7 @@ total                                      25      33
 target                                     26      34
 ========================================== ======= =======
 
-Write throughput has less margin than read. A loaded write holds its tag for about 98 cycles (pipes, WTB, the 60-cycle controller and B), and 96 tags then give about 0.98 line per cycle. Three more cycles on that loop would miss the 0.95 target, so a cycle lost there counts as a failed budget.
+Write throughput has less margin than read. A loaded write holds its tag for about 98 cycles (pipes, WTB, the 60-cycle controller and B), and about 112 when the line also goes through the MAC path. The 128 write tags give about 1.14 line per cycle on the longer loop, where the 96 tags of the first release would give only 0.86.
 
 RAMs
 ----
@@ -269,8 +269,8 @@ RAM                                 Depth x width Ports Macros
 Key banks R-K2, R-K1D, W-K2, W-K1   512 x 288     1RW   2 fakeram7_256x256 and 2 fakeram7_256x32 each
 RTB (read lanes)                    128 x 128     1R1W  2 fakeregfile_128x64
 RDB (read lanes)                    128 x 512     1R1W  8 fakeregfile_128x64
-WDB (write lanes)                   96 x 512      1R1W  8 fakeregfile_128x64
-WTB (write lanes)                   96 x 128      1R1W  2 fakeregfile_128x64
+WDB (write lanes)                   128 x 512     1R1W  8 fakeregfile_128x64
+WTB (write lanes)                   128 x 128     1R1W  2 fakeregfile_128x64
 Tag place RAM (read lanes)          128 x 35      1R1W  1 fakeregfile_128x64
 =================================== ============= ===== ===========================================
 
@@ -594,3 +594,42 @@ The wait bound stays bounded because a proof would need a ranking invariant that
 Proofs of the bare properties were tried with abc pdr before the invariants were written. On a copy of the CAM cut to 6 entries, grant, order, held and bound had reached frames 7, 5, 6 and 7 after 11 minutes without closing.
 
 In the testbench the checker uses the full sizes and the bound 9 + 16K, armed until a granted op is first left incomplete for more than 8 cycles. Each run prints how many cycles and grants the bound was armed for.
+
+Integrity MAC
+-------------
+
+Write tags and flags
+~~~~~~~~~~~~~~~~~~~~
+
+The MAC path holds a loaded write's tag about 14 cycles longer, from about 98 to about 112 cycles, and 96 write tags would then carry only about 0.86 line per cycle. ``WR_TAGS`` is therefore 128, and every size that depends on it follows from the package:
+
+================================ ====== ========= ==========================================================
+Space                            Bits   Positions Numbering
+================================ ====== ========= ==========================================================
+CAM tag                          9      272       read t is t, write t is 128 + t, RMW t is 256 + t
+Write-side index (``wr_tag_t``)  8      144       write t is t, RMW t is 128 + t (``WR_INDEXES``)
+Downstream ID tag                7      128       ``{kind, tag}`` as before, no change
+================================ ====== ========= ==========================================================
+
+- The CAM has 274 entries. Its top tag bit now marks only RMW tags, so the tracker tells a read from a write-side op by comparing the tag with 128.
+- The write pool hands out 7-bit tags and the tracker widens them to the write-side index. The tracker's write records, the completion pick and its two highest-owed-tag search cover 144 positions.
+- The regulator's held counts and quota products are sized for the larger of the two pools. The write quota is 128 x WEIGHTp / (WEIGHT0 + WEIGHT1), and a port alone can still fill the whole write pool.
+- The downstream port knows write IDs {1, 0} to {1, 127}, which is every write ID, so a stray write B can no longer carry an unused write tag. It is still found by the outstanding flags.
+
+Each line op carries an ``integrity`` flag beside its cipher in ``rd_line_t`` and ``wr_line_t``. The intake latches it at the AR or AW handshake from the key store's ``o_flag_integrity`` (the same index 2 x port + write as ``o_flag_xts256``), so a key command that turns integrity on or off follows the key switch window like the mode. The flag is 0 for key ID 0 and for every request that fails at its handshake, which covers a key ID without a valid key, and for a coherent-port line that fails with a partial mask. The regulator passes it through with the line.
+
+The lanes take the flag at admission, where they take the cipher today, and keep it in their per-tag records. The downstream port carries the MAC with the line on the write side and RUSER with the beat on the read side:
+
+====================== =========================== ======== ===================================================
+Unit                   Port                        Width    Source or meaning
+====================== =========================== ======== ===================================================
+``ime_intake``         ``i_ar_kid_integrity``      1        key store ``o_flag_integrity[2p]``
+``ime_intake``         ``i_aw_kid_integrity``      1        key store ``o_flag_integrity[2p + 1]``
+``ime_read_lanes``     ``i_adm_integrity``         1        ``rd_adm_line.integrity``, read admission
+``ime_read_lanes``     ``i_rmw_adm_integrity``     1        ``wr_adm_line.integrity``, RMW admission
+``ime_write_lanes``    ``i_adm_integrity``         1        ``wr_adm_line.integrity``, write admission
+``ime_ds_port``        ``i_w_mac``                 MAC_W    MAC of the line on ``i_w_data`` (write lanes ``o_out_mac``)
+``ime_ds_port``        ``o_r_mac``                 MAC_W    RUSER of the beat on ``o_r_data`` (read lanes ``i_r_mac``)
+====================== =========================== ======== ===================================================
+
+The W queue of the downstream port holds the MAC beside the data, so ``o_m_wuser`` changes only with ``o_m_wdata`` and is held with it under WREADY backpressure. RUSER enters the R queue with its beat and leaves with it. A stray R beat drops its RUSER with its data. The tracker, the tweak engine and the RMW engine do not use the flag, because none of them depends on whether a line has a MAC.

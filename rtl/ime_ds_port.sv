@@ -12,11 +12,12 @@ module ime_ds_port
     output logic   o_ar_ready,
 
     // WRITE ISSUE (write-side index, RMW tags from WR_TAGS up)
-    input  logic       i_w_valid,
-    input  wr_tag_t    i_w_tag,
-    input  line_idx_t  i_w_line,
-    input  line_data_t i_w_data,
-    output logic       o_w_ready,
+    input  logic                   i_w_valid,
+    input  wr_tag_t                i_w_tag,
+    input  line_idx_t              i_w_line,
+    input  line_data_t             i_w_data,
+    input  logic       [MAC_W-1:0] i_w_mac,
+    output logic                   o_w_ready,
 
     // AXI4 MASTER
     output ds_id_t                       o_m_awid,
@@ -29,6 +30,7 @@ module ime_ds_port
     output line_data_t                   o_m_wdata,
     output line_mask_t                   o_m_wstrb,
     output logic                         o_m_wlast,
+    output logic       [      MAC_W-1:0] o_m_wuser,
     output logic                         o_m_wvalid,
     input  logic                         i_m_wready,
     input  ds_id_t                       i_m_bid,
@@ -44,6 +46,7 @@ module ime_ds_port
     input  logic                         i_m_arready,
     input  ds_id_t                       i_m_rid,
     input  line_data_t                   i_m_rdata,
+    input  logic       [      MAC_W-1:0] i_m_ruser,
     input  logic       [ AXI_RESP_W-1:0] i_m_rresp,
     input  logic                         i_m_rlast,
     input  logic                         i_m_rvalid,
@@ -55,6 +58,7 @@ module ime_ds_port
     output logic                     o_r_valid,
     output ds_id_t                   o_r_id,
     output line_data_t               o_r_data,
+    output logic       [  MAC_W-1:0] o_r_mac,             // RUSER of the beat
     output logic                     o_r_err,
     output logic                     o_b_valid,
     output ds_id_t                   o_b_id,
@@ -66,11 +70,17 @@ module ime_ds_port
 );
 
   typedef struct packed {
-    ds_id_t     id;
-    logic       err;
-    logic       stray;
-    line_data_t data;
+    ds_id_t           id;
+    logic             err;
+    logic             stray;
+    logic [MAC_W-1:0] mac;
+    line_data_t       data;
   } r_beat_t;
+
+  typedef struct packed {
+    logic [MAC_W-1:0] mac;
+    line_data_t data;
+  } w_beat_t;
 
   typedef struct packed {
     ds_kind_e kind;
@@ -116,8 +126,9 @@ module ime_ds_port
   addr_t                        awaddr_r;
   logic                         aw_handshake;
   logic                         aw_free;
-  line_data_t                   w_head_r;
-  line_data_t                   w_tail_r;
+  w_beat_t                      w_in;
+  w_beat_t                      w_head_r;
+  w_beat_t                      w_tail_r;
   logic          [         1:0] w_count_r;
   logic                         w_handshake;
   logic                         w_free;
@@ -203,6 +214,9 @@ module ime_ds_port
   end
 
   // W queue, two beats, head drives the bus
+  assign w_in.mac  = i_w_mac;
+  assign w_in.data = i_w_data;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_count_r <= '0;
@@ -213,12 +227,12 @@ module ime_ds_port
 
   always_ff @(posedge i_clk) begin
     if (w_handshake) begin
-      w_head_r <= (w_count_r == 2'd2) ? w_tail_r : i_w_data;
+      w_head_r <= (w_count_r == 2'd2) ? w_tail_r : w_in;
     end else if (w_accept && w_count_r == 2'd0) begin
-      w_head_r <= i_w_data;
+      w_head_r <= w_in;
     end
     if (w_accept && (w_count_r - 2'(w_handshake)) == 2'd1) begin
-      w_tail_r <= i_w_data;
+      w_tail_r <= w_in;
     end
   end
 
@@ -229,7 +243,8 @@ module ime_ds_port
   assign o_m_awsize  = AXI_SIZE_LINE;
   assign o_m_awburst = AXI_BURST_INCR;
   assign o_m_wvalid  = (w_count_r != 2'd0);
-  assign o_m_wdata   = w_head_r;
+  assign o_m_wdata   = w_head_r.data;
+  assign o_m_wuser   = w_head_r.mac;
   assign o_m_wstrb   = '1;
   assign o_m_wlast   = 1'b1;
 
@@ -245,7 +260,7 @@ module ime_ds_port
     end
 
     b_known = 1'b0;
-    if (bid_fields.kind == DS_KIND_WRITE && bid_fields.tag < DS_TAG_W'(WR_TAGS)) begin
+    if (bid_fields.kind == DS_KIND_WRITE && 32'(bid_fields.tag) < WR_TAGS) begin
       b_known = write_out_r[bid_fields.tag];
     end else if (bid_fields.kind == DS_KIND_RMW && bid_fields.tag < DS_TAG_W'(RMW_TAGS)) begin
       b_known = rmw_write_out_r[bid_fields.tag[RMW_TAG_W-1:0]];
@@ -291,6 +306,7 @@ module ime_ds_port
   assign r_in.id = i_m_rid;
   assign r_in.err = (i_m_rresp != AXI_RESP_OKAY);
   assign r_in.stray = !r_in_known;
+  assign r_in.mac = i_m_ruser;
   assign r_in.data = i_m_rdata;
 
   always_comb begin
@@ -329,6 +345,7 @@ module ime_ds_port
   assign o_r_valid = r_pop_fwd;
   assign o_r_id    = r_head_r.id;
   assign o_r_data  = r_head_r.data;
+  assign o_r_mac   = r_head_r.mac;
   assign o_r_err   = r_head_r.err;
 
   // ---------------------------------------------------------------------------
@@ -393,6 +410,8 @@ module ime_ds_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
       o_m_wdata
+  ) && $stable(
+      o_m_wuser
   ))
   else $error("W changed before it was accepted");
 
@@ -417,12 +436,12 @@ module ime_ds_port
         arid_fields.tag < DS_TAG_W'(RMW_TAGS) && !fetch_out_r[arid_fields.tag[RMW_TAG_W-1:0]]))
   else $error("bad AR ID");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_handshake |-> (awid_fields.kind == DS_KIND_WRITE && awid_fields.tag < DS_TAG_W'(WR_TAGS) &&
+    aw_handshake |-> (awid_fields.kind == DS_KIND_WRITE && 32'(awid_fields.tag) < WR_TAGS &&
         !write_out_r[awid_fields.tag]) || (awid_fields.kind == DS_KIND_RMW &&
         awid_fields.tag < DS_TAG_W'(RMW_TAGS) && !rmw_write_out_r[awid_fields.tag[RMW_TAG_W-1:0]]))
   else $error("write ID %0d issued twice", awid_fields.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_w_valid |-> i_w_tag < wr_tag_t'(WR_TAGS + RMW_TAGS))
+    i_w_valid |-> i_w_tag < wr_tag_t'(WR_INDEXES))
   else $error("write tag out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_handshake |-> i_m_rlast)
   else $error("single-beat read returned without RLAST");

@@ -50,12 +50,14 @@ module ime_intake
     output kid_t                   o_ar_kid,
     input  logic                   i_ar_kid_valid,
     input  logic                   i_ar_kid_xts256,
+    input  logic                   i_ar_kid_integrity,
     output kid_t                   o_aw_kid,
     input  logic                   i_aw_kid_valid,
     input  logic                   i_aw_kid_xts256,
+    input  logic                   i_aw_kid_integrity,
     input  logic                   i_epoch,
-    output logic [BURST_CNT_W-1:0] o_rd_open,        // lines counted at AR handshake
-    output logic [BURST_CNT_W-1:0] o_wr_open,        // lines counted at AW handshake
+    output logic [BURST_CNT_W-1:0] o_rd_open,           // lines counted at AR handshake
+    output logic [BURST_CNT_W-1:0] o_wr_open,           // lines counted at AW handshake
 
     // READ LINES TO ADMISSION
     output logic     o_rd_valid,
@@ -114,12 +116,13 @@ module ime_intake
   typedef struct packed {
     up_id_t                 id;
     line_idx_t              line;
-    line_ofs_t              ofs;     // start address within its line
+    line_ofs_t              ofs;        // start address within its line
     logic [AXI_SIZE_W-1:0]  size;
     beat_cnt_t              len;
     logic [BURST_CNT_W-1:0] lines;
     kid_t                   kid;
     cipher_e                cipher;
+    logic                   integrity;
     logic                   epoch;
     err_cause_e             err;
   } req_t;
@@ -191,6 +194,11 @@ module ime_intake
   function automatic cipher_e cipher_of(kid_t kid, logic xts256);
     if (kid == '0) return CIPH_BYPASS;
     return xts256 ? CIPH_XTS256 : CIPH_XTS128;
+  endfunction
+
+  // A failed request carries no integrity flag, which also covers a key ID without a valid key
+  function automatic logic integrity_of(kid_t kid, logic integrity, err_cause_e err);
+    return (kid != '0) && integrity && (err == ERR_NONE);
   endfunction
 
   // Takes the beats of one line from what is left of a burst, at most room + 1.
@@ -287,6 +295,7 @@ module ime_intake
           lines: (ar_err == ERR_NONE) ? ar_span.lines : BURST_CNT_W'(1),
           kid: o_ar_kid,
           cipher: cipher_of(o_ar_kid, i_ar_kid_xts256),
+          integrity: integrity_of(o_ar_kid, i_ar_kid_integrity, ar_err),
           epoch: i_epoch,
           err: ar_err
       };
@@ -322,6 +331,7 @@ module ime_intake
           line: cur_r.line,
           kid: cur_r.kid,
           cipher: cur_r.cipher,
+          integrity: cur_r.integrity,
           epoch: cur_r.epoch,
           err: cur_r.err
       };
@@ -342,6 +352,7 @@ module ime_intake
               lines: (aw_err == ERR_NONE) ? aw_span.lines : BURST_CNT_W'(1),
               kid: o_aw_kid,
               cipher: cipher_of(o_aw_kid, i_aw_kid_xts256),
+              integrity: integrity_of(o_aw_kid, i_aw_kid_integrity, aw_err),
               epoch: i_epoch,
               err: aw_err
           },
@@ -384,6 +395,7 @@ module ime_intake
     w_op.op.line = w_head.req.line + line_idx_t'(wline_r);
     w_op.op.kid = w_head.req.kid;
     w_op.op.cipher = w_head.req.cipher;
+    w_op.op.integrity = w_head.req.integrity;
     w_op.op.epoch = w_head.req.epoch;
     w_op.op.err = w_head.req.err;
     w_op.op.counted = w_ok;
@@ -394,7 +406,10 @@ module ime_intake
     w_op.mask = join_mask;
     if (w_ok) begin
       if (!IO_PORT) begin
-        if (join_mask != '1) w_op.op.err = ERR_UNSUPPORTED;
+        if (join_mask != '1) begin
+          w_op.op.err = ERR_UNSUPPORTED;
+          w_op.op.integrity = 1'b0;
+        end
       end else if (join_mask == '0) begin
         w_op.op.noop = 1'b1;
       end else if (join_mask != '1) begin
@@ -611,6 +626,14 @@ module ime_intake
   a_open_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rd_open <= MAX_LINES) && (o_wr_open <= MAX_LINES));
+
+  a_rd_integrity_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_valid && o_rd_line.integrity |-> o_rd_line.err == ERR_NONE && o_rd_line.kid != '0);
+
+  a_wr_integrity_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid && o_wr_line.integrity |-> o_wr_line.err == ERR_NONE && o_wr_line.kid != '0);
 
   a_no_handshake_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

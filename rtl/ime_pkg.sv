@@ -60,13 +60,14 @@ package ime_pkg;
 
   // TRACKER
   localparam int RD_TAGS = 128;
-  localparam int WR_TAGS = 96;
+  localparam int WR_TAGS = 128;
   localparam int RMW_TAGS = 16;
+  localparam int WR_INDEXES = WR_TAGS + RMW_TAGS;  // write-side index, RMW tag t at WR_TAGS + t
   localparam int RD_TAG_W = 7;
-  localparam int WR_TAG_W = 7;
+  localparam int WR_TAG_W = 8;  // wide enough for every write-side index
   localparam int RMW_TAG_W = 4;
   localparam int CAM_TAGS = RD_TAGS + WR_TAGS + RMW_TAGS;
-  localparam int CAM_TAG_W = 8;
+  localparam int CAM_TAG_W = 9;
   localparam int CAM_WR_BASE = RD_TAGS;
   localparam int CAM_RMW_BASE = RD_TAGS + WR_TAGS;
   localparam int RD_RESERVE = 8;
@@ -155,14 +156,16 @@ package ime_pkg;
     line_idx_t  line;
     kid_t       kid;
     cipher_e    cipher;
+    logic       integrity;  // MAC on the line's R beat is checked
     logic       epoch;
-    err_cause_e err;  // set when the request failed at its handshake
+    err_cause_e err;        // set when the request failed at its handshake
   } rd_line_t;
 
   typedef struct packed {
     line_idx_t  line;
     kid_t       kid;
     cipher_e    cipher;
+    logic       integrity;  // line gets a MAC on its W beat
     logic       epoch;
     err_cause_e err;
     logic       counted;  // line is in the epoch in-flight count

@@ -38,7 +38,8 @@ module ime_regulator
     input logic [NUM_PORTS-1:0][1:0] i_rmw_rel_cnt  // RMW tags freed
 );
 
-  localparam int HELD_W = $clog2(RD_TAGS + 1);
+  localparam int POOL_MAX = (RD_TAGS > WR_TAGS) ? RD_TAGS : WR_TAGS;
+  localparam int HELD_W = $clog2(POOL_MAX + 1);
   localparam int SUM_W = WEIGHT_W + 1;
   localparam int PROD_W = HELD_W + SUM_W;
   localparam int FRAC_W = $clog2(WINDOW);

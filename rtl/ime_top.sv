@@ -82,6 +82,7 @@ module ime_top
   output line_data_t             o_m_wdata,
   output line_mask_t             o_m_wstrb,
   output logic                   o_m_wlast,
+  output logic [MAC_W-1:0]       o_m_wuser,
   output logic                   o_m_wvalid,
   input  logic                   i_m_wready,
   input  ds_id_t                 i_m_bid,
@@ -97,6 +98,7 @@ module ime_top
   input  logic                   i_m_arready,
   input  ds_id_t                 i_m_rid,
   input  line_data_t             i_m_rdata,
+  input  logic [MAC_W-1:0]       i_m_ruser,
   input  logic [AXI_RESP_W-1:0]  i_m_rresp,
   input  logic                   i_m_rlast,
   input  logic                   i_m_rvalid,
@@ -128,6 +130,7 @@ module ime_top
   kid_t [3:0]                        flag_kid;
   logic [3:0]                        flag_valid;
   logic [3:0]                        flag_xts256;
+  logic [3:0]                        flag_integrity;
   logic [3:0][BURST_CNT_W-1:0]       open_cnt;
   logic [NUM_BANKS-1:0]              lk_req;
   kid_t [NUM_BANKS-1:0]              lk_kid;
@@ -212,6 +215,7 @@ module ime_top
   wr_tag_t                           wout_tag;
   line_idx_t                         wout_line;
   line_data_t                        wout_data;
+  logic [MAC_W-1:0]                  wout_mac;
   logic                              wout_ready;
   logic                              ar_valid;
   ds_id_t                            ar_id;
@@ -220,6 +224,9 @@ module ime_top
   logic                              ds_r_valid;
   ds_id_t                            ds_r_id;
   line_data_t                        ds_r_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MAC_W-1:0]                  ds_r_mac;  // for the read-side MAC check
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              ds_r_err;
   logic                              ds_b_valid;
   ds_id_t                            ds_b_id;
@@ -287,6 +294,10 @@ module ime_top
   assign rmw_adm_tag = rmw_tag_t'(wr_adm_tag - wr_tag_t'(WR_TAGS));
   assign ds_r_kind = ds_kind_e'(ds_r_id[DS_ID_W-1-:DS_KIND_W]);
 
+  // Integrity sources not yet built: no key ID has the flag, and every line leaves with MAC 0
+  assign flag_integrity = '0;
+  assign wout_mac = '0;
+
   assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
   assign rd_done_tag = {trk_rd_done_tag, lane_done_tag};
   assign rd_done_err = {trk_rd_done_err, lane_done_err};
@@ -339,9 +350,11 @@ module ime_top
     .o_ar_kid(flag_kid[0]),
     .i_ar_kid_valid(flag_valid[0]),
     .i_ar_kid_xts256(flag_xts256[0]),
+    .i_ar_kid_integrity(flag_integrity[0]),
     .o_aw_kid(flag_kid[1]),
     .i_aw_kid_valid(flag_valid[1]),
     .i_aw_kid_xts256(flag_xts256[1]),
+    .i_aw_kid_integrity(flag_integrity[1]),
     .i_epoch(epoch),
     .o_rd_open(open_cnt[0]),
     .o_wr_open(open_cnt[1]),
@@ -413,9 +426,11 @@ module ime_top
     .o_ar_kid(flag_kid[2]),
     .i_ar_kid_valid(flag_valid[2]),
     .i_ar_kid_xts256(flag_xts256[2]),
+    .i_ar_kid_integrity(flag_integrity[2]),
     .o_aw_kid(flag_kid[3]),
     .i_aw_kid_valid(flag_valid[3]),
     .i_aw_kid_xts256(flag_xts256[3]),
+    .i_aw_kid_integrity(flag_integrity[3]),
     .i_epoch(epoch),
     .o_rd_open(open_cnt[2]),
     .o_wr_open(open_cnt[3]),
@@ -709,6 +724,7 @@ module ime_top
     .i_w_tag(wout_tag),
     .i_w_line(wout_line),
     .i_w_data(wout_data),
+    .i_w_mac(wout_mac),
     .o_w_ready(wout_ready),
     .o_m_awid(o_m_awid),
     .o_m_awaddr(o_m_awaddr),
@@ -720,6 +736,7 @@ module ime_top
     .o_m_wdata(o_m_wdata),
     .o_m_wstrb(o_m_wstrb),
     .o_m_wlast(o_m_wlast),
+    .o_m_wuser(o_m_wuser),
     .o_m_wvalid(o_m_wvalid),
     .i_m_wready(i_m_wready),
     .i_m_bid(i_m_bid),
@@ -735,6 +752,7 @@ module ime_top
     .i_m_arready(i_m_arready),
     .i_m_rid(i_m_rid),
     .i_m_rdata(i_m_rdata),
+    .i_m_ruser(i_m_ruser),
     .i_m_rresp(i_m_rresp),
     .i_m_rlast(i_m_rlast),
     .i_m_rvalid(i_m_rvalid),
@@ -744,6 +762,7 @@ module ime_top
     .o_r_valid(ds_r_valid),
     .o_r_id(ds_r_id),
     .o_r_data(ds_r_data),
+    .o_r_mac(ds_r_mac),
     .o_r_err(ds_r_err),
     .o_b_valid(ds_b_valid),
     .o_b_id(ds_b_id),

@@ -83,8 +83,9 @@ module ime_tracker
 
   // Write-side state is indexed by write tag, then RMW tag, which is also its CAM tag minus
   // CAM_WR_BASE.
-  localparam int WT_TAGS = WR_TAGS + RMW_TAGS;
+  localparam int WT_TAGS = WR_INDEXES;
   localparam int WT_W = $clog2(WT_TAGS);
+  localparam int POOL_W = $clog2(WR_TAGS);  // write tag as the pool hands it out
   localparam int NUM_GRANTS = 4;
   localparam int NUM_DROPS = 4;
   localparam int NUM_CPL = 4;
@@ -103,15 +104,19 @@ module ime_tracker
     return WT_W'(tag - cam_tag_t'(CAM_WR_BASE));
   endfunction
 
+  function automatic logic cam_is_read(cam_tag_t tag);
+    return tag < cam_tag_t'(CAM_WR_BASE);
+  endfunction
+
   // TAG POOLS
   logic                            rd_head_valid;
   rd_tag_t                         rd_head;
   logic                            wr_head_valid;
-  wr_tag_t                         wr_head;
+  logic          [   POOL_W-1:0]   wr_head;
   logic                            rmw_head_valid;
   rmw_tag_t                        rmw_head;
   logic          [ WR_FREES-1:0]   wr_free_valid;
-  wr_tag_t       [ WR_FREES-1:0]   wr_free_tag;
+  logic          [ WR_FREES-1:0][POOL_W-1:0] wr_free_tag;
   logic          [ WR_FREES-1:0]   rmw_free_valid;
   rmw_tag_t      [ WR_FREES-1:0]   rmw_free_tag;
   logic          [  WT_TAGS-1:0]   freed_wt;
@@ -170,10 +175,10 @@ module ime_tracker
   logic          [  WR_TAGS-1:0]   go_req;
   logic                            go0_valid;
   logic          [  WR_TAGS-1:0]   go0_onehot;
-  wr_tag_t                         go0_tag;
+  logic          [   POOL_W-1:0]   go0_tag;
   logic                            go1_valid;
   logic          [  WR_TAGS-1:0]   go1_onehot;
-  wr_tag_t                         go1_tag;
+  logic          [   POOL_W-1:0]   go1_tag;
   logic          [          1:0]   go_valid_r;
   wr_tag_t       [          1:0]   go_tag_r;
 
@@ -326,12 +331,12 @@ module ime_tracker
 
       // CAM results
       for (int i = 0; i < NUM_GRANTS; i++) begin
-        if (cam_grant_valid[i] && !cam_grant_tag[i][CAM_TAG_W-1]) begin
+        if (cam_grant_valid[i] && cam_is_read(cam_grant_tag[i])) begin
           rd_granted_r[cam_grant_tag[i][RD_TAG_W-1:0]] <= 1'b1;
         end
       end
       for (int i = 0; i < NUM_DROPS; i++) begin
-        if (cam_drop_valid[i] && !cam_drop_tag[i][CAM_TAG_W-1]) begin
+        if (cam_drop_valid[i] && cam_is_read(cam_drop_tag[i])) begin
           rd_in_cam_r[cam_drop_tag[i][RD_TAG_W-1:0]] <= 1'b0;
         end
       end
@@ -409,18 +414,18 @@ module ime_tracker
 
       // Tweak failure
       if (i_wt_valid && i_wt_ue && (wt_ue_wt < WT_W'(WR_TAGS))) begin
-        wt_failed_r[wt_ue_wt] <= 1'b1;
+        wt_failed_r[POOL_W'(wt_ue_wt)] <= 1'b1;
       end
 
       // CAM results
       for (int i = 0; i < NUM_GRANTS; i++) begin
-        if (cam_grant_valid[i] && cam_grant_tag[i][CAM_TAG_W-1] &&
+        if (cam_grant_valid[i] && !cam_is_read(cam_grant_tag[i]) &&
             (cam_grant_tag[i] < cam_tag_t'(CAM_RMW_BASE))) begin
-          wt_go_r[WR_TAG_W'(cam_grant_tag[i]-cam_tag_t'(CAM_WR_BASE))] <= 1'b1;
+          wt_go_r[POOL_W'(cam_grant_tag[i]-cam_tag_t'(CAM_WR_BASE))] <= 1'b1;
         end
       end
       for (int i = 0; i < NUM_DROPS; i++) begin
-        if (cam_drop_valid[i] && cam_drop_tag[i][CAM_TAG_W-1]) begin
+        if (cam_drop_valid[i] && !cam_is_read(cam_drop_tag[i])) begin
           wt_in_cam_r[cam_wt(cam_drop_tag[i])] <= 1'b0;
         end
       end
@@ -471,7 +476,7 @@ module ime_tracker
   end
 
   always_ff @(posedge i_clk) begin
-    go_tag_r <= {go1_tag, go0_tag};
+    go_tag_r <= {wr_tag_t'(go1_tag), wr_tag_t'(go0_tag)};
   end
 
   assign o_go_valid = go_valid_r;
@@ -588,7 +593,7 @@ module ime_tracker
   else $error("R beat for read tag %0d with no AR", r_id_fields.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_write |-> wt_in_cam_r[b_wt] && (b_id_fields.kind == DS_KIND_WRITE ?
-        b_id_fields.tag < DS_TAG_W'(WR_TAGS) : b_id_fields.tag < DS_TAG_W'(RMW_TAGS)))
+        32'(b_id_fields.tag) < WR_TAGS : 32'(b_id_fields.tag) < RMW_TAGS))
   else $error("B for write-side tag %0d with no AW", b_wt);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wk1_ue_valid |-> wt_in_cam_r[wk1_ue_wt])
@@ -621,10 +626,11 @@ module ime_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fetch_take |-> wt_in_cam_r[WT_W'(WR_TAGS) + WT_W'(i_fetch_tag)])
   else $error("fetch for an RMW the CAM does not hold");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go0_valid |-> wt_in_cam_r[go0_tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    go0_valid |-> wt_in_cam_r[WT_W'(go0_tag)])
   else $error("lane entry for a write the CAM does not hold");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    go1_valid |-> wt_in_cam_r[go1_tag] && go1_tag != go0_tag)
+    go1_valid |-> wt_in_cam_r[WT_W'(go1_tag)] && go1_tag != go0_tag)
   else $error("second lane entry repeats the first");
 `endif
 

@@ -56,7 +56,7 @@ module ime_tracker_ar
       rd_tag_t tag;
       tag = i_grant_tag[i][RD_TAG_W-1:0];
       push_tag[i] = tag;
-      push_valid[i] = i_grant_valid[i] && !i_grant_tag[i][CAM_TAG_W-1] && !i_failed[tag] &&
+      push_valid[i] = i_grant_valid[i] && (i_grant_tag[i] < cam_tag_t'(CAM_WR_BASE)) && !i_failed[tag] &&
           (i_started[tag] || (i_rt_start && i_rt_start_tag == tag));
     end
     push_tag[NUM_GRANTS] = i_rt_start_tag;

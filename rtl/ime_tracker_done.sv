@@ -4,8 +4,9 @@ module ime_tracker_done
 #(
     parameter int NUM_DROPS = 4,
     parameter int WR_FREES = 3,
-    localparam int WT_TAGS = WR_TAGS + RMW_TAGS,
-    localparam int WT_W = $clog2(WT_TAGS)
+    localparam int WT_TAGS = WR_INDEXES,
+    localparam int WT_W = $clog2(WT_TAGS),
+    localparam int POOL_W = $clog2(WR_TAGS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -57,7 +58,7 @@ module ime_tracker_done
 
     // TAG FREES
     output logic     [ WR_FREES-1:0]      o_wr_free_valid,
-    output wr_tag_t  [ WR_FREES-1:0]      o_wr_free_tag,
+    output logic     [ WR_FREES-1:0][POOL_W-1:0] o_wr_free_tag,
     output logic     [ WR_FREES-1:0]      o_rmw_free_valid,
     output rmw_tag_t [ WR_FREES-1:0]      o_rmw_free_tag,
     output logic     [  WT_TAGS-1:0]      o_wt_freed,
@@ -81,6 +82,10 @@ module ime_tracker_done
 
   function automatic logic [WT_W-1:0] drop_wt(cam_tag_t tag);
     return WT_W'(tag - cam_tag_t'(CAM_WR_BASE));
+  endfunction
+
+  function automatic logic cam_is_read(cam_tag_t tag);
+    return tag < cam_tag_t'(CAM_WR_BASE);
   endfunction
 
   // READ RECORDS
@@ -177,7 +182,7 @@ module ime_tracker_done
       rd_cause_r[i_rd_adm_tag] <= i_rd_adm_line.err;
     end
     for (int i = 0; i < NUM_DROPS; i++) begin
-      if (i_drop_valid[i] && !i_drop_tag[i][CAM_TAG_W-1]) begin
+      if (i_drop_valid[i] && cam_is_read(i_drop_tag[i])) begin
         rd_cause_r[i_drop_tag[i][RD_TAG_W-1:0]] <= ERR_KEY_UE;
       end
     end
@@ -190,7 +195,7 @@ module ime_tracker_done
       rd_done_r <= rd_done_r & ~(rd_pick_valid ? rd_pick_onehot : '0);
       if (i_rd_adm_valid) rd_done_r[i_rd_adm_tag] <= !i_rd_live;
       for (int i = 0; i < NUM_DROPS; i++) begin
-        if (i_drop_valid[i] && !i_drop_tag[i][CAM_TAG_W-1]) begin
+        if (i_drop_valid[i] && cam_is_read(i_drop_tag[i])) begin
           rd_done_r[i_drop_tag[i][RD_TAG_W-1:0]] <= 1'b1;
         end
       end
@@ -215,7 +220,7 @@ module ime_tracker_done
       wt_cause_r[i_wr_adm_wt]   <= ERR_NONE;
     end
     for (int i = 0; i < NUM_DROPS; i++) begin
-      if (i_drop_valid[i] && i_drop_tag[i][CAM_TAG_W-1]) begin
+      if (i_drop_valid[i] && !cam_is_read(i_drop_tag[i])) begin
         wt_cause_r[drop_wt(i_drop_tag[i])] <= ERR_KEY_UE;
       end
     end
@@ -238,7 +243,7 @@ module ime_tracker_done
         wt_log_r[i_wr_adm_wt]  <= 1'b0;
       end
       for (int i = 0; i < NUM_DROPS; i++) begin
-        if (i_drop_valid[i] && i_drop_tag[i][CAM_TAG_W-1]) begin
+        if (i_drop_valid[i] && !cam_is_read(i_drop_tag[i])) begin
           wt_done_r[drop_wt(i_drop_tag[i])] <= 1'b1;
           wt_log_r[drop_wt(i_drop_tag[i])]  <= 1'b1;
         end
@@ -432,7 +437,7 @@ module ime_tracker_done
       is_rmw = free_wt_r[k] >= WT_W'(WR_TAGS);
       port = wt_port_r[free_wt_r[k]];
       o_wr_free_valid[k] = frees_r[k] && !is_rmw;
-      o_wr_free_tag[k] = wr_tag_t'(free_wt_r[k]);
+      o_wr_free_tag[k] = POOL_W'(free_wt_r[k]);
       o_rmw_free_valid[k] = frees_r[k] && is_rmw;
       o_rmw_free_tag[k] = rmw_tag_t'(free_wt_r[k] - WT_W'(WR_TAGS));
       if (frees_r[k]) begin

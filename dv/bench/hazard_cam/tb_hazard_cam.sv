@@ -839,10 +839,10 @@ module tb_hazard_cam;
     next_line = 0;
 
     // Fill every tag
-    for (int i = 0; i < NUM_READ_TAGS; i++) begin
+    for (int i = 0; i < NUM_READ_TAGS || i < NUM_TAGS - NUM_READ_TAGS; i++) begin
       plan_wr = i < NUM_TAGS - NUM_READ_TAGS;
       plan_wr_line = fresh_line(next_line);
-      plan_rd = 1'b1;
+      plan_rd = i < NUM_READ_TAGS;
       plan_rd_line = fresh_line(next_line);
       tick();
     end

@@ -135,8 +135,10 @@ module tb_intake;
   kid_t aw_kid[PORTS];
   logic ar_kid_valid[PORTS];
   logic ar_kid_xts256[PORTS];
+  logic ar_kid_integrity[PORTS];
   logic aw_kid_valid[PORTS];
   logic aw_kid_xts256[PORTS];
+  logic aw_kid_integrity[PORTS];
   logic [BURST_CNT_W-1:0] rd_open[PORTS];
   logic [BURST_CNT_W-1:0] wr_open[PORTS];
 
@@ -209,9 +211,11 @@ module tb_intake;
         .o_ar_kid(ar_kid[p]),
         .i_ar_kid_valid(ar_kid_valid[p]),
         .i_ar_kid_xts256(ar_kid_xts256[p]),
+        .i_ar_kid_integrity(ar_kid_integrity[p]),
         .o_aw_kid(aw_kid[p]),
         .i_aw_kid_valid(aw_kid_valid[p]),
         .i_aw_kid_xts256(aw_kid_xts256[p]),
+        .i_aw_kid_integrity(aw_kid_integrity[p]),
         .i_epoch(epoch),
         .o_rd_open(rd_open[p]),
         .o_wr_open(wr_open[p]),
@@ -253,6 +257,16 @@ module tb_intake;
   function automatic cipher_e exp_cipher(kid_t kid);
     if (kid == '0) return CIPH_BYPASS;
     return key_xts256(kid) ? CIPH_XTS256 : CIPH_XTS128;
+  endfunction
+
+  // The flag is also raised for key ID 0 and for key IDs without a valid key, which the intake
+  // must not pass on
+  function automatic bit key_integrity(kid_t kid);
+    return kid[1] ^ kid[3];
+  endfunction
+
+  function automatic bit exp_integrity(kid_t kid, err_cause_e err);
+    return (kid != '0) && (err == ERR_NONE) && key_integrity(kid);
   endfunction
 
   // AXI4 BURST RULES
@@ -473,8 +487,10 @@ module tb_intake;
     for (int p = 0; p < PORTS; p++) begin
       ar_kid_valid[p]  = key_valid(ar_kid[p]) && (ar_kid[p] != '0);
       ar_kid_xts256[p] = key_xts256(ar_kid[p]);
+      ar_kid_integrity[p] = key_integrity(ar_kid[p]);
       aw_kid_valid[p]  = key_valid(aw_kid[p]) && (aw_kid[p] != '0);
       aw_kid_xts256[p] = key_xts256(aw_kid[p]);
+      aw_kid_integrity[p] = key_integrity(aw_kid[p]);
     end
   end
 
@@ -678,6 +694,7 @@ module tb_intake;
     end
     op.kid = r.kid;
     op.cipher = exp_cipher(r.kid);
+    op.integrity = exp_integrity(r.kid, err);
     op.epoch = epoch;
     op.err = err;
     if (err != ERR_NONE) begin
@@ -738,6 +755,7 @@ module tb_intake;
       b.lines = 1;
       e.op.line = r.addr[ADDR_W-1:LINE_OFS_W];
       e.op.err = err;
+      e.op.integrity = 1'b0;
       e.check_payload = 1'b0;
       w_op_exp[p].push_back(e);
     end else begin
@@ -750,6 +768,7 @@ module tb_intake;
         e.op.noop = (p == PORT_IO) && empty;
         e.op.rmw = (p == PORT_IO) && !full && !empty;
         e.op.err = ((p == PORT_COH) && !full) ? ERR_UNSUPPORTED : ERR_NONE;
+        e.op.integrity = exp_integrity(r.kid, e.op.err);
         e.data = lines[l].data;
         e.mask = lines[l].mask;
         e.check_payload = (e.op.err == ERR_NONE);
@@ -801,11 +820,12 @@ module tb_intake;
     got = wr_line[p];
     if ((got.line !== e.op.line) || (got.kid !== e.op.kid) || (got.cipher !== e.op.cipher)
         || (got.epoch !== e.op.epoch) || (got.err !== e.op.err) || (got.counted !== e.op.counted)
-        || (got.rmw !== e.op.rmw) || (got.noop !== e.op.noop)) begin
+        || (got.rmw !== e.op.rmw) || (got.noop !== e.op.noop)
+        || (got.integrity !== e.op.integrity)) begin
       fail($sformatf(
            {
-             "port %0d write op line %h kid %0d err %0d counted %0b rmw %0b noop %0b,",
-             " expected %h %0d %0d %0b %0b %0b"
+             "port %0d write op line %h kid %0d err %0d counted %0b rmw %0b noop %0b integrity %0b,",
+             " expected %h %0d %0d %0b %0b %0b %0b"
            },
            p,
            got.line,
@@ -814,12 +834,14 @@ module tb_intake;
            got.counted,
            got.rmw,
            got.noop,
+           got.integrity,
            e.op.line,
            e.op.kid,
            int'(e.op.err),
            e.op.counted,
            e.op.rmw,
-           e.op.noop
+           e.op.noop,
+           e.op.integrity
            ));
     end
     // Bytes outside the mask are never written, so only the strobed bytes are compared.

@@ -4,7 +4,7 @@ module tb_tracker;
 
   localparam int MAX_OPS = 1 << 17;
   localparam int MAX_LINES = 256;
-  localparam int WT_TAGS = WR_TAGS + RMW_TAGS;
+  localparam int WT_TAGS = WR_INDEXES;
   localparam int TWEAK_EARLY = 12;  // admission to T0 for XTS-128
   localparam int TWEAK_LATE = 16;  // admission to T0 for XTS-256
   localparam int START_AT = 2;  // admission to tweak start
@@ -58,6 +58,7 @@ module tb_tracker;
   logic                              r_valid;
   ds_id_t                            r_id;
   line_data_t                        r_data;
+  logic       [      MAC_W-1:0]      r_mac;
   logic                              r_err;
   logic                              b_valid;
   ds_id_t                            b_id;
@@ -81,6 +82,7 @@ module tb_tracker;
   wr_tag_t                           w_tag;
   line_idx_t                         w_line;
   line_data_t                        w_data;
+  logic       [      MAC_W-1:0]      w_mac;
   logic                              w_ready;
   logic                              bank_stall_early;
   logic                              ds_err_valid;
@@ -96,6 +98,7 @@ module tb_tracker;
   line_data_t                        m_wdata;
   line_mask_t                        m_wstrb;
   logic                              m_wlast;
+  logic       [      MAC_W-1:0]      m_wuser;
   logic                              m_wvalid;
   logic                              m_wready;
   ds_id_t                            m_bid;
@@ -111,6 +114,7 @@ module tb_tracker;
   logic                              m_arready;
   ds_id_t                            m_rid;
   line_data_t                        m_rdata;
+  logic       [      MAC_W-1:0]      m_ruser;
   logic       [ AXI_RESP_W-1:0]      m_rresp;
   logic                              m_rlast;
   logic                              m_rvalid;
@@ -185,6 +189,7 @@ module tb_tracker;
       .i_w_tag(w_tag),
       .i_w_line(w_line),
       .i_w_data(w_data),
+      .i_w_mac(w_mac),
       .o_w_ready(w_ready),
       .o_m_awid(m_awid),
       .o_m_awaddr(m_awaddr),
@@ -196,6 +201,7 @@ module tb_tracker;
       .o_m_wdata(m_wdata),
       .o_m_wstrb(m_wstrb),
       .o_m_wlast(m_wlast),
+      .o_m_wuser(m_wuser),
       .o_m_wvalid(m_wvalid),
       .i_m_wready(m_wready),
       .i_m_bid(m_bid),
@@ -211,6 +217,7 @@ module tb_tracker;
       .i_m_arready(m_arready),
       .i_m_rid(m_rid),
       .i_m_rdata(m_rdata),
+      .i_m_ruser(m_ruser),
       .i_m_rresp(m_rresp),
       .i_m_rlast(m_rlast),
       .i_m_rvalid(m_rvalid),
@@ -220,6 +227,7 @@ module tb_tracker;
       .o_r_valid(r_valid),
       .o_r_id(r_id),
       .o_r_data(r_data),
+      .o_r_mac(r_mac),
       .o_r_err(r_err),
       .o_b_valid(b_valid),
       .o_b_id(b_id),
@@ -368,6 +376,11 @@ module tb_tracker;
 
   function automatic line_data_t op_data(int op);
     return {16{32'(op)}};
+  endfunction
+
+  // User bits differ between the W beat and the R beat of one op, and from its data
+  function automatic logic [MAC_W-1:0] op_mac(int op, bit r_beat);
+    return MAC_W'(op) * MAC_W'(32'h9E37_79B1) ^ (r_beat ? MAC_W'(32'hA5A5_5A5A) : MAC_W'(32'h0F0F_F0F0));
   endfunction
 
   function automatic void expect_log(int op, err_cause_e cause);
@@ -721,6 +734,7 @@ module tb_tracker;
   response_t  ctl_b       [$];
   int         ctl_aw      [$];  // ops whose AW was taken, waiting for W
   line_data_t ctl_w       [$];
+  logic [MAC_W-1:0] ctl_wuser[$];
   int         ctl_aw_seen;
   int         ctl_w_seen;
 
@@ -837,6 +851,7 @@ module tb_tracker;
       int tag;
       tag = WR_TAGS + int'(r_id[RMW_TAG_W-1:0]);
       if (wt_tag_op[tag] < 0 || r_data != op_data(wt_tag_op[tag])) fail_test("fetch data is wrong");
+      if (r_mac != op_mac(wt_tag_op[tag], 1'b1)) fail_test("fetch RUSER is wrong");
       if (r_err != op_ds_err[wt_tag_op[tag]]) fail_test("fetch error flag is wrong");
       fetch_done_at[cycle+LANE_READ] = tag;
     end else if (r_valid) begin
@@ -844,6 +859,7 @@ module tb_tracker;
       tag = int'(r_id[RD_TAG_W-1:0]);
       if (!rd_tweak_done[tag]) fail_test("R beat passed on before its tweak");
       if (rd_tag_op[tag] < 0 || r_data != op_data(rd_tag_op[tag])) fail_test("R data is wrong");
+      if (r_mac != op_mac(rd_tag_op[tag], 1'b1)) fail_test("R RUSER is wrong");
       if (r_err != op_ds_err[rd_tag_op[tag]]) fail_test("R error flag is wrong");
       read_done_at[cycle+LANE_READ] = tag;
     end
@@ -962,6 +978,7 @@ module tb_tracker;
       w_tag = wr_tag_t'(t);
       w_line = line_index(op_line[wt_tag_op[t]]);
       w_data = op_data(wt_tag_op[t]);
+      w_mac = op_mac(wt_tag_op[t], 1'b0);
     end
 
     // Bank stall, early copy high for two cycles with a gap after it
@@ -984,6 +1001,7 @@ module tb_tracker;
         m_rid = {DS_KIND_WRITE, 7'($urandom)};
         m_rresp = AXI_RESP_OKAY;
         m_rdata = '0;
+        m_ruser = '0;
         stray_sent++;
         cov_stray_r++;
         expect_stray(1'b0);
@@ -994,6 +1012,7 @@ module tb_tracker;
             m_rid = ctl_r[i].id;
             m_rresp = ctl_r[i].resp;
             m_rdata = op_data(ctl_r[i].op);
+            m_ruser = op_mac(ctl_r[i].op, 1'b1);
             ctl_r.delete(i);
             break;
           end
@@ -1108,7 +1127,7 @@ module tb_tracker;
     if (m_awvalid && m_awready) begin
       int tag;
       int op;
-      tag = int'(m_awid[WR_TAG_W-1:0]);
+      tag = int'(m_awid[DS_TAG_W-1:0]);
       if (m_awid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW) tag += WR_TAGS;
       else if (m_awid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_WRITE) tag = -1;
       op = (tag >= 0 && tag < WT_TAGS) ? wt_tag_op[tag] : -1;
@@ -1128,6 +1147,7 @@ module tb_tracker;
     if (m_wvalid && m_wready) begin
       if (m_wstrb != '1 || !m_wlast) fail_test("W is not one full beat");
       ctl_w.push_back(m_wdata);
+      ctl_wuser.push_back(m_wuser);
       ctl_w_seen++;
     end
     while (ctl_aw.size() != 0 && ctl_w.size() != 0) begin
@@ -1135,6 +1155,9 @@ module tb_tracker;
       response_t rsp;
       op = ctl_aw.pop_front();
       if (ctl_w.pop_front() != op_data(op)) fail_test($sformatf("W data of op %0d is wrong", op));
+      if (ctl_wuser.pop_front() != op_mac(op, 1'b0)) begin
+        fail_test($sformatf("WUSER of op %0d is wrong", op));
+      end
       rsp.id = op_rmw[op] ? {DS_KIND_RMW, 7'(op_tag[op] - WR_TAGS)} :
           {DS_KIND_WRITE, 7'(op_tag[op])};
       rsp.at = cycle + latency();
@@ -1157,7 +1180,7 @@ module tb_tracker;
     if (m_bvalid) begin
       if (!m_bready) fail_test("B not accepted");
       if (m_bid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_WRITE) begin
-        finish(wt_tag_op[int'(m_bid[WR_TAG_W-1:0])]);
+        finish(wt_tag_op[int'(m_bid[DS_TAG_W-1:0])]);
       end else if (m_bid[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW) begin
         finish(wt_tag_op[WR_TAGS+int'(m_bid[RMW_TAG_W-1:0])]);
       end
@@ -1429,6 +1452,7 @@ module tb_tracker;
     ctl_b.delete();
     ctl_aw.delete();
     ctl_w.delete();
+    ctl_wuser.delete();
     ctl_aw_seen = 0;
     ctl_w_seen  = 0;
     read_done_at.delete();
@@ -1605,6 +1629,7 @@ module tb_tracker;
     m_rresp = '0;
     m_bresp = '0;
     m_rdata = '0;
+    m_ruser = '0;
     cycle = 0;
     admit_on = 1'b1;
 
