@@ -49,7 +49,7 @@
     int level;
     registers = {REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_STATUS, REG_ECC_CE_COUNT, REG_ECC_UE_COUNT,
                  REG_PORT0_RD_LINES, REG_PORT0_WR_LINES, REG_PORT0_ERR_LINES, REG_PORT1_RD_LINES,
-                 REG_PORT1_WR_LINES, REG_PORT1_ERR_LINES};
+                 REG_PORT1_WR_LINES, REG_PORT1_ERR_LINES, REG_PORT0_MAC_FAIL, REG_PORT1_MAC_FAIL};
     foreach (registers[i]) begin
       fw.read_ok(registers[i], value);
       known = count_expect(int'(registers[i]), expected);
