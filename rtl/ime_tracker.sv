@@ -176,6 +176,13 @@ module ime_tracker
   logic                            go0_valid;
   logic          [  WR_TAGS-1:0]   go0_onehot;
   logic          [   POOL_W-1:0]   go0_tag;
+  logic          [  WR_TAGS-1:0]   go_top_onehot;  // highest go request
+  logic          [  WR_TAGS-1:0]   go_next_onehot;  // second highest go request
+  logic                            go_top_found;
+  logic                            go_next_found;
+  logic          [   POOL_W-1:0]   go_top_tag;
+  logic          [   POOL_W-1:0]   go_next_tag;
+  logic                            go0_top;  // slot 0 picked the highest go request
   logic                            go1_valid;
   logic          [  WR_TAGS-1:0]   go1_onehot;
   logic          [   POOL_W-1:0]   go1_tag;
@@ -457,15 +464,37 @@ module ime_tracker
       .o_idx(go0_tag)
   );
 
-  ime_pick_first #(
-      .N(WR_TAGS),
-      .FROM_TOP(1'b1)
-  ) u_go1_pick (
-      .i_req(go_req & ~go0_onehot),
-      .o_valid(go1_valid),
-      .o_onehot(go1_onehot),
-      .o_idx(go1_tag)
-  );
+  // Slot 1 takes the highest go request that slot 0 left. The two highest requests are found in
+  // parallel with the round-robin pick, which then only chooses between them, because a second
+  // pick behind slot 0's result does not fit the cycle at 128 write tags.
+  always_comb begin
+    logic [WR_TAGS-1:0] seen_one;  // at least one request at or above
+    logic [WR_TAGS-1:0] seen_two;  // at least two requests at or above
+    seen_one = go_req;
+    seen_two = '0;
+    for (int s = 1; s < WR_TAGS; s = s * 2) begin
+      seen_two = seen_two | (seen_two >> s) | (seen_one & (seen_one >> s));
+      seen_one = seen_one | (seen_one >> s);
+    end
+    go_top_onehot  = go_req & ~(seen_one >> 1);
+    go_next_onehot = go_req & (seen_one >> 1) & ~(seen_two >> 1);
+    go_top_found   = seen_one[0];
+    go_next_found  = seen_two[0];
+  end
+
+  always_comb begin
+    go_top_tag  = '0;
+    go_next_tag = '0;
+    for (int i = 0; i < WR_TAGS; i++) begin
+      if (go_top_onehot[i]) go_top_tag = go_top_tag | POOL_W'(i);
+      if (go_next_onehot[i]) go_next_tag = go_next_tag | POOL_W'(i);
+    end
+  end
+
+  assign go0_top    = |(go0_onehot & go_top_onehot);
+  assign go1_valid  = go0_top ? go_next_found : go_top_found;
+  assign go1_onehot = go0_top ? go_next_onehot : go_top_onehot;
+  assign go1_tag    = go0_top ? go_next_tag : go_top_tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -632,6 +661,10 @@ module ime_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     go1_valid |-> wt_in_cam_r[WT_W'(go1_tag)] && go1_tag != go0_tag)
   else $error("second lane entry repeats the first");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    go1_valid ? ((go_req & ~go0_onehot) >> go1_tag) == WR_TAGS'(1) &&
+        go1_onehot == (WR_TAGS'(1) << go1_tag) : (go_req & ~go0_onehot) == '0)
+  else $error("second lane entry is not the highest request left");
 `endif
 
 endmodule
