@@ -613,6 +613,7 @@ Downstream ID tag                7      128       ``{kind, tag}`` as before, no 
 
 - The CAM has 274 entries. Its top tag bit now marks only RMW tags, so the tracker tells a read from a write-side op by comparing the tag with 128.
 - The write pool hands out 7-bit tags and the tracker widens them to the write-side index. The tracker's write records, the completion pick and its two highest-owed-tag search cover 144 positions.
+- The tracker sends up to two lane entries per cycle. Slot 1 takes the highest granted write that slot 0 left, and, as in the completion pick, the two highest requests are found in parallel with the round-robin pick of slot 0. A second pick behind slot 0 missed the clock by 869 ps at 128 tags.
 - The regulator's held counts and quota products are sized for the larger of the two pools. The write quota is 128 x WEIGHTp / (WEIGHT0 + WEIGHT1), and a port alone can still fill the whole write pool.
 - The downstream port knows write IDs {1, 0} to {1, 127}, which is every write ID, so a stray write B can no longer carry an unused write tag. It is still found by the outstanding flags.
 
