@@ -25,10 +25,17 @@ module ime_csr
     output logic            o_cmd_we,
     output key_op_e         o_cmd_op,
     output logic            o_cmd_xts256,
+    output logic            o_cmd_integrity,
     output kid_t            o_cmd_kid,
     input  logic            i_cmd_allowed,
     input  key_sts_t        i_key_sts,
     input  logic            i_key_done,
+
+    // KEY INFO QUERY
+    output kid_t o_info_kid,
+    input  logic i_info_valid,
+    input  logic i_info_xts256,
+    input  logic i_info_integrity,
 
     // CONFIGURATION AND STATUS
     output port_cfg_t [NUM_PORTS-1:0] o_port_cfg,
@@ -44,7 +51,8 @@ module ime_csr
 
     // LINE COUNTERS
     input logic [NUM_PORTS-1:0] i_rd_line,
-    input logic [NUM_PORTS-1:0] i_wr_line
+    input logic [NUM_PORTS-1:0] i_wr_line,
+    input logic [NUM_PORTS-1:0] i_mac_fail
 );
 
   localparam int KEY_DATA_BYTES = 4 * KEY_DATA_WORDS;
@@ -64,6 +72,7 @@ module ime_csr
   // FIELD POSITIONS
   localparam int CMD_OP_LSB = 0;
   localparam int CMD_MODE_BIT = 4;
+  localparam int CMD_INTEGRITY_BIT = 5;
   localparam int CMD_KID_LSB = 16;
   localparam int STS_BUSY_BIT = 0;
   localparam int STS_SWITCHED_BIT = 1;
@@ -71,6 +80,10 @@ module ime_csr
   localparam int STS_ERROR_BIT = 3;
   localparam int STS_CODE_LSB = 4;
   localparam int STS_KID_LSB = 16;
+  localparam int KINFO_VALID_BIT = 0;
+  localparam int KINFO_MODE_BIT = 4;
+  localparam int KINFO_INTEGRITY_BIT = 5;
+  localparam int KINFO_KID_LSB = 16;
   localparam int STATUS_SCRUB_BIT = 0;
   localparam int STATUS_KEY_BUSY_BIT = 1;
   localparam int ALLOW_LO_LSB = 0;
@@ -96,6 +109,9 @@ module ime_csr
   };
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] ERR_LINES_ADDR = {
     REG_PORT1_ERR_LINES, REG_PORT0_ERR_LINES
+  };
+  localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] MAC_FAIL_ADDR = {
+    REG_PORT1_MAC_FAIL, REG_PORT0_MAC_FAIL
   };
 
   function automatic logic [BANK_CNT_W-1:0] bank_events(logic [NUM_BANKS-1:0] events);
@@ -136,6 +152,8 @@ module ime_csr
   logic [NUM_PORTS-1:0][CNT_W-1:0] rd_lines_r;
   logic [NUM_PORTS-1:0][CNT_W-1:0] wr_lines_r;
   logic [NUM_PORTS-1:0][CNT_W-1:0] err_lines_r;
+  logic [NUM_PORTS-1:0][CNT_W-1:0] mac_fail_r;
+  kid_t info_kid_r;
   logic [NUM_PORTS-1:0][SRC_CNT_W-1:0] port_errors;
 
   // ERROR LOG
@@ -182,6 +200,12 @@ module ime_csr
         read_data[STS_CODE_LSB+:$bits(key_err_e)] = i_key_sts.code;
         read_data[STS_KID_LSB+:KID_W] = i_key_sts.kid;
       end
+      REG_KEY_INFO: begin
+        read_data[KINFO_VALID_BIT] = i_info_valid;
+        read_data[KINFO_MODE_BIT] = i_info_xts256;
+        read_data[KINFO_INTEGRITY_BIT] = i_info_integrity;
+        read_data[KINFO_KID_LSB+:KID_W] = info_kid_r;
+      end
       REG_ERR_STATUS: begin
         read_data[ERRS_COUNT_LSB+:LOG_CNT_W] = log_count_r;
         read_data[ERRS_OVF_LSB+:OVF_W] = overflow_r;
@@ -224,6 +248,10 @@ module ime_csr
         mapped = 1'b1;
         read_data = err_lines_r[p];
       end
+      if (i_paddr == MAC_FAIL_ADDR[p]) begin
+        mapped = 1'b1;
+        read_data = mac_fail_r[p];
+      end
     end
   end
 
@@ -234,6 +262,7 @@ module ime_csr
 
   assign o_cmd_op = key_op_e'(i_pwdata[CMD_OP_LSB+:$bits(key_op_e)]);
   assign o_cmd_xts256 = i_pwdata[CMD_MODE_BIT];
+  assign o_cmd_integrity = i_pwdata[CMD_INTEGRITY_BIT];
   assign o_cmd_kid = i_pwdata[CMD_KID_LSB+:KID_W];
   assign cmd_ok = (o_cmd_op != KEY_OP_NONE) && (o_cmd_kid != '0) && i_cmd_allowed;
   assign o_cmd_we = write_ok && (i_paddr == REG_KEY_CMD) && cmd_ok;
@@ -260,6 +289,7 @@ module ime_csr
   assign o_irq = irq_r;
 
   assign o_port_cfg = port_cfg_r;
+  assign o_info_kid = info_kid_r;
 
   // ERROR LOG PUSHES
   // A pop in the same cycle frees its place for that cycle's pushes.
@@ -311,7 +341,9 @@ module ime_csr
         rd_lines_r[p] <= '0;
         wr_lines_r[p] <= '0;
         err_lines_r[p] <= '0;
+        mac_fail_r[p] <= '0;
       end
+      info_kid_r <= '0;
       ecc_ce_count_r <= '0;
       ecc_ue_count_r <= '0;
       log_rd_r <= '0;
@@ -339,7 +371,10 @@ module ime_csr
             + CNT_W'(i_wr_line[p]);
         err_lines_r[p] <= ((write_ok && (i_paddr == ERR_LINES_ADDR[p])) ? '0 : err_lines_r[p])
             + CNT_W'(port_errors[p]);
+        mac_fail_r[p] <= ((write_ok && (i_paddr == MAC_FAIL_ADDR[p])) ? '0 : mac_fail_r[p])
+            + CNT_W'(i_mac_fail[p]);
       end
+      if (write_ok && (i_paddr == REG_KEY_INFO)) info_kid_r <= i_pwdata[KINFO_KID_LSB+:KID_W];
 
       ecc_ce_count_r <= saturating_add(
           (write_ok && (i_paddr == REG_ECC_CE_COUNT)) ? '0 : ecc_ce_count_r, bank_events(i_ecc_ce)

@@ -1,4 +1,4 @@
-// Key banks with SECDED, key flags, epoch in-flight counters and the retiring-key shadow.
+// Key and MAC key banks with SECDED, key flags, epoch in-flight counters and the retiring-key shadow.
 module ime_key_store
   import ime_pkg::*;
 (
@@ -10,14 +10,21 @@ module ime_key_store
     input  kid_t [3:0]                  i_flag_kid,
     output logic [3:0]                  o_flag_valid,
     output logic [3:0]                  o_flag_xts256,
+    output logic [3:0]                  o_flag_integrity,
     output logic                        o_epoch,
-    input  logic [3:0][BURST_CNT_W-1:0] i_open_cnt,     // lines opened in the current epoch
+    input  logic [3:0][BURST_CNT_W-1:0] i_open_cnt,        // lines opened in the current epoch
 
-    // BANK LOOKUPS (index BANK_RK2, BANK_RK1D, BANK_WK2, BANK_WK1), result two cycles later
+    // KEY INFO QUERY
+    input  kid_t i_info_kid,
+    output logic o_info_valid,
+    output logic o_info_xts256,
+    output logic o_info_integrity,
+
+    // BANK LOOKUPS (index BANK_RK2 to BANK_WMAC), result two cycles later
     input  logic [NUM_BANKS-1:0] i_lk_req,
     input  kid_t [NUM_BANKS-1:0] i_lk_kid,
     input  logic [NUM_BANKS-1:0] i_lk_epoch,
-    input  logic [NUM_BANKS-1:0] i_lk_close,  // last key read of the op
+    input  logic [NUM_BANKS-1:0] i_lk_close,  // last key read of the op, never on a MAC bank
     output logic [NUM_BANKS-1:0] o_lk_valid,
     output key_t [NUM_BANKS-1:0] o_lk_key,
     output logic [NUM_BANKS-1:0] o_lk_ue,
@@ -31,22 +38,24 @@ module ime_key_store
     output logic o_bank_stall_early, // high in S-1 and S
 
     // SWITCH FROM THE KEY UNIT
-    input  logic i_sw_req,
-    input  kid_t i_sw_kid,
-    input  logic i_sw_valid,   // program sets, zeroize clears
-    input  logic i_sw_xts256,
-    input  key_t i_sw_k1,
-    input  key_t i_sw_k2,
-    input  key_t i_sw_k1d,
-    output logic o_sw_ack,     // pulse in S+1
-    output logic o_drain_done, // pulse when the retiring count reaches zero
+    input  logic     i_sw_req,
+    input  kid_t     i_sw_kid,
+    input  logic     i_sw_valid,      // program sets, zeroize clears
+    input  logic     i_sw_xts256,
+    input  logic     i_sw_integrity,
+    input  key_t     i_sw_k1,
+    input  key_t     i_sw_k2,
+    input  key_t     i_sw_k1d,
+    input  mac_key_t i_sw_mac,
+    output logic     o_sw_ack,        // pulse in S+1
+    output logic     o_drain_done,    // pulse when the retiring count reaches zero
 
     // ECC EVENTS
     output logic [NUM_BANKS-1:0] o_ecc_ce,
     output logic [NUM_BANKS-1:0] o_ecc_ue
 );
 
-  localparam int CLOSE_SRCS = NUM_BANKS + 2;
+  localparam int CLOSE_SRCS = BANK_RMAC + 2;  // data banks and the two failure closes
   localparam int OPEN_SUM_W = BURST_CNT_W + 2;
   localparam int CLOSE_SUM_W = $clog2(CLOSE_SRCS + 1);
 
@@ -76,6 +85,7 @@ module ime_key_store
   // KEY FLAGS
   logic       [  NUM_KIDS-1:0]                  valid_r;
   logic       [  NUM_KIDS-1:0]                  xts256_r;
+  logic       [  NUM_KIDS-1:0]                  integrity_r;
 
   // IN-FLIGHT COUNTERS (indexed by epoch bit)
   epoch_cnt_t [           1:0]                  count_r;
@@ -171,30 +181,38 @@ module ime_key_store
   // KEY FLAGS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      xts256_r <= '0;
+      valid_r     <= '0;
+      xts256_r    <= '0;
+      integrity_r <= '0;
     end else if (sw_state_r == SW_WRITE) begin
-      valid_r[sw_kid_r]  <= i_sw_valid;
-      xts256_r[sw_kid_r] <= i_sw_xts256;
+      valid_r[sw_kid_r]     <= i_sw_valid;
+      xts256_r[sw_kid_r]    <= i_sw_valid && i_sw_xts256;
+      integrity_r[sw_kid_r] <= i_sw_valid && i_sw_integrity;
     end
   end
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
-      o_flag_valid[i]  = (i_flag_kid[i] == '0) || valid_r[i_flag_kid[i]];
-      o_flag_xts256[i] = (i_flag_kid[i] != '0) && xts256_r[i_flag_kid[i]];
+      o_flag_valid[i]     = (i_flag_kid[i] == '0) || valid_r[i_flag_kid[i]];
+      o_flag_xts256[i]    = (i_flag_kid[i] != '0) && xts256_r[i_flag_kid[i]];
+      o_flag_integrity[i] = (i_flag_kid[i] != '0) && integrity_r[i_flag_kid[i]];
     end
   end
+
+  assign o_info_valid     = (i_info_kid == '0) || valid_r[i_info_kid];
+  assign o_info_xts256    = (i_info_kid != '0) && xts256_r[i_info_kid];
+  assign o_info_integrity = (i_info_kid != '0) && integrity_r[i_info_kid];
 
   // IN-FLIGHT COUNTERS
   // Counts are kept per epoch bit, so the flip itself turns the current count
   // into the retiring one. The count of the new current epoch is zero then,
-  // because the previous switch drained it.
+  // because the previous switch drained it. MAC bank lookups ride beside a data
+  // bank lookup of the same op and never close it.
   always_comb begin
     open_sum  = '0;
     close_sum = '0;
     for (int i = 0; i < 4; i++) open_sum += OPEN_SUM_W'(i_open_cnt[i]);
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    for (int b = 0; b < BANK_RMAC; b++) begin
       if (i_lk_req[b] && i_lk_close[b]) close_sum[i_lk_epoch[b]] += 1'b1;
     end
     for (int i = 0; i < 2; i++) begin
@@ -216,6 +234,8 @@ module ime_key_store
   assign new_key[BANK_RK1D] = i_sw_k1d;
   assign new_key[BANK_WK2]  = i_sw_k2;
   assign new_key[BANK_WK1]  = i_sw_k1;
+  assign new_key[BANK_RMAC] = i_sw_mac;
+  assign new_key[BANK_WMAC] = i_sw_mac;
 
   // The all-zero word is a valid SECDED code word, so the scrub writes zero.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
@@ -342,7 +362,9 @@ module ime_key_store
       BANK_RK2:  gen_bank[BANK_RK2].u_ram.mem[kid][bit_index] ^= 1'b1;
       BANK_RK1D: gen_bank[BANK_RK1D].u_ram.mem[kid][bit_index] ^= 1'b1;
       BANK_WK2:  gen_bank[BANK_WK2].u_ram.mem[kid][bit_index] ^= 1'b1;
-      default:   gen_bank[BANK_WK1].u_ram.mem[kid][bit_index] ^= 1'b1;
+      BANK_WK1:  gen_bank[BANK_WK1].u_ram.mem[kid][bit_index] ^= 1'b1;
+      BANK_RMAC: gen_bank[BANK_RMAC].u_ram.mem[kid][bit_index] ^= 1'b1;
+      default:   gen_bank[BANK_WMAC].u_ram.mem[kid][bit_index] ^= 1'b1;
     endcase
   endtask
 `endif
@@ -380,6 +402,11 @@ module ime_key_store
     (sw_state_r == SW_WRITE) |-> (count_nxt[!epoch_r] == '0))
   else $error("ime_key_store: switch with a retiring epoch still in flight");
 
+  a_mac_lookup_no_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_lk_req[BANK_RMAC] || i_lk_req[BANK_WMAC]) |-> !i_lk_close[BANK_RMAC] && !i_lk_close[BANK_WMAC])
+  else $error("ime_key_store: close on a MAC bank lookup");
+
   a_switch_not_kid0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sw_state_r != SW_IDLE && sw_state_r != SW_DRAIN) |-> (sw_kid_r != '0));
@@ -390,7 +417,7 @@ module ime_key_store
   a_switch_words_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sw_state_r == SW_PRE || sw_state_r == SW_READ) |=> $stable(
-      {i_sw_kid, i_sw_valid, i_sw_xts256, i_sw_k1, i_sw_k2, i_sw_k1d}
+      {i_sw_kid, i_sw_valid, i_sw_xts256, i_sw_integrity, i_sw_k1, i_sw_k2, i_sw_k1d, i_sw_mac}
   ));
 
   a_stall_two_cycles :

@@ -1,6 +1,7 @@
 // Key command sequencer: staging, entropy draw, expansion and the bank switch.
 module ime_key_unit
   import ime_pkg::*;
+  import ime_aes_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -9,12 +10,13 @@ module ime_key_unit
     input  logic            i_kd_we,
     input  logic     [ 3:0] i_kd_idx,
     input  logic     [31:0] i_kd_wdata,
-    output logic            o_kd_allowed,   // a KEY_DATA write is taken now
+    output logic            o_kd_allowed,     // a KEY_DATA write is taken now
     input  logic            i_cmd_we,
     input  key_op_e         i_cmd_op,
     input  logic            i_cmd_xts256,
+    input  logic            i_cmd_integrity,
     input  kid_t            i_cmd_kid,
-    output logic            o_cmd_allowed,  // the presented command is taken now
+    output logic            o_cmd_allowed,    // the presented command is taken now
     output key_sts_t        o_sts,
     output logic            o_done_pulse,
 
@@ -24,16 +26,18 @@ module ime_key_unit
     output logic             o_ent_ready,
 
     // KEY STORE
-    input  logic i_scrub_done,
-    output logic o_sw_req,
-    output kid_t o_sw_kid,
-    output logic o_sw_valid,
-    output logic o_sw_xts256,
-    output key_t o_sw_k1,
-    output key_t o_sw_k2,
-    output key_t o_sw_k1d,
-    input  logic i_sw_ack,
-    input  logic i_drain_done
+    input  logic     i_scrub_done,
+    output logic     o_sw_req,
+    output kid_t     o_sw_kid,
+    output logic     o_sw_valid,
+    output logic     o_sw_xts256,
+    output logic     o_sw_integrity,
+    output key_t     o_sw_k1,
+    output key_t     o_sw_k2,
+    output key_t     o_sw_k1d,
+    output mac_key_t o_sw_mac,
+    input  logic     i_sw_ack,
+    input  logic     i_drain_done
 );
 
   localparam int WORD_W = 32;
@@ -49,7 +53,7 @@ module ime_key_unit
     KU_START,   // waits for the scrub
     KU_DRAW,    // entropy words
     KU_CHECK,
-    KU_EXPAND,
+    KU_EXPAND,  // H under k2, then Km and the decryption start words under k1
     KU_SWITCH,
     KU_DRAIN,
     KU_FINISH
@@ -60,6 +64,7 @@ module ime_key_unit
   ku_state_e                                  state_nxt;
   key_op_e                                    op_r;
   logic                                       xts256_r;
+  logic                                       integrity_r;
   kid_t                                       kid_r;
   logic                                       busy;
   logic                                       cancel;
@@ -83,6 +88,18 @@ module ime_key_unit
   logic                                       exp_busy;
   logic                                       exp_done;
   key_t                                       exp_dec_key;
+  key_t                                       exp_key;
+
+  // MAC KEY DERIVATION
+  logic                                       derive_k1_r;  // second pass, under k1
+  logic                                       aes_busy_r;
+  logic      [               3:0]             aes_round_r;
+  logic                                       aes_last;
+  block_t                                     aes_round_key;
+  block_t                                     aes_state_r;
+  block_t                                     aes_state_nxt;
+  block_t                                     mac_h_r;
+  logic                                       pass_done;
 
   // STATUS
   key_sts_t                                   sts_r;
@@ -150,7 +167,7 @@ module ime_key_unit
           state_nxt = KU_EXPAND;
         end
       end
-      KU_EXPAND: if (exp_done) state_nxt = KU_SWITCH;
+      KU_EXPAND: if (pass_done && derive_k1_r) state_nxt = KU_SWITCH;
       KU_SWITCH: if (i_sw_ack) state_nxt = KU_DRAIN;
       KU_DRAIN:  if (i_drain_done) state_nxt = KU_FINISH;
       KU_FINISH: state_nxt = KU_IDLE;
@@ -160,18 +177,20 @@ module ime_key_unit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= KU_IDLE;
-      op_r       <= KEY_OP_NONE;
-      xts256_r   <= 1'b0;
-      kid_r      <= '0;
-      draw_idx_r <= '0;
+      state_r     <= KU_IDLE;
+      op_r        <= KEY_OP_NONE;
+      xts256_r    <= 1'b0;
+      integrity_r <= 1'b0;
+      kid_r       <= '0;
+      draw_idx_r  <= '0;
     end else begin
       state_r <= state_nxt;
       if (accept) begin
-        op_r       <= i_cmd_op;
-        xts256_r   <= i_cmd_xts256 && (i_cmd_op != KEY_OP_ZEROIZE);
-        kid_r      <= i_cmd_kid;
-        draw_idx_r <= '0;
+        op_r        <= i_cmd_op;
+        xts256_r    <= i_cmd_xts256 && (i_cmd_op != KEY_OP_ZEROIZE);
+        integrity_r <= i_cmd_integrity && (i_cmd_op != KEY_OP_ZEROIZE);
+        kid_r       <= i_cmd_kid;
+        draw_idx_r  <= '0;
       end else if (draw_take) begin
         draw_idx_r <= draw_idx_r + 1'b1;
       end
@@ -195,30 +214,75 @@ module ime_key_unit
   end
 
   // EXPANSION
-  assign exp_start = (state_r == KU_CHECK) && (state_nxt == KU_EXPAND);
+  // The expander runs twice: first over k2 for H, then over k1 for Km, and the window it
+  // ends with on k1 is the decryption start words.
+  assign exp_start = ((state_r == KU_CHECK) && (state_nxt == KU_EXPAND))
+      || ((state_r == KU_EXPAND) && pass_done && !derive_k1_r);
   assign exp_clear = (state_r == KU_FINISH);
+  assign exp_key = (state_r == KU_CHECK) ? k2 : k1;
 
   ime_key_expander u_key_expander (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_start  (exp_start),
       .i_clear  (exp_clear),
-      .i_key    (k1),
+      .i_key    (exp_key),
       .i_xts256 (xts256_r),
       .o_busy   (exp_busy),
       .o_done   (exp_done),
       .o_dec_key(exp_dec_key)
   );
 
+  // MAC KEY DERIVATION
+  // One AES round per cycle beside the expander. From the cycle after a start, the low half
+  // of the window holds round key r - 1 in step r, and for Nk = 8 the high half holds round
+  // key Nr once the expander has stopped.
+  assign aes_last = (aes_round_r == num_rounds(xts256_r));
+  assign aes_round_key = (aes_last && xts256_r) ? exp_dec_key[255:128] : exp_dec_key[127:0];
+  assign pass_done = aes_busy_r && aes_last;
+
+  always_comb begin
+    if (aes_round_r == '0) begin
+      aes_state_nxt = (derive_k1_r ? MAC_DERIVE_M : MAC_DERIVE_H) ^ aes_round_key;
+    end else if (aes_last) begin
+      aes_state_nxt = enc_final_round(aes_state_r, aes_round_key);
+    end else begin
+      aes_state_nxt = enc_round(aes_state_r, aes_round_key);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || exp_clear) begin
+      derive_k1_r <= 1'b0;
+      aes_busy_r  <= 1'b0;
+      aes_round_r <= '0;
+      aes_state_r <= '0;
+      mac_h_r     <= '0;
+    end else begin
+      if (exp_start) begin
+        derive_k1_r <= (state_r == KU_EXPAND);
+        aes_busy_r  <= 1'b1;
+        aes_round_r <= '0;
+      end else if (aes_busy_r) begin
+        aes_busy_r  <= !aes_last;
+        aes_round_r <= aes_round_r + 1'b1;
+      end
+      if (aes_busy_r) aes_state_r <= aes_state_nxt;
+      if (pass_done && !derive_k1_r) mac_h_r <= aes_state_nxt;
+    end
+  end
+
   // SWITCH REQUEST
   // Key words leave the unit only while the switch is requested.
-  assign o_sw_req    = (state_r == KU_SWITCH);
-  assign o_sw_kid    = kid_r;
-  assign o_sw_valid  = (op_r != KEY_OP_ZEROIZE);
-  assign o_sw_xts256 = xts256_r;
-  assign o_sw_k1     = (o_sw_req && o_sw_valid) ? k1 : '0;
-  assign o_sw_k2     = (o_sw_req && o_sw_valid) ? k2 : '0;
-  assign o_sw_k1d    = (o_sw_req && o_sw_valid) ? exp_dec_key : '0;
+  assign o_sw_req       = (state_r == KU_SWITCH);
+  assign o_sw_kid       = kid_r;
+  assign o_sw_valid     = (op_r != KEY_OP_ZEROIZE);
+  assign o_sw_xts256    = xts256_r;
+  assign o_sw_integrity = integrity_r;
+  assign o_sw_k1        = (o_sw_req && o_sw_valid) ? k1 : '0;
+  assign o_sw_k2        = (o_sw_req && o_sw_valid) ? k2 : '0;
+  assign o_sw_k1d       = (o_sw_req && o_sw_valid) ? exp_dec_key : '0;
+  assign o_sw_mac       = (o_sw_req && o_sw_valid) ? '{km: aes_state_r, h: mac_h_r} : '0;
 
   // STATUS
   always_ff @(posedge i_clk) begin
@@ -286,11 +350,18 @@ module ime_key_unit
   a_no_key_bits_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == KU_IDLE) && $past(
       state_r == KU_FINISH
-  ) |-> (kd_r == '0) && (exp_dec_key == '0));
+  ) |-> (kd_r == '0) && (exp_dec_key == '0) && (aes_state_r == '0) && (mac_h_r == '0));
+
+  a_derive_only_expanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aes_busy_r |-> (state_r == KU_EXPAND));
+
+  a_schedule_ends_with_rounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exp_done |-> aes_busy_r && (aes_round_r == (xts256_r ? 4'(NR_XTS256 - 1) : 4'(NR_XTS128))));
 
   a_switch_words_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sw_req && !i_sw_ack |=> $stable(
-      {o_sw_kid, o_sw_valid, o_sw_xts256, o_sw_k1, o_sw_k2, o_sw_k1d}
+      {o_sw_kid, o_sw_valid, o_sw_xts256, o_sw_integrity, o_sw_k1, o_sw_k2, o_sw_k1d, o_sw_mac}
   ));
 `endif
 

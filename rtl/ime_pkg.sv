@@ -40,7 +40,7 @@ package ime_pkg;
   localparam int SECDED_CODE_W = 72;
   localparam int BANK_WORDS = KEY_W / SECDED_DATA_W;
   localparam int BANK_W = BANK_WORDS * SECDED_CODE_W;
-  localparam int NUM_BANKS = 4;
+  localparam int NUM_BANKS = 6;
   localparam int BANK_RK2 = 0;
   localparam int BANK_RK1D = 1;
   localparam int BANK_WK2 = 2;

@@ -128,6 +128,10 @@ module ime_top
   kid_t [3:0]                        flag_kid;
   logic [3:0]                        flag_valid;
   logic [3:0]                        flag_xts256;
+  // The intakes latch the integrity flag once the line structs carry it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0]                        flag_integrity;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0][BURST_CNT_W-1:0]       open_cnt;
   logic [NUM_BANKS-1:0]              lk_req;
   kid_t [NUM_BANKS-1:0]              lk_kid;
@@ -149,6 +153,7 @@ module ime_top
   logic                              cmd_we;
   key_op_e                           cmd_op;
   logic                              cmd_xts256;
+  logic                              cmd_integrity;
   kid_t                              cmd_kid;
   logic                              cmd_allowed;
   key_sts_t                          key_sts;
@@ -157,9 +162,16 @@ module ime_top
   kid_t                              sw_kid;
   logic                              sw_valid;
   logic                              sw_xts256;
+  logic                              sw_integrity;
   key_t                              sw_k1;
   key_t                              sw_k2;
   key_t                              sw_k1d;
+  mac_key_t                          sw_mac;
+  kid_t                              info_kid;
+  logic                              info_valid;
+  logic                              info_xts256;
+  logic                              info_integrity;
+  logic [NUM_PORTS-1:0]              mac_fail;
   logic                              sw_ack;
   logic                              drain_done;
   port_cfg_t [NUM_PORTS-1:0]         port_cfg;
@@ -663,6 +675,19 @@ module ime_top
   );
   assign lk_close[BANK_RK1D] = rk1d_close;
 
+  // MAC BANK LOOKUPS
+  // The read lanes look up R-MAC beside R-K1D and the write lanes W-MAC beside W-K1. Until
+  // their MAC paths are in, no MAC lookup is made and no MAC failure is reported.
+  assign lk_req[BANK_RMAC]    = 1'b0;
+  assign lk_kid[BANK_RMAC]    = '0;
+  assign lk_epoch[BANK_RMAC]  = 1'b0;
+  assign lk_req[BANK_WMAC]    = 1'b0;
+  assign lk_kid[BANK_WMAC]    = '0;
+  assign lk_epoch[BANK_WMAC]  = 1'b0;
+  assign mac_fail             = '0;
+  assign lk_close[BANK_RMAC]  = 1'b0;
+  assign lk_close[BANK_WMAC]  = 1'b0;
+
   ime_rmw_engine u_rmw_engine (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -759,7 +784,12 @@ module ime_top
     .i_flag_kid(flag_kid),
     .o_flag_valid(flag_valid),
     .o_flag_xts256(flag_xts256),
+    .o_flag_integrity(flag_integrity),
     .o_epoch(epoch),
+    .i_info_kid(info_kid),
+    .o_info_valid(info_valid),
+    .o_info_xts256(info_xts256),
+    .o_info_integrity(info_integrity),
     .i_open_cnt(open_cnt),
     .i_lk_req(lk_req),
     .i_lk_kid(lk_kid),
@@ -776,9 +806,11 @@ module ime_top
     .i_sw_kid(sw_kid),
     .i_sw_valid(sw_valid),
     .i_sw_xts256(sw_xts256),
+    .i_sw_integrity(sw_integrity),
     .i_sw_k1(sw_k1),
     .i_sw_k2(sw_k2),
     .i_sw_k1d(sw_k1d),
+    .i_sw_mac(sw_mac),
     .o_sw_ack(sw_ack),
     .o_drain_done(drain_done),
     .o_ecc_ce(ecc_ce),
@@ -795,6 +827,7 @@ module ime_top
     .i_cmd_we(cmd_we),
     .i_cmd_op(cmd_op),
     .i_cmd_xts256(cmd_xts256),
+    .i_cmd_integrity(cmd_integrity),
     .i_cmd_kid(cmd_kid),
     .o_cmd_allowed(cmd_allowed),
     .o_sts(key_sts),
@@ -807,9 +840,11 @@ module ime_top
     .o_sw_kid(sw_kid),
     .o_sw_valid(sw_valid),
     .o_sw_xts256(sw_xts256),
+    .o_sw_integrity(sw_integrity),
     .o_sw_k1(sw_k1),
     .o_sw_k2(sw_k2),
     .o_sw_k1d(sw_k1d),
+    .o_sw_mac(sw_mac),
     .i_sw_ack(sw_ack),
     .i_drain_done(drain_done)
   );
@@ -834,10 +869,15 @@ module ime_top
     .o_cmd_we(cmd_we),
     .o_cmd_op(cmd_op),
     .o_cmd_xts256(cmd_xts256),
+    .o_cmd_integrity(cmd_integrity),
     .o_cmd_kid(cmd_kid),
     .i_cmd_allowed(cmd_allowed),
     .i_key_sts(key_sts),
     .i_key_done(key_done),
+    .o_info_kid(info_kid),
+    .i_info_valid(info_valid),
+    .i_info_xts256(info_xts256),
+    .i_info_integrity(info_integrity),
     .o_port_cfg(port_cfg),
     .i_scrub_done(scrub_done),
     .i_err_valid(err_valid),
@@ -845,7 +885,8 @@ module ime_top
     .i_ecc_ce(ecc_ce),
     .i_ecc_ue(ecc_ue),
     .i_rd_line(rd_grant),
-    .i_wr_line(wr_grant)
+    .i_wr_line(wr_grant),
+    .i_mac_fail(mac_fail)
   );
 
   // ---------------------------------------------------------------------------

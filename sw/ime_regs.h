@@ -10,6 +10,7 @@
 #define IME_IRQ_ENABLE_OFS       0x00Cu
 #define IME_KEY_CMD_OFS          0x010u
 #define IME_KEY_STS_OFS          0x014u
+#define IME_KEY_INFO_OFS         0x018u
 #define IME_KEY_DATA_OFS(w)      (0x040u + 4u * (uint32_t)(w))
 #define IME_PORT_ALLOW_OFS(p)    (0x080u + 8u * (uint32_t)(p))
 #define IME_PORT_SHARE_OFS(p)    (0x084u + 8u * (uint32_t)(p))
@@ -23,8 +24,9 @@
 #define IME_PORT_RD_LINES_OFS(p)  (0x140u + 0x10u * (uint32_t)(p))
 #define IME_PORT_WR_LINES_OFS(p)  (0x144u + 0x10u * (uint32_t)(p))
 #define IME_PORT_ERR_LINES_OFS(p) (0x148u + 0x10u * (uint32_t)(p))
+#define IME_PORT_MAC_FAIL_OFS(p)  (0x14Cu + 0x10u * (uint32_t)(p))
 
-#define IME_VERSION_VALUE 0x00010000u
+#define IME_VERSION_VALUE 0x00010100u
 #define IME_KEY_DATA_WORDS 16u
 #define IME_NUM_PORTS 2u
 #define IME_ERR_LOG_DEPTH 16u
@@ -46,6 +48,8 @@
 #define IME_KEY_CMD_OP_MASK    (0x3u << IME_KEY_CMD_OP_SHIFT)
 #define IME_KEY_CMD_MODE_SHIFT 4
 #define IME_KEY_CMD_MODE_MASK  (0x1u << IME_KEY_CMD_MODE_SHIFT)
+#define IME_KEY_CMD_INTEGRITY_SHIFT 5
+#define IME_KEY_CMD_INTEGRITY_MASK  (0x1u << IME_KEY_CMD_INTEGRITY_SHIFT)
 #define IME_KEY_CMD_KID_SHIFT  16
 #define IME_KEY_CMD_KID_MASK   (0x1FFu << IME_KEY_CMD_KID_SHIFT)
 
@@ -56,6 +60,9 @@
 
 #define IME_MODE_XTS128 0u
 #define IME_MODE_XTS256 1u
+
+#define IME_INTEGRITY_OFF 0u
+#define IME_INTEGRITY_ON  1u
 
 /* KEY_STS */
 #define IME_KEY_STS_BUSY       (1u << 0)
@@ -71,6 +78,13 @@
 #define IME_KEY_ERR_K1_EQ_K2      1u
 #define IME_KEY_ERR_WORDS_MISSING 2u
 #define IME_KEY_ERR_CANCELLED     3u
+
+/* KEY_INFO */
+#define IME_KEY_INFO_VALID      (1u << 0)
+#define IME_KEY_INFO_MODE       (1u << 4)
+#define IME_KEY_INFO_INTEGRITY  (1u << 5)
+#define IME_KEY_INFO_KID_SHIFT  16
+#define IME_KEY_INFO_KID_MASK   (0x1FFu << IME_KEY_INFO_KID_SHIFT)
 
 /* PORTn_ALLOW */
 #define IME_ALLOW_KID_LO_SHIFT 0
@@ -112,6 +126,7 @@
 #define IME_CAUSE_RMW_FETCH   6u
 #define IME_CAUSE_UNSUPPORTED 7u
 #define IME_CAUSE_STRAY       8u
+#define IME_CAUSE_MAC         9u
 
 /* ACCESS HOOKS */
 /* A testbench or driver may define both hooks before including this header. */
@@ -124,6 +139,13 @@
 #define IME_WRITE32(base, ofs, value) \
   (*(volatile uint32_t *)((volatile uint8_t *)(base) + (ofs)) = (uint32_t)(value))
 #endif
+
+/* KEY ID FLAGS */
+struct ime_key_flags {
+  uint32_t valid;
+  uint32_t mode;
+  uint32_t integrity;
+};
 
 /* ERROR LOG ENTRY */
 struct ime_err {
@@ -149,16 +171,19 @@ static inline uint32_t ime_key_wait(volatile void *base)
   return (sts & IME_KEY_STS_CODE_MASK) >> IME_KEY_STS_CODE_SHIFT;
 }
 
-static inline uint32_t ime_key_cmd_word(uint32_t op, uint32_t kid, uint32_t mode)
+static inline uint32_t ime_key_cmd_word(uint32_t op, uint32_t kid, uint32_t mode,
+                                        uint32_t integrity)
 {
   return ((op << IME_KEY_CMD_OP_SHIFT) & IME_KEY_CMD_OP_MASK)
       | ((mode << IME_KEY_CMD_MODE_SHIFT) & IME_KEY_CMD_MODE_MASK)
+      | ((integrity << IME_KEY_CMD_INTEGRITY_SHIFT) & IME_KEY_CMD_INTEGRITY_MASK)
       | ((kid << IME_KEY_CMD_KID_SHIFT) & IME_KEY_CMD_KID_MASK);
 }
 
 /* k1 and k2 hold 4 words for XTS-128 or 8 for XTS-256, key byte 4w on bits [7:0] of word w. */
 static inline uint32_t ime_key_program(volatile void *base, uint32_t kid, uint32_t mode,
-                                       const uint32_t *k1, const uint32_t *k2)
+                                       const uint32_t *k1, const uint32_t *k2,
+                                       uint32_t integrity)
 {
   uint32_t words = (mode == IME_MODE_XTS256) ? 8u : 4u;
   uint32_t w;
@@ -167,20 +192,36 @@ static inline uint32_t ime_key_program(volatile void *base, uint32_t kid, uint32
     IME_WRITE32(base, IME_KEY_DATA_OFS(w), k1[w]);
     IME_WRITE32(base, IME_KEY_DATA_OFS(8u + w), k2[w]);
   }
-  IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_PROGRAM, kid, mode));
+  IME_WRITE32(base, IME_KEY_CMD_OFS,
+              ime_key_cmd_word(IME_KEY_OP_PROGRAM, kid, mode, integrity));
   return ime_key_wait(base);
 }
 
-static inline uint32_t ime_key_random(volatile void *base, uint32_t kid, uint32_t mode)
+static inline uint32_t ime_key_random(volatile void *base, uint32_t kid, uint32_t mode,
+                                      uint32_t integrity)
 {
-  IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_RANDOM, kid, mode));
+  IME_WRITE32(base, IME_KEY_CMD_OFS,
+              ime_key_cmd_word(IME_KEY_OP_RANDOM, kid, mode, integrity));
   return ime_key_wait(base);
 }
 
 static inline uint32_t ime_key_zeroize(volatile void *base, uint32_t kid)
 {
-  IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_ZEROIZE, kid, 0u));
+  IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_ZEROIZE, kid, 0u, 0u));
   return ime_key_wait(base);
+}
+
+static inline struct ime_key_flags ime_key_info(volatile void *base, uint32_t kid)
+{
+  struct ime_key_flags flags;
+  uint32_t info;
+
+  IME_WRITE32(base, IME_KEY_INFO_OFS, (kid << IME_KEY_INFO_KID_SHIFT) & IME_KEY_INFO_KID_MASK);
+  info = IME_READ32(base, IME_KEY_INFO_OFS);
+  flags.valid = ((info & IME_KEY_INFO_VALID) != 0u) ? 1u : 0u;
+  flags.mode = ((info & IME_KEY_INFO_MODE) != 0u) ? IME_MODE_XTS256 : IME_MODE_XTS128;
+  flags.integrity = ((info & IME_KEY_INFO_INTEGRITY) != 0u) ? 1u : 0u;
+  return flags;
 }
 
 static inline void ime_port_allow(volatile void *base, uint32_t port, uint32_t kid_lo,

@@ -33,6 +33,11 @@ module tb_key_store;
   kid_t [3:0] flag_kid;
   logic [3:0] flag_valid;
   logic [3:0] flag_xts256;
+  logic [3:0] flag_integrity;
+  kid_t info_kid;
+  logic info_valid;
+  logic info_xts256;
+  logic info_integrity;
   logic epoch;
   logic [3:0][BURST_CNT_W-1:0] open_cnt;
   logic [NUM_BANKS-1:0] lk_req;
@@ -50,9 +55,11 @@ module tb_key_store;
   kid_t sw_kid;
   logic sw_valid;
   logic sw_xts256;
+  logic sw_integrity;
   key_t sw_k1;
   key_t sw_k2;
   key_t sw_k1d;
+  mac_key_t sw_mac;
   logic sw_ack;
   logic drain_done;
   logic [NUM_BANKS-1:0] ecc_ce;
@@ -63,9 +70,11 @@ module tb_key_store;
   kid_t tb_sw_kid;
   logic tb_sw_valid;
   logic tb_sw_xts256;
+  logic tb_sw_integrity;
   key_t tb_sw_k1;
   key_t tb_sw_k2;
   key_t tb_sw_k1d;
+  mac_key_t tb_sw_mac;
 
   // KEY UNIT SIGNALS
   bit use_unit;
@@ -76,6 +85,7 @@ module tb_key_store;
   logic cmd_we;
   key_op_e cmd_op;
   logic cmd_xts256;
+  logic cmd_integrity;
   kid_t cmd_kid;
   logic cmd_allowed;
   key_sts_t sts;
@@ -87,9 +97,11 @@ module tb_key_store;
   kid_t ku_sw_kid;
   logic ku_sw_valid;
   logic ku_sw_xts256;
+  logic ku_sw_integrity;
   key_t ku_sw_k1;
   key_t ku_sw_k2;
   key_t ku_sw_k1d;
+  mac_key_t ku_sw_mac;
 
   // SECDED SIGNALS
   logic [63:0] ecc_data;
@@ -103,6 +115,7 @@ module tb_key_store;
   key_t bank_model[NUM_BANKS][NUM_KIDS];
   bit valid_model[NUM_KIDS];
   bit xts256_model[NUM_KIDS];
+  bit integrity_model[NUM_KIDS];
   int err_model[NUM_BANKS][NUM_KIDS];  // flipped bits, 0 to 2
   key_t prev_key[NUM_BANKS];
   int prev_err[NUM_BANKS];
@@ -124,12 +137,17 @@ module tb_key_store;
   kid_t next_kid;
   bit next_valid;
   bit next_xts256;
+  bit next_integrity;
   key_t next_key[NUM_BANKS];
   int req_cycle;
   bit sw_req_seen;
   int s_cycle;
   int switches_seen;
   int shadow_hits;
+  int mac_shadow_hits;
+  int mac_ce_seen;
+  int mac_ue_seen;
+  int sweep_end;
   int ce_seen;
   int ue_seen;
   int drains_seen;
@@ -139,6 +157,7 @@ module tb_key_store;
   int open_pct;
   int lookup_pct;
   int close_pct;
+  int mac_pct;  // share of k1 lookups with their MAC bank lookup beside them
 
   // RUN STATE
   string test_name;
@@ -159,13 +178,15 @@ module tb_key_store;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT
-  assign sw_req    = use_unit ? ku_sw_req : tb_sw_req;
-  assign sw_kid    = use_unit ? ku_sw_kid : tb_sw_kid;
-  assign sw_valid  = use_unit ? ku_sw_valid : tb_sw_valid;
-  assign sw_xts256 = use_unit ? ku_sw_xts256 : tb_sw_xts256;
-  assign sw_k1     = use_unit ? ku_sw_k1 : tb_sw_k1;
-  assign sw_k2     = use_unit ? ku_sw_k2 : tb_sw_k2;
-  assign sw_k1d    = use_unit ? ku_sw_k1d : tb_sw_k1d;
+  assign sw_req       = use_unit ? ku_sw_req : tb_sw_req;
+  assign sw_kid       = use_unit ? ku_sw_kid : tb_sw_kid;
+  assign sw_valid     = use_unit ? ku_sw_valid : tb_sw_valid;
+  assign sw_xts256    = use_unit ? ku_sw_xts256 : tb_sw_xts256;
+  assign sw_k1        = use_unit ? ku_sw_k1 : tb_sw_k1;
+  assign sw_k2        = use_unit ? ku_sw_k2 : tb_sw_k2;
+  assign sw_k1d       = use_unit ? ku_sw_k1d : tb_sw_k1d;
+  assign sw_integrity = use_unit ? ku_sw_integrity : tb_sw_integrity;
+  assign sw_mac       = use_unit ? ku_sw_mac : tb_sw_mac;
 
   ime_key_store u_key_store (
       .i_clk             (clk),
@@ -174,7 +195,12 @@ module tb_key_store;
       .i_flag_kid        (flag_kid),
       .o_flag_valid      (flag_valid),
       .o_flag_xts256     (flag_xts256),
+      .o_flag_integrity  (flag_integrity),
       .o_epoch           (epoch),
+      .i_info_kid        (info_kid),
+      .o_info_valid      (info_valid),
+      .o_info_xts256     (info_xts256),
+      .o_info_integrity  (info_integrity),
       .i_open_cnt        (open_cnt),
       .i_lk_req          (lk_req),
       .i_lk_kid          (lk_kid),
@@ -191,9 +217,11 @@ module tb_key_store;
       .i_sw_kid          (sw_kid),
       .i_sw_valid        (sw_valid),
       .i_sw_xts256       (sw_xts256),
+      .i_sw_integrity    (sw_integrity),
       .i_sw_k1           (sw_k1),
       .i_sw_k2           (sw_k2),
       .i_sw_k1d          (sw_k1d),
+      .i_sw_mac          (sw_mac),
       .o_sw_ack          (sw_ack),
       .o_drain_done      (drain_done),
       .o_ecc_ce          (ecc_ce),
@@ -201,32 +229,35 @@ module tb_key_store;
   );
 
   ime_key_unit u_key_unit (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_kd_we      (kd_we),
-      .i_kd_idx     (kd_idx),
-      .i_kd_wdata   (kd_wdata),
-      .o_kd_allowed (kd_allowed),
-      .i_cmd_we     (cmd_we),
-      .i_cmd_op     (cmd_op),
-      .i_cmd_xts256 (cmd_xts256),
-      .i_cmd_kid    (cmd_kid),
-      .o_cmd_allowed(cmd_allowed),
-      .o_sts        (sts),
-      .o_done_pulse (done_pulse),
-      .i_ent_valid  (ent_valid),
-      .i_ent_data   (ent_data),
-      .o_ent_ready  (ent_ready),
-      .i_scrub_done (scrub_done),
-      .o_sw_req     (ku_sw_req),
-      .o_sw_kid     (ku_sw_kid),
-      .o_sw_valid   (ku_sw_valid),
-      .o_sw_xts256  (ku_sw_xts256),
-      .o_sw_k1      (ku_sw_k1),
-      .o_sw_k2      (ku_sw_k2),
-      .o_sw_k1d     (ku_sw_k1d),
-      .i_sw_ack     (sw_ack && use_unit),
-      .i_drain_done (drain_done && use_unit)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_kd_we        (kd_we),
+      .i_kd_idx       (kd_idx),
+      .i_kd_wdata     (kd_wdata),
+      .o_kd_allowed   (kd_allowed),
+      .i_cmd_we       (cmd_we),
+      .i_cmd_op       (cmd_op),
+      .i_cmd_xts256   (cmd_xts256),
+      .i_cmd_integrity(cmd_integrity),
+      .i_cmd_kid      (cmd_kid),
+      .o_cmd_allowed  (cmd_allowed),
+      .o_sts          (sts),
+      .o_done_pulse   (done_pulse),
+      .i_ent_valid    (ent_valid),
+      .i_ent_data     (ent_data),
+      .o_ent_ready    (ent_ready),
+      .i_scrub_done   (scrub_done),
+      .o_sw_req       (ku_sw_req),
+      .o_sw_kid       (ku_sw_kid),
+      .o_sw_valid     (ku_sw_valid),
+      .o_sw_xts256    (ku_sw_xts256),
+      .o_sw_integrity (ku_sw_integrity),
+      .o_sw_k1        (ku_sw_k1),
+      .o_sw_k2        (ku_sw_k2),
+      .o_sw_k1d       (ku_sw_k1d),
+      .o_sw_mac       (ku_sw_mac),
+      .i_sw_ack       (sw_ack && use_unit),
+      .i_drain_done   (drain_done && use_unit)
   );
 
   ime_secded_enc u_secded_enc (
@@ -277,6 +308,15 @@ module tb_key_store;
     return {128'h0, last};
   endfunction
 
+  // MAC keys from the C model's AES: H under k2 and Km under k1, each in the key's mode
+  function automatic key_t mac_keys(input key_t k1, input key_t k2, input bit xts256);
+    bit [127:0] h;
+    bit [127:0] km;
+    dpi_aes_encrypt(k2, xts256 ? 8 : 4, MAC_DERIVE_H, h);
+    dpi_aes_encrypt(k1, xts256 ? 8 : 4, MAC_DERIVE_M, km);
+    return {km, h};
+  endfunction
+
   // BANK MODEL
   function automatic key_t expected_key(input int bank, input kid_t kid, input logic op_epoch,
                                         output bit ue, output bit from_bank);
@@ -304,6 +344,7 @@ module tb_key_store;
     prev_kid = next_kid;
     valid_model[next_kid] = next_valid;
     xts256_model[next_kid] = next_xts256;
+    integrity_model[next_kid] = next_integrity;
     epoch_model = !epoch_model;
     draining = 1'b1;
     drain_wait = 0;
@@ -313,14 +354,17 @@ module tb_key_store;
 
   // Expected switch words for a program of kid with k1 and k2
   task automatic plan_switch(input kid_t kid, input bit valid, input bit xts256, input key_t k1,
-                             input key_t k2);
+                             input key_t k2, input bit integrity = 1'b0);
     next_kid = kid;
     next_valid = valid;
     next_xts256 = valid && xts256;
+    next_integrity = valid && integrity;
     next_key[BANK_RK2] = valid ? k2 : '0;
     next_key[BANK_WK2] = valid ? k2 : '0;
     next_key[BANK_WK1] = valid ? k1 : '0;
     next_key[BANK_RK1D] = valid ? dec_start(k1, xts256) : '0;
+    next_key[BANK_RMAC] = valid ? mac_keys(k1, k2, xts256) : '0;
+    next_key[BANK_WMAC] = next_key[BANK_RMAC];
     switch_pending = 1'b1;
   endtask
 
@@ -341,6 +385,8 @@ module tb_key_store;
       expect_bit(lk_valid[b], due[b].valid, $sformatf("o_lk_valid[%0d]", b));
       if (ecc_ce[b]) ce_seen++;
       if (lk_ue[b]) ue_seen++;
+      if (b >= BANK_RMAC && ecc_ce[b]) mac_ce_seen++;
+      if (b >= BANK_RMAC && lk_ue[b]) mac_ue_seen++;
       if (due[b].valid) begin
         expect_bit(lk_ue[b], due[b].ue, $sformatf("o_lk_ue[%0d] kid %0d", b, due[b].kid));
         expect_key(lk_key[b], due[b].key, $sformatf("o_lk_key[%0d] kid %0d", b, due[b].kid));
@@ -397,6 +443,8 @@ module tb_key_store;
     if (sw_ack) begin
       if (!switch_pending) fail("switch without a planned command");
       expect_bit(sw_req, 1'b1, "request held until the ack");
+      if (use_unit) expect_bit(sw_integrity, next_integrity, "o_sw_integrity");
+      expect_key(sw_mac, next_key[BANK_RMAC], "i_sw_mac");
       tb_sw_req = 1'b0;
       apply_switch();
       s_cycle = -1;
@@ -415,6 +463,12 @@ module tb_key_store;
       if (drain_wait > DRAIN_LIMIT) fail("o_drain_done missing after the retiring count emptied");
     end
 
+    // The key unit shows no key bit outside its switch request
+    if (use_unit && !ku_sw_req) begin
+      expect_key(ku_sw_k1 | ku_sw_k2 | ku_sw_k1d | ku_sw_mac, '0,
+                 "key unit words outside a switch");
+    end
+
     // Epoch and scrub
     if (scrub_done && !bank_stall && !sw_ack) expect_bit(epoch, epoch_model, "o_epoch");
 
@@ -428,7 +482,7 @@ module tb_key_store;
     lk_epoch = '0;
     close_valid = '0;
     close_epoch = '0;
-    if (sweep_kid < NUM_KIDS && scrub_done) begin
+    if (sweep_kid < sweep_end && scrub_done && !bank_stall) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         bit ue;
         bit from_bank;
@@ -461,7 +515,7 @@ module tb_key_store;
         end
       end
 
-      for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int b = 0; b < BANK_RMAC; b++) begin
         bit want_write;
         bit want_close;
         want_write = (b == BANK_WK2 || b == BANK_WK1);
@@ -498,6 +552,29 @@ module tb_key_store;
         end
       end
 
+      // MAC banks beside the k1 lookups, same kid and epoch, never a close
+      for (int b = BANK_RMAC; b <= BANK_WMAC; b++) begin
+        int k1_bank;
+        k1_bank = (b == BANK_RMAC) ? BANK_RK1D : BANK_WK1;
+        if (lk_req[k1_bank] && $urandom_range(99) < mac_pct) begin
+          bit ue;
+          bit from_bank;
+          lk_req[b] = 1'b1;
+          lk_kid[b] = lk_kid[k1_bank];
+          lk_epoch[b] = lk_epoch[k1_bank];
+          pipe[0][b].valid = 1'b1;
+          pipe[0][b].kid = lk_kid[b];
+          pipe[0][b].key = expected_key(b, lk_kid[b], lk_epoch[b], ue, from_bank);
+          pipe[0][b].ue = ue;
+          pipe[0][b].ce_event = from_bank && err_model[b][lk_kid[b]] == 1;
+          pipe[0][b].ue_event = from_bank && ue;
+          if (!from_bank) begin
+            shadow_hits++;
+            mac_shadow_hits++;
+          end
+        end
+      end
+
       for (int c = 0; c < 2; c++) begin
         if (live.size() > 0 && $urandom_range(999) < close_pct) begin
           int i;
@@ -516,6 +593,9 @@ module tb_key_store;
     // Flag lookups
     for (int i = 0; i < 4; i++) flag_kid[i] = kid_t'($urandom_range(NUM_KIDS - 1));
     if ($urandom_range(3) == 0) flag_kid[0] = '0;
+    if ($urandom_range(1) == 0) flag_kid[1] = kid_t'($urandom_range(OP_KIDS - 1));
+    info_kid = ($urandom_range(3) == 0) ? '0 : kid_t'($urandom_range(NUM_KIDS - 1));
+    if ($urandom_range(1) == 0) info_kid = kid_t'($urandom_range(OP_KIDS - 1));
     #1;
     for (int i = 0; i < 4; i++) begin
       if (scrub_done && !bank_stall && !sw_ack) begin
@@ -523,7 +603,17 @@ module tb_key_store;
                    "o_flag_valid kid %0d", flag_kid[i]));
         expect_bit(flag_xts256[i], flag_kid[i] != '0 && xts256_model[flag_kid[i]], $sformatf(
                    "o_flag_xts256 kid %0d", flag_kid[i]));
+        expect_bit(flag_integrity[i], flag_kid[i] != '0 && integrity_model[flag_kid[i]], $sformatf(
+                   "o_flag_integrity kid %0d", flag_kid[i]));
       end
+    end
+    if (scrub_done && !bank_stall && !sw_ack) begin
+      expect_bit(info_valid, info_kid == '0 || valid_model[info_kid], $sformatf(
+                 "o_info_valid kid %0d", info_kid));
+      expect_bit(info_xts256, info_kid != '0 && xts256_model[info_kid], $sformatf(
+                 "o_info_xts256 kid %0d", info_kid));
+      expect_bit(info_integrity, info_kid != '0 && integrity_model[info_kid], $sformatf(
+                 "o_info_integrity kid %0d", info_kid));
     end
   endtask
 
@@ -543,11 +633,13 @@ module tb_key_store;
       for (int s = 0; s < 2; s++) pipe[s][b].valid = 1'b0;
     end
     for (int k = 0; k < NUM_KIDS; k++) begin
-      valid_model[k]  = 1'b0;
+      valid_model[k] = 1'b0;
       xts256_model[k] = 1'b0;
+      integrity_model[k] = 1'b0;
     end
     capture_due = '{0, 0};
     sweep_kid = NUM_KIDS;
+    sweep_end = NUM_KIDS;
     inject_flips = 0;
     prev_kid = '0;
     epoch_model = 1'b0;
@@ -565,6 +657,7 @@ module tb_key_store;
     tb_sw_req = 1'b0;
     kd_we = 1'b0;
     cmd_we = 1'b0;
+    cmd_integrity = 1'b0;
     ent_valid = 1'b0;
     open_cnt = '0;
     lk_req = '0;
@@ -595,20 +688,24 @@ module tb_key_store;
   endtask
 
   // BENCH SWITCH (drives the key store directly)
-  task automatic bench_switch(input kid_t kid, input bit valid, input bit xts256);
+  // A zeroize still presents its integrity bit here, and the store must not set the flag
+  task automatic bench_switch(input kid_t kid, input bit valid, input bit xts256,
+                              input bit integrity = $urandom_range(1));
     key_t k1;
     key_t k2;
     k1 = random_key(xts256);
     k2 = random_key(xts256);
     while (draining || switch_pending) @(negedge clk);
-    plan_switch(kid, valid, xts256, k1, k2);
+    plan_switch(kid, valid, xts256, k1, k2, integrity);
     @(negedge clk);
     tb_sw_kid = kid;
     tb_sw_valid = valid;
     tb_sw_xts256 = valid && xts256;
+    tb_sw_integrity = integrity;
     tb_sw_k1 = next_key[BANK_WK1];
     tb_sw_k2 = next_key[BANK_RK2];
     tb_sw_k1d = next_key[BANK_RK1D];
+    tb_sw_mac = next_key[BANK_RMAC];
     tb_sw_req = 1'b1;
     while (switch_pending) @(negedge clk);
   endtask
@@ -634,11 +731,13 @@ module tb_key_store;
     end
   endtask
 
-  task automatic command(input key_op_e op, input bit xts256, input kid_t kid, input bit allowed);
+  task automatic command(input key_op_e op, input bit xts256, input kid_t kid, input bit allowed,
+                         input bit integrity = 1'b0);
     @(negedge clk);
     cmd_we = 1'b1;
     cmd_op = op;
     cmd_xts256 = xts256;
+    cmd_integrity = integrity;
     cmd_kid = kid;
     #1;
     expect_bit(cmd_allowed, allowed, $sformatf("o_cmd_allowed op %0d kid %0d", op, kid));
@@ -673,22 +772,38 @@ module tb_key_store;
     checks++;
     if (u_key_unit.kd_r != '0) fail("KEY_DATA staging holds bits after the command");
     if (u_key_unit.exp_dec_key != '0) fail("expander holds bits after the command");
+    if (u_key_unit.aes_state_r != '0 || u_key_unit.mac_h_r != '0) begin
+      fail("MAC key derivation holds bits after the command");
+    end
     if (u_key_store.shadow_live_r == 1'b0 && u_key_store.shadow_key_r != '0) begin
       fail("shadow holds bits after the drain");
     end
   endtask
 
-  task automatic program_kid(input kid_t kid, input bit xts256);
-    key_t k1;
-    key_t k2;
-    k1 = random_key(xts256);
-    k2 = random_key(xts256);
+  task automatic program_keys(input kid_t kid, input bit xts256, input key_t k1, input key_t k2,
+                              input bit integrity);
     write_key_data(k1, k2, xts256);
-    plan_switch(kid, 1'b1, xts256, k1, k2);
-    command(KEY_OP_PROGRAM, xts256, kid, 1'b1);
+    plan_switch(kid, 1'b1, xts256, k1, k2, integrity);
+    command(KEY_OP_PROGRAM, xts256, kid, 1'b1, integrity);
     wait_done(4000);
     expect_status(1'b1, 1'b0, KEY_ERR_NONE, kid);
     expect_unit_clear();
+    probe(kid);
+  endtask
+
+  task automatic program_kid(input kid_t kid, input bit xts256,
+                             input bit integrity = $urandom_range(1));
+    program_keys(kid, xts256, random_key(xts256), random_key(xts256), integrity);
+  endtask
+
+  // Reads every bank word of one kid in one cycle and checks it against the model
+  task automatic probe(input kid_t kid);
+    while (draining) @(negedge clk);
+    sweep_kid = int'(kid);
+    sweep_end = int'(kid) + 1;
+    while (sweep_kid < sweep_end) @(negedge clk);
+    sweep_end = NUM_KIDS;
+    repeat (3) @(negedge clk);
   endtask
 
   // ENTROPY SOURCE
@@ -774,15 +889,20 @@ module tb_key_store;
     open_pct = 0;
     wait_idle_traffic(20000);
     if (shadow_hits == 0) fail("no lookup took the shadow");
+    if (mac_shadow_hits == 0) fail("no MAC bank lookup took the shadow");
     if (switches_seen != switches) fail("switch count");
     if (drains_seen != switches) fail("drain count");
   endtask
 
   // Picks a clean word and has the next cycle step flip one or two of its bits
-  task automatic inject(input int flips);
+  task automatic inject(input int flips, input int bank_lo = 0, input int bank_hi = NUM_BANKS - 1);
+    int tries;
+    tries = 0;
     do begin
-      inject_bank = $urandom_range(NUM_BANKS - 1);
+      inject_bank = $urandom_range(bank_lo, bank_hi);
       inject_kid  = kid_t'($urandom_range(OP_KIDS - 1));
+      tries++;
+      if (tries > 10000) fail("no clean word left to inject into");
     end while (err_model[inject_bank][inject_kid] != 0);
     inject_flips = flips;
     @(negedge clk);
@@ -833,15 +953,17 @@ module tb_key_store;
     for (int n = 0; n < 10; n++) begin
       kid_t kid;
       bit   xts256;
+      bit   integrity;
       key_t k1;
       key_t k2;
       kid = kid_t'($urandom_range(1, OP_KIDS - 1));
       xts256 = n % 2 == 1;
+      integrity = n % 4 < 2;
       ent_taken.delete();
       ent_enable = 1'b1;
       switch_pending = 1'b1;
       next_kid = kid;
-      command(KEY_OP_RANDOM, xts256, kid, 1'b1);
+      command(KEY_OP_RANDOM, xts256, kid, 1'b1, integrity);
       while (!sw_req) begin
         @(negedge clk);
         if (use_unit && done_pulse) fail("random command ended without a switch");
@@ -851,10 +973,11 @@ module tb_key_store;
         fail($sformatf("%0d entropy words drawn", ent_taken.size()));
       k1 = xts256 ? {ent_taken[1], ent_taken[0]} : {128'h0, ent_taken[0]};
       k2 = xts256 ? {ent_taken[3], ent_taken[2]} : {128'h0, ent_taken[1]};
-      plan_switch(kid, 1'b1, xts256, k1, k2);
+      plan_switch(kid, 1'b1, xts256, k1, k2, integrity);
       wait_done(4000);
       expect_status(1'b1, 1'b0, KEY_ERR_NONE, kid);
       expect_unit_clear();
+      probe(kid);
     end
     open_pct = 0;
     wait_idle_traffic(20000);
@@ -974,6 +1097,126 @@ module tb_key_store;
     wait_idle_traffic(20000);
   endtask
 
+  // MAC banks: lookups beside every k1 lookup, shadow, errors in MAC words, scrub after reset
+  task automatic test_ks_mac();
+    wait_scrub();
+    for (int k = 1; k < OP_KIDS; k++) bench_switch(kid_t'(k), 1'b1, $urandom_range(1));
+    traffic_on = 1'b1;
+    mac_pct = 100;
+    for (int round = 0; round < 15; round++) begin
+      open_pct   = $urandom_range(5, 30);
+      lookup_pct = $urandom_range(30, 100);
+      close_pct  = $urandom_range(0, 30);
+      inject($urandom_range(1, 2), BANK_RMAC, BANK_WMAC);
+      repeat ($urandom_range(20, 200)) @(negedge clk);
+      if (round % 3 == 0) begin
+        while (draining) @(negedge clk);
+        inject($urandom_range(1, 2), BANK_RMAC, BANK_WMAC);
+        bench_switch(inject_kid == '0 ? 9'd1 : inject_kid, $urandom_range(4) != 0, $urandom_range(1
+                     ));
+      end
+    end
+    open_pct = 0;
+    wait_idle_traffic(20000);
+    if (mac_ce_seen == 0 || mac_ue_seen == 0) fail("no corrected or no uncorrectable MAC word");
+    if (mac_shadow_hits == 0) fail("no MAC bank lookup took the shadow");
+
+    // Every word of every bank reads zero after a reset
+    traffic_on = 1'b0;
+    do_reset();
+    test_scrub();
+  endtask
+
+  // INTEGRITY flag and MAC keys through the key unit, with traffic running
+  task automatic test_ku_integrity();
+    key_t k1;
+    key_t k2;
+    key_t k1_other;
+    key_t first_mac;
+    use_unit = 1'b1;
+    wait_scrub();
+    traffic_on = 1'b1;
+    open_pct   = 10;
+    lookup_pct = 60;
+    close_pct  = 10;
+
+    // Each mode with and without integrity
+    for (int n = 0; n < 8; n++) program_kid(kid_t'($urandom_range(1, OP_KIDS - 1)), n[1], n[0]);
+
+    // A new k1 with the same k2 keeps H and changes Km
+    for (int xts256 = 0; xts256 < 2; xts256++) begin
+      k1 = random_key(xts256);
+      k2 = random_key(xts256);
+      k1_other = random_key(xts256);
+      program_keys(9'd3, xts256, k1, k2, 1'b1);
+      first_mac = bank_model[BANK_RMAC][3];
+      program_keys(9'd3, xts256, k1_other, k2, 1'b1);
+      checks++;
+      if (bank_model[BANK_RMAC][3][127:0] != first_mac[127:0]
+          || bank_model[BANK_RMAC][3][255:128] == first_mac[255:128]) begin
+        fail("reference MAC keys do not follow k1 and k2");
+      end
+    end
+
+    // Integrity off on a reprogram, then a zeroize that presents INTEGRITY
+    program_kid(9'd4, 1'b1, 1'b1);
+    program_kid(9'd4, 1'b0, 1'b0);
+    program_kid(9'd4, 1'b0, 1'b1);
+    plan_switch(9'd4, 1'b0, 1'b0, '0, '0);
+    command(KEY_OP_ZEROIZE, 1'b1, 9'd4, 1'b1, 1'b1);
+    wait_done(20000);
+    expect_status(1'b1, 1'b0, KEY_ERR_NONE, 9'd4);
+    expect_unit_clear();
+    probe(9'd4);
+    if (integrity_model[4] || valid_model[4]) fail("zeroize left kid 4 with a flag");
+
+    // A random key with integrity
+    for (int xts256 = 0; xts256 < 2; xts256++) begin
+      ent_taken.delete();
+      ent_enable = 1'b1;
+      switch_pending = 1'b1;
+      next_kid = 9'd5;
+      command(KEY_OP_RANDOM, xts256, 9'd5, 1'b1, 1'b1);
+      while (!sw_req) @(negedge clk);
+      ent_enable = 1'b0;
+      k1 = xts256 ? {ent_taken[1], ent_taken[0]} : {128'h0, ent_taken[0]};
+      k2 = xts256 ? {ent_taken[3], ent_taken[2]} : {128'h0, ent_taken[1]};
+      plan_switch(9'd5, 1'b1, xts256, k1, k2, 1'b1);
+      wait_done(4000);
+      expect_status(1'b1, 1'b0, KEY_ERR_NONE, 9'd5);
+      expect_unit_clear();
+      probe(9'd5);
+    end
+    open_pct = 0;
+    wait_idle_traffic(20000);
+  endtask
+
+  // Known answers for H and Km, computed with OpenSSL's AES-128-ECB and AES-256-ECB over
+  // D_H and D_M, key bytes 00 01 02 ... for k1 and the next 16 or 32 byte values for k2
+  task automatic test_ku_derive_kat();
+    key_t k1;
+    key_t k2;
+    key_t want;
+    use_unit = 1'b1;
+    wait_scrub();
+    for (int xts256 = 0; xts256 < 2; xts256++) begin
+      for (int b = 0; b < 32; b++) begin
+        k1[8*b+:8] = 8'(b);
+        k2[8*b+:8] = 8'(b + (xts256 ? 32 : 16));
+      end
+      if (!xts256) begin
+        k1[255:128] = '0;
+        k2[255:128] = '0;
+      end
+      want = xts256 ? {128'hab9a74917f3571b36665aa186b57b434, 128'h7203fee4d959c12628a42b371729ba23}
+          : {128'h3a6216f276b72812a7945ad76e73998a, 128'h9c0a2476d55d6f2af6aaf241b27c8ce6};
+      expect_key(mac_keys(k1, k2, xts256), want, "C model MAC keys against the known answer");
+      program_keys(kid_t'(20 + xts256), xts256, k1, k2, 1'b1);
+      expect_key(bank_model[BANK_RMAC][20+xts256], want, "R-MAC word after the program");
+      probe(kid_t'(20 + xts256));
+    end
+  endtask
+
   // Reset in the middle of a command and of traffic
   task automatic test_ku_reset();
     key_t k1;
@@ -1021,20 +1264,28 @@ module tb_key_store;
     open_pct = 0;
     lookup_pct = 0;
     close_pct = 0;
+    mac_pct = 75;
+    mac_shadow_hits = 0;
+    mac_ce_seen = 0;
+    mac_ue_seen = 0;
     flag_kid = '0;
+    info_kid = '0;
     do_reset();
     case (test_name)
-      "secded":     test_secded();
-      "ks_scrub":   test_scrub();
-      "ks_switch":  test_switch();
-      "ks_traffic": test_traffic(40);
-      "ks_ecc":     test_ecc();
-      "ku_program": test_ku_program();
-      "ku_random":  test_ku_random();
-      "ku_refuse":  test_ku_refuse();
-      "ku_cancel":  test_ku_cancel();
-      "ku_reset":   test_ku_reset();
-      default:      fail($sformatf("unknown test %s", test_name));
+      "secded":        test_secded();
+      "ks_scrub":      test_scrub();
+      "ks_switch":     test_switch();
+      "ks_traffic":    test_traffic(40);
+      "ks_ecc":        test_ecc();
+      "ku_program":    test_ku_program();
+      "ku_random":     test_ku_random();
+      "ku_refuse":     test_ku_refuse();
+      "ku_cancel":     test_ku_cancel();
+      "ku_reset":      test_ku_reset();
+      "ks_mac":        test_ks_mac();
+      "ku_integrity":  test_ku_integrity();
+      "ku_derive_kat": test_ku_derive_kat();
+      default:         fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (4) @(negedge clk);
     if (checks < 100) fail($sformatf("only %0d checks", checks));
