@@ -19,7 +19,7 @@ All sizes follow from that rate and live as parameters in ``ime_pkg``. We have f
                         | one read + one write line per cycle     |
            +------------v------------+                    +-------v-------+
            | ime_tracker             |<------------------>| ime_key_store |
-           |   tag pools             |  epoch, counts     | 4 SECDED banks|
+           |   tag pools             |  epoch, counts     | 6 SECDED banks|
            |   ime_hazard_cam        |                    | shadow, epoch |
            +--+---------+---------+--+                    +-------+-------+
               |         |         |                               |
@@ -54,8 +54,8 @@ Tracker                      ime_tracker, ime_tracker_ar,     tag pools, per-tag
                              ime_tracker_done, ime_tag_pool
 Line-hazard CAM              ime_hazard_cam and its array,    one entry per busy line, read counts, write flags, wait lists, wake-ups
                              spare, tags and wake units
-Key store                    ime_key_store                    four SECDED key banks, valid and mode flags, global epoch bit, two in-flight counters, retiring-key shadow, scrub
-Key unit                     ime_key_unit, ime_key_expander   KEY_DATA staging, command sequencing, entropy draw, forward key expansion, switch request
+Key store                    ime_key_store                    six SECDED key banks, valid, mode and integrity flags, global epoch bit, two in-flight counters, retiring-key shadow, scrub
+Key unit                     ime_key_unit, ime_key_expander   KEY_DATA staging, command sequencing, entropy draw, forward key expansion, MAC key derivation, switch request
 Tweak engine                 ime_tweak_engine                 read-side and write-side AES encrypt pipes, GF(2^128) doubling
 Write lanes                  ime_write_lanes                  WDB, WTB, lane entry scheduler, four encrypt lanes with one shared key schedule, write output buffer and its credits
 Read lanes                   ime_read_lanes, ime_read_pipe    RTB, four inverse lanes with one shared reverse key schedule, RDB and its read arbiter
@@ -182,8 +182,8 @@ One global epoch bit orders key updates for all 512 key IDs. Every line op is co
 
 A key command (PROGRAM, RANDOM or ZEROIZE) first prepares its words. PROGRAM checks KEY_DATA and refuses k1 equal to k2, RANDOM draws two or four entropy words, and the expander computes the decryption start words. The switch then takes two cycles.
 
-- In cycle S the key store reads kid K's four bank words into the retiring-key shadow.
-- In cycle S+1 it writes the new words into all four banks, sets K's valid flag and mode, and flips the epoch.
+- In cycle S the key store reads kid K's six bank words into the retiring-key shadow.
+- In cycle S+1 it writes the new words into all six banks, sets K's valid flag, mode and integrity flag, and flips the epoch.
 - In S and S+1 both intakes hold AWREADY and ARREADY low and every bank lookup pauses. ``o_bank_stall`` is registered and high in exactly those two cycles. The banks are single-port, and S reads them while S+1 writes them.
 
 A lookup of kid K whose op epoch differs from the current epoch takes its words from the shadow while the shadow is live. Every other lookup reads the bank. An op handshaken before S therefore uses the old key for every key read of every line, and an op handshaken after S+1 uses the new one.
@@ -204,6 +204,8 @@ R-K2   read side  k2                          read admission, for the tweak
 R-K1D  read side  k1 decryption start words   controller R beat
 W-K2   write side k2                          write admission, for the tweak
 W-K1   write side k1                          lane entry
+R-MAC  read side  Km and H                    controller R beat, with R-K1D
+W-MAC  write side Km and H                    lane entry, with W-K1
 ====== ========== =========================== ==============================
 
 A lookup returns its words two cycles after the request. A single-bit error is corrected and counted. A double-bit error fails only the line that read it, with SLVERR and an error log entry. Hardware never writes a word back, because every bank port is busy every cycle at line rate. The shadow keeps the uncorrectable flags of the words it copied, so an old op that meets a bad old word still fails.
@@ -267,6 +269,7 @@ Every RAM sits behind one of the two wrappers. An array over 4,096 bits maps to 
 RAM                                 Depth x width Ports Macros
 =================================== ============= ===== ===========================================
 Key banks R-K2, R-K1D, W-K2, W-K1   512 x 288     1RW   2 fakeram7_256x256 and 2 fakeram7_256x32 each
+MAC key banks R-MAC, W-MAC          512 x 288     1RW   2 fakeram7_256x256 and 2 fakeram7_256x32 each
 RTB (read lanes)                    128 x 128     1R1W  2 fakeregfile_128x64
 RDB (read lanes)                    128 x 512     1R1W  8 fakeregfile_128x64
 WDB (write lanes)                   96 x 512      1R1W  8 fakeregfile_128x64
@@ -594,3 +597,58 @@ The wait bound stays bounded because a proof would need a ranking invariant that
 Proofs of the bare properties were tried with abc pdr before the invariants were written. On a copy of the CAM cut to 6 entries, grant, order, held and bound had reached frames 7, 5, 6 and 7 after 11 minutes without closing.
 
 In the testbench the checker uses the full sizes and the bound 9 + 16K, armed until a granted op is first left incomplete for more than 8 cycles. Each run prints how many cycles and grants the bound was armed for.
+
+Integrity MAC
+-------------
+
+Key unit and key store
+~~~~~~~~~~~~~~~~~~~~~~
+
+The key unit derives H and Km in the prepare step of every PROGRAM and RANDOM, in the state that already runs the forward key expansion, so the switch does not change. The expander runs twice, first over k2 and then over k1. Beside it a single AES encrypt round per cycle takes its round key from the expander's window, because the window already advances by one round key per cycle.
+
+====== ======== ====== ==================================== ==================
+Pass   Expands  Block  Result                               Cycles (128 / 256)
+====== ======== ====== ==================================== ==================
+1      k2       D_H    H, kept in its own register          11 / 15
+2      k1       D_M    Km, left in the round register       11 / 15
+====== ======== ====== ==================================== ==================
+
+From the cycle after a start, the low half of the window holds round key r - 1 in round step r, in both modes. For AES-256 the expander stops after round key 14 is formed, and that key sits in the high half of the window, so the final round takes it from there one cycle after the expander's done pulse. The second pass starts in the cycle of the first pass's final round, which is the last cycle that uses k2's window. The window that the k1 pass ends with is the decryption start words, as before. The prepare step grows from 11 and 14 cycles to 22 and 30, which only delays the command's own completion.
+
+Both passes run whether KEY_CMD.INTEGRITY is set or not, so the MAC banks of a key ID without integrity hold MAC keys that no lookup uses. INTEGRITY is latched with the mode when the command is taken, and it is forced to 0 for a ZEROIZE.
+
+H and Km are treated like k1 and k2. They leave the unit on ``o_sw_mac`` only while the switch is requested, and the round register, the H register and the expander window are cleared when the command ends, whether it was done or refused, and by reset.
+
+The key store has two more banks, R-MAC and W-MAC, each holding ``mac_key_t`` (Km in bits 255 to 128, H below) as one 288-bit bank word of four SECDED code words. They have the same form as the key banks and share their logic:
+
+- The switch reads all six words of kid K into the shadow in S and writes all six in S+1, so the stall stays at two cycles. The shadow grows to six words with their uncorrectable flags.
+- A MAC lookup goes through the same two-cycle pipeline, with the epoch and shadow selection of the k1 lookup it rides beside. An uncorrectable MAC word sets ``o_lk_ue`` of its bank and is returned as zero.
+- A MAC lookup is never the last key read of its op, so the in-flight counters take closes only from the four key banks. An assertion requires ``i_lk_close`` to be 0 on the MAC banks.
+- The scrub after reset writes zero into the MAC banks with the others.
+
+The INTEGRITY flag is a 512-bit register beside the valid and mode flags. S+1 writes it as valid and INTEGRITY, so a zeroize clears it. It is read on ``o_flag_integrity`` with the same index as ``o_flag_xts256``, and a fifth read port (``i_info_kid`` to ``o_info_valid``, ``o_info_xts256`` and ``o_info_integrity``) serves KEY_INFO. The CSR block keeps KEY_INFO.KID in a register, so the 512-to-1 flag select starts at a flop.
+
+The CSR block passes KEY_CMD bit 5 to the key unit and counts ``i_mac_fail`` pulses per port in PORTn_MAC_FAIL, which wrap and are cleared by any write. MAC failures reach the error log through the existing sources with cause MAC, so ERR_LINES counts them like any other cause. The ECC counters add up the events of all six banks.
+
+The key store testbench checks the new parts against its bank model. The expected MAC words come from the C model's AES, and one test also checks H and Km of fixed keys against values computed with OpenSSL.
+
+=============== ============================================================================================
+Test            Checks
+=============== ============================================================================================
+ks_mac          MAC lookups beside every k1 lookup, shadow hits, single and double flips in MAC words, scrub
+ku_integrity    INTEGRITY and KEY_INFO in both modes, reprogram with a new k1 and the same k2, zeroize with INTEGRITY set, RANDOM with integrity
+ku_derive_kat   H and Km of fixed AES-128 and AES-256 keys against OpenSSL
+csr_registers   KEY_INFO, KEY_CMD.INTEGRITY, PORTn_MAC_FAIL, a MAC log entry, ECC events of six banks
+=============== ============================================================================================
+
+``make synth`` of the two units at the slow corner:
+
+============== ====== ============== ====== ==============
+Unit           Cells  Setup slack    Cells  Setup slack
+               before before (ps)    after  after (ps)
+============== ====== ============== ====== ==============
+ime_key_store  42,210 +294.5         65,498 +305.5
+ime_key_unit   6,872  +729.9         12,501 +743.6
+============== ====== ============== ====== ==============
+
+The worst paths of the key store are still the flag selects from ``i_flag_kid`` and now ``i_info_kid``, and those of the key unit start at the expander's mode flag.
