@@ -103,6 +103,7 @@ module ime_key_store
   key_t       [ NUM_BANKS-1:0]                  dec_key;
   logic       [ NUM_BANKS-1:0]                  dec_ce;
   logic       [ NUM_BANKS-1:0]                  dec_ue;
+  key_t       [ NUM_BANKS-1:0]                  read_key;  // zero when uncorrectable
 
   // SHADOW
   logic                                         shadow_live_r;
@@ -280,8 +281,9 @@ module ime_key_store
       );
     end
 
-    assign dec_ce[b] = |word_ce;
-    assign dec_ue[b] = |word_ue;
+    assign dec_ce[b]   = |word_ce;
+    assign dec_ue[b]   = |word_ue;
+    assign read_key[b] = dec_ue[b] ? '0 : dec_key[b];
   end
 
   assign bank_we = scrub_active_r || (sw_state_r == SW_WRITE);
@@ -298,10 +300,8 @@ module ime_key_store
     end else if (sw_state_r == SW_WRITE) begin
       shadow_live_r <= 1'b1;
       shadow_kid_r  <= sw_kid_r;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        shadow_key_r[b] <= dec_ue[b] ? '0 : dec_key[b];
-        shadow_ue_r[b]  <= dec_ue[b];
-      end
+      shadow_key_r  <= read_key;
+      shadow_ue_r   <= dec_ue;
     end else if (drain_done_r) begin
       shadow_live_r <= 1'b0;
       shadow_kid_r  <= '0;
@@ -340,7 +340,7 @@ module ime_key_store
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (!i_rst_n || !lk_req_d1[b]) lk_key_r[b] <= '0;
       else if (lk_shadow_d1[b]) lk_key_r[b] <= shadow_key_r[b];
-      else lk_key_r[b] <= dec_ue[b] ? '0 : dec_key[b];
+      else lk_key_r[b] <= read_key[b];
     end
   end
 
