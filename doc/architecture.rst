@@ -641,7 +641,7 @@ ku_derive_kat   H and Km of fixed AES-128 and AES-256 keys against OpenSSL
 csr_registers   KEY_INFO, KEY_CMD.INTEGRITY, PORTn_MAC_FAIL, a MAC log entry, ECC events of six banks
 =============== ============================================================================================
 
-``make synth`` of the two units at the slow corner:
+``make synth`` of the three units at the slow corner:
 
 ============== ====== ============== ====== ==============
 Unit           Cells  Setup slack    Cells  Setup slack
@@ -649,6 +649,7 @@ Unit           Cells  Setup slack    Cells  Setup slack
 ============== ====== ============== ====== ==============
 ime_key_store  42,210 +294.5         65,498 +305.5
 ime_key_unit   6,872  +729.9         12,501 +743.6
+ime_csr        11,279 +390.0         12,014 +372.5
 ============== ====== ============== ====== ==============
 
 The worst paths of the key store are still the flag selects from ``i_flag_kid`` and now ``i_info_kid``, and those of the key unit start at the expander's mode flag.
