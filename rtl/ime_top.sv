@@ -152,6 +152,7 @@ module ime_top
   logic                              cmd_we;
   key_op_e                           cmd_op;
   logic                              cmd_xts256;
+  logic                              cmd_integrity;
   kid_t                              cmd_kid;
   logic                              cmd_allowed;
   key_sts_t                          key_sts;
@@ -160,9 +161,16 @@ module ime_top
   kid_t                              sw_kid;
   logic                              sw_valid;
   logic                              sw_xts256;
+  logic                              sw_integrity;
   key_t                              sw_k1;
   key_t                              sw_k2;
   key_t                              sw_k1d;
+  mac_key_t                          sw_mac;
+  kid_t                              info_kid;
+  logic                              info_valid;
+  logic                              info_xts256;
+  logic                              info_integrity;
+  logic [NUM_PORTS-1:0]              mac_fail;
   logic                              sw_ack;
   logic                              drain_done;
   port_cfg_t [NUM_PORTS-1:0]         port_cfg;
@@ -294,8 +302,7 @@ module ime_top
   assign rmw_adm_tag = rmw_tag_t'(wr_adm_tag - wr_tag_t'(WR_TAGS));
   assign ds_r_kind = ds_kind_e'(ds_r_id[DS_ID_W-1-:DS_KIND_W]);
 
-  // Integrity sources not yet built: no key ID has the flag, and every line leaves with MAC 0
-  assign flag_integrity = '0;
+  // Integrity sources not yet built: every line leaves with MAC 0
   assign wout_mac = '0;
 
   assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
@@ -678,6 +685,19 @@ module ime_top
   );
   assign lk_close[BANK_RK1D] = rk1d_close;
 
+  // MAC BANK LOOKUPS
+  // The read lanes look up R-MAC beside R-K1D and the write lanes W-MAC beside W-K1. Until
+  // their MAC paths are in, no MAC lookup is made and no MAC failure is reported.
+  assign lk_req[BANK_RMAC]    = 1'b0;
+  assign lk_kid[BANK_RMAC]    = '0;
+  assign lk_epoch[BANK_RMAC]  = 1'b0;
+  assign lk_req[BANK_WMAC]    = 1'b0;
+  assign lk_kid[BANK_WMAC]    = '0;
+  assign lk_epoch[BANK_WMAC]  = 1'b0;
+  assign mac_fail             = '0;
+  assign lk_close[BANK_RMAC]  = 1'b0;
+  assign lk_close[BANK_WMAC]  = 1'b0;
+
   ime_rmw_engine u_rmw_engine (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -778,7 +798,12 @@ module ime_top
     .i_flag_kid(flag_kid),
     .o_flag_valid(flag_valid),
     .o_flag_xts256(flag_xts256),
+    .o_flag_integrity(flag_integrity),
     .o_epoch(epoch),
+    .i_info_kid(info_kid),
+    .o_info_valid(info_valid),
+    .o_info_xts256(info_xts256),
+    .o_info_integrity(info_integrity),
     .i_open_cnt(open_cnt),
     .i_lk_req(lk_req),
     .i_lk_kid(lk_kid),
@@ -795,9 +820,11 @@ module ime_top
     .i_sw_kid(sw_kid),
     .i_sw_valid(sw_valid),
     .i_sw_xts256(sw_xts256),
+    .i_sw_integrity(sw_integrity),
     .i_sw_k1(sw_k1),
     .i_sw_k2(sw_k2),
     .i_sw_k1d(sw_k1d),
+    .i_sw_mac(sw_mac),
     .o_sw_ack(sw_ack),
     .o_drain_done(drain_done),
     .o_ecc_ce(ecc_ce),
@@ -814,6 +841,7 @@ module ime_top
     .i_cmd_we(cmd_we),
     .i_cmd_op(cmd_op),
     .i_cmd_xts256(cmd_xts256),
+    .i_cmd_integrity(cmd_integrity),
     .i_cmd_kid(cmd_kid),
     .o_cmd_allowed(cmd_allowed),
     .o_sts(key_sts),
@@ -826,9 +854,11 @@ module ime_top
     .o_sw_kid(sw_kid),
     .o_sw_valid(sw_valid),
     .o_sw_xts256(sw_xts256),
+    .o_sw_integrity(sw_integrity),
     .o_sw_k1(sw_k1),
     .o_sw_k2(sw_k2),
     .o_sw_k1d(sw_k1d),
+    .o_sw_mac(sw_mac),
     .i_sw_ack(sw_ack),
     .i_drain_done(drain_done)
   );
@@ -853,10 +883,15 @@ module ime_top
     .o_cmd_we(cmd_we),
     .o_cmd_op(cmd_op),
     .o_cmd_xts256(cmd_xts256),
+    .o_cmd_integrity(cmd_integrity),
     .o_cmd_kid(cmd_kid),
     .i_cmd_allowed(cmd_allowed),
     .i_key_sts(key_sts),
     .i_key_done(key_done),
+    .o_info_kid(info_kid),
+    .i_info_valid(info_valid),
+    .i_info_xts256(info_xts256),
+    .i_info_integrity(info_integrity),
     .o_port_cfg(port_cfg),
     .i_scrub_done(scrub_done),
     .i_err_valid(err_valid),
@@ -864,7 +899,8 @@ module ime_top
     .i_ecc_ce(ecc_ce),
     .i_ecc_ue(ecc_ue),
     .i_rd_line(rd_grant),
-    .i_wr_line(wr_grant)
+    .i_wr_line(wr_grant),
+    .i_mac_fail(mac_fail)
   );
 
   // ---------------------------------------------------------------------------
