@@ -15,7 +15,9 @@ rtl/ime_key_store.sv
 rtl/ime_key_unit.sv
 rtl/ime_aes_enc_pipe.sv
 rtl/ime_ghash_mul.sv
+rtl/ime_ghash_map.sv
 rtl/ime_mac_core.sv
+rtl/ime_mac_gen.sv
 rtl/ime_tweak_engine.sv
 rtl/ime_write_lanes.sv
 rtl/ime_read_pipe.sv

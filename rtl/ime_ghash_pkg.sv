@@ -9,7 +9,9 @@ package ime_ghash_pkg;
 
   typedef logic [POLY_W-1:0] poly_t;  // bit i is the coefficient of x^i
   typedef logic [WIDE_W-1:0] wide_poly_t;  // product before reduction
-  typedef logic [FOLDS-1:0][POLY_W-1:0] fold_table_t;
+
+  // x^128 = x^7 + x^2 + x + 1
+  localparam poly_t REDUCTION = poly_t'(8'h87);
 
   // BIT ORDER
   // The first bit of a GCM block is bit 7 of byte 0, and it is the x^0 coefficient. The map
@@ -20,54 +22,47 @@ package ime_ghash_pkg;
     return result;
   endfunction
 
-  // REDUCTION MODULO x^128 + x^7 + x^2 + x + 1
-  // Entry j is x^(128+j) mod P, so product bit 128 + j folds onto the set bits of entry j.
-  function automatic fold_table_t fold_table();
-    fold_table_t table_value;
-    poly_t       power;
-    power = poly_t'(8'h87);
+  function automatic poly_t times_x(input poly_t value);
+    return {value[POLY_W-2:0], 1'b0} ^ (value[POLY_W-1] ? REDUCTION : '0);
+  endfunction
+
+  // CONSTANT TABLES
+  // Row k of the reduction has bit j set when product bit 128 + j folds onto result bit k,
+  // which is bit k of x^(128+j) mod P.
+  function automatic logic [FOLDS-1:0] fold_row(input int k);
+    logic  [FOLDS-1:0] row;
+    poly_t             power;
+    power = REDUCTION;
     for (int j = 0; j < FOLDS; j++) begin
-      table_value[j] = power;
-      power = {power[POLY_W-2:0], 1'b0} ^ (power[POLY_W-1] ? poly_t'(8'h87) : '0);
+      row[j] = power[k];
+      power  = times_x(power);
     end
-    return table_value;
+    return row;
   endfunction
 
-  localparam fold_table_t FOLD = fold_table();
-
-  // Each result bit is one XOR over the folded product bits, so the tree stays shallow.
-  function automatic poly_t reduce(input wide_poly_t product);
-    poly_t             result;
-    logic  [FOLDS-1:0] folded;
-    for (int k = 0; k < POLY_W; k++) begin
-      for (int j = 0; j < FOLDS; j++) folded[j] = product[POLY_W+j] & FOLD[j][k];
-      result[k] = product[k] ^ (^folded);
-    end
-    return result;
-  endfunction
-
-  // LINEAR MAPS
-  function automatic block_t ghash_square(input block_t value);
-    poly_t      a;
-    wide_poly_t spread;
-    a = gcm_order(value);
-    spread = '0;
-    for (int i = 0; i < POLY_W; i++) spread[2*i] = a[i];
-    return gcm_order(reduce(spread));
-  endfunction
-
-  // Product with a constant block, an XOR network of the variable operand
-  function automatic block_t ghash_times_const(input block_t value, input block_t constant);
-    poly_t      a;
-    poly_t      c;
-    wide_poly_t product;
-    a = gcm_order(value);
-    c = gcm_order(constant);
-    product = '0;
+  // Row k of the map a -> a^exponent (exponent a power of two), whose column i is
+  // x^(exponent i) mod P
+  function automatic poly_t power_row(input int exponent, input int k);
+    poly_t row;
+    poly_t power;
+    power = poly_t'(1);
     for (int i = 0; i < POLY_W; i++) begin
-      if (c[i]) product = product ^ (wide_poly_t'(a) << i);
+      row[i] = power[k];
+      for (int step = 0; step < exponent; step++) power = times_x(power);
     end
-    return gcm_order(reduce(product));
+    return row;
+  endfunction
+
+  // Row k of the map a -> a c for a constant block c, whose column i is c x^i mod P
+  function automatic poly_t product_row(input block_t constant, input int k);
+    poly_t row;
+    poly_t power;
+    power = gcm_order(constant);
+    for (int i = 0; i < POLY_W; i++) begin
+      row[i] = power[k];
+      power  = times_x(power);
+    end
+    return row;
   endfunction
 
 endpackage

@@ -53,6 +53,9 @@ module ime_mac_core
   inner_t               inner_r;
   block_t               c0h;
   block_t               c2h;
+  block_t               h2;
+  block_t               h4;
+  block_t               lh;
   logic                 outer_valid_r;
   outer_t               outer_r;
   block_t               outer0;
@@ -79,6 +82,28 @@ module ime_mac_core
       .o_product(c2h)
   );
 
+  // Squares and the product with the constant length block are fixed XOR networks.
+  ime_ghash_map #(
+      .EXPONENT(2)
+  ) u_h2 (
+      .i_value(i_h),
+      .o_value(h2)
+  );
+
+  ime_ghash_map #(
+      .EXPONENT(4)
+  ) u_h4 (
+      .i_value(i_h),
+      .o_value(h4)
+  );
+
+  ime_ghash_map #(
+      .FACTOR(MAC_LENGTH_BLOCK)
+  ) u_lh (
+      .i_value(i_h),
+      .o_value(lh)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) inner_valid_r <= 1'b0;
     else inner_valid_r <= i_valid;
@@ -89,9 +114,9 @@ module ime_mac_core
     inner_r.c1   <= blocks[1];
     inner_r.c2h  <= c2h;
     inner_r.c3   <= blocks[3];
-    inner_r.h2   <= ghash_square(i_h);
-    inner_r.h4   <= ghash_square(ghash_square(i_h));
-    inner_r.tail <= ghash_times_const(i_h, MAC_LENGTH_BLOCK) ^ i_bind ^ i_km;
+    inner_r.h2   <= h2;
+    inner_r.h4   <= h4;
+    inner_r.tail <= lh ^ i_bind ^ i_km;
     inner_r.km   <= i_km;
     inner_r.side <= i_side;
   end

@@ -57,6 +57,8 @@ package ime_pkg;
   localparam logic [BLOCK_W-1:0] MAC_DERIVE_H = {8'h80, 112'h0, 8'h48};
   localparam logic [BLOCK_W-1:0] MAC_DERIVE_M = {8'h80, 112'h0, 8'h4D};
   localparam logic [BLOCK_W-1:0] MAC_LENGTH_BLOCK = {64'h0, 64'h0002_0000_0000_0000};
+  localparam int WOB_LINES = 34;  // write output buffer lines and output credits
+  localparam int WOB_SLOT_W = 6;
 
   // TRACKER
   localparam int RD_TAGS = 128;
@@ -110,6 +112,7 @@ package ime_pkg;
   typedef logic [DS_ID_W-1:0] ds_id_t;
   typedef logic [DS_TAG_W-1:0] ds_tag_t;
   typedef logic [EPOCH_CNT_W-1:0] epoch_cnt_t;
+  typedef logic [WOB_SLOT_W-1:0] wob_slot_t;
 
   typedef enum logic [1:0] {
     CIPH_BYPASS = 2'd0,

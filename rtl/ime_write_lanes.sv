@@ -1,4 +1,4 @@
-// Four AES encrypt lanes with a shared key schedule, lane entry scheduler and write output buffer.
+// Four AES encrypt lanes with a shared key schedule, lane entry scheduler, MAC join and output buffer.
 module ime_write_lanes
   import ime_pkg::*;
   import ime_aes_pkg::*;
@@ -13,6 +13,7 @@ module ime_write_lanes
     input kid_t       i_adm_kid,
     input logic       i_adm_epoch,
     input cipher_e    i_adm_cipher,
+    input logic       i_adm_integrity,
     input line_idx_t  i_adm_line,
     input line_data_t i_adm_data,
 
@@ -43,40 +44,63 @@ module ime_write_lanes
     input  logic    i_wk1_valid,
     input  key_t    i_wk1_key,
     input  logic    i_wk1_ue,
-    output logic    o_ue_valid,    // line dropped on an uncorrectable k1 word
+    output logic    o_ue_valid,    // line dropped on an uncorrectable k1 or MAC key word
     output wr_tag_t o_ue_tag,
 
+    // W-MAC LOOKUP (kid and epoch of the W-K1 lookup, keys to the MAC unit)
+    output logic    o_wmac_req,
+    input  logic    i_wmac_valid,
+    input  logic    i_wmac_ue,
+    output logic    o_mkey_we,     // the W-MAC word of this cycle belongs to o_mkey_tag
+    output wr_tag_t o_mkey_tag,
+
+    // INTEGRITY LINES TO THE MAC UNIT
+    output logic                   o_mac_read_valid,  // o_mac_valid follows in the next cycle
+    output wr_tag_t                o_mac_read_tag,
+    output logic                   o_mac_valid,
+    output line_data_t             o_mac_text,
+    output kid_t                   o_mac_kid,
+    output line_idx_t              o_mac_line,
+    output wob_slot_t              o_mac_slot,
+    input  logic                   i_mac_valid,
+    input  wob_slot_t              i_mac_slot,
+    input  logic       [MAC_W-1:0] i_mac,
+
     // CIPHERTEXT TO THE DOWNSTREAM PORT
-    output logic       o_out_valid,
-    output wr_tag_t    o_out_tag,
-    output line_idx_t  o_out_line,
-    output line_data_t o_out_data,
-    input  logic       i_out_ready
+    output logic                   o_out_valid,
+    output wr_tag_t                o_out_tag,
+    output line_idx_t              o_out_line,
+    output line_data_t             o_out_data,
+    output logic       [MAC_W-1:0] o_out_mac,
+    input  logic                   i_out_ready
 );
 
   // A credit is held from the launch decision to the output handshake, Nr + 5 cycles at line
-  // rate.
-  localparam int WOB_DEPTH = 20;
-  localparam int CREDIT_W = $clog2(WOB_DEPTH + 1);
-  localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(WOB_DEPTH);
+  // rate and MAC_LATENCY + 1 more for an integrity line. The buffer has a line for every credit.
+  localparam int CREDIT_W = $clog2(WOB_LINES + 1);
+  localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(WOB_LINES);
   localparam int WT_TAGS = WR_TAGS + RMW_TAGS;
 
   typedef struct packed {
     kid_t    kid;
     logic    epoch;
     cipher_e cipher;
+    logic    integrity;
   } tag_info_t;
 
   typedef struct packed {
     wr_tag_t   tag;
+    kid_t      kid;
+    logic      integrity;
     line_idx_t line;
     block_t    t0;
   } lane_side_t;
 
   typedef struct packed {
-    wr_tag_t    tag;
-    line_idx_t  line;
-    line_data_t data;
+    wr_tag_t          tag;
+    line_idx_t        line;
+    line_data_t       data;
+    logic [MAC_W-1:0] mac;
   } out_t;
 
   // PER-TAG STATE
@@ -118,11 +142,15 @@ module ime_write_lanes
   logic fetch_rmw;
   wr_tag_t fetch_tag_r;
   cipher_e fetch_cipher_r;
+  kid_t fetch_kid_r;
+  logic fetch_integrity_r;
   logic white_valid_r;
   logic white_fresh_r;
   logic white_rmw_r;
   wr_tag_t white_tag_r;
   cipher_e white_cipher_r;
+  kid_t white_kid_r;
+  logic white_integrity_r;
   logic white_bypass;
   line_data_t wdb_data;
   block_t wtb_data;
@@ -143,19 +171,42 @@ module ime_write_lanes
   lane_side_t entry_side_r;
 
   // LANE EXIT
+  logic soon_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_side_t soon_side;  // tag and integrity only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic exit_valid;
   logic exit_bypass;
   block_t [BLOCKS-1:0] exit_state;
   lane_side_t exit_side;
   block_t [BLOCKS-1:0] exit_tweaks;
   line_data_t cipher_text;
+  logic exit_plain;  // leaves without a MAC
+
+  // MAC PATH
+  logic mac_read_valid_r;
+  wr_tag_t mac_read_tag_r;
+  logic mac_valid_r;
+  line_data_t mac_text_r;
+  kid_t mac_kid_r;
+  line_idx_t mac_line_r;
+  wob_slot_t mac_slot_r;
 
   // OUTPUT BUFFER AND CREDITS
+  out_t slot_r[WOB_LINES];
+  wob_slot_t free_r[WOB_LINES];
+  wob_slot_t free_head_r;
+  wob_slot_t free_tail_r;
+  logic [CREDIT_W-1:0] free_count_r;
+  wob_slot_t ready_r[WOB_LINES];
+  wob_slot_t ready_head_r;
+  wob_slot_t ready_tail_r;
+  logic [CREDIT_W-1:0] ready_count_r;
+  wob_slot_t exit_slot;
+  wob_slot_t head_slot;
   out_t out_head;
-  logic out_empty;
-  logic out_full;
-  logic [CREDIT_W-1:0] out_count;
   logic out_pop;
+  logic [1:0] ready_pushes;
   logic [CREDIT_W-1:0] owned_r;
   logic ue_valid_r;
   wr_tag_t ue_tag_r;
@@ -163,7 +214,12 @@ module ime_write_lanes
   // ADMISSION
   always_ff @(posedge i_clk) begin
     if (i_adm_valid) begin
-      tag_info_r[i_adm_tag] <= '{kid: i_adm_kid, epoch: i_adm_epoch, cipher: i_adm_cipher};
+      tag_info_r[i_adm_tag] <= '{
+          kid: i_adm_kid,
+          epoch: i_adm_epoch,
+          cipher: i_adm_cipher,
+          integrity: i_adm_integrity
+      };
     end
   end
 
@@ -299,6 +355,7 @@ module ime_write_lanes
   assign o_wk1_req      = lookup_valid_r;
   assign o_wk1_kid      = lookup_info_r.kid;
   assign o_wk1_epoch    = lookup_info_r.epoch;
+  assign o_wmac_req     = lookup_valid_r && lookup_info_r.integrity;
 
   // FETCH
   assign fetch_rmw      = fetch_tag_r >= wr_tag_t'(WR_TAGS);
@@ -319,10 +376,14 @@ module ime_write_lanes
     fetch_fresh_r  <= lookup_fresh_r;
     fetch_tag_r    <= lookup_tag_r;
     fetch_cipher_r <= lookup_info_r.cipher;
+    fetch_kid_r <= lookup_info_r.kid;
+    fetch_integrity_r <= lookup_info_r.integrity;
     white_fresh_r  <= fetch_fresh_r;
     white_rmw_r    <= fetch_rmw;
     white_tag_r    <= fetch_tag_r;
     white_cipher_r <= fetch_cipher_r;
+    white_kid_r <= fetch_kid_r;
+    white_integrity_r <= fetch_integrity_r;
   end
 
   // WHITENING
@@ -344,8 +405,13 @@ module ime_write_lanes
     end
   end
 
-  assign enter = white_valid_r && !i_wk1_ue;
-  assign drop  = white_valid_r && i_wk1_ue;
+  // An uncorrectable W-MAC word drops an integrity line exactly like a bad k1 word.
+  assign enter = white_valid_r && !i_wk1_ue && !(white_integrity_r && i_wmac_ue);
+  assign drop = white_valid_r && !enter;
+
+  // H and Km go to the MAC unit's key table at the line's own index.
+  assign o_mkey_we = white_valid_r && white_integrity_r;
+  assign o_mkey_tag = white_tag_r;
 
   // LANE ENTRY
   always_ff @(posedge i_clk) begin
@@ -361,10 +427,16 @@ module ime_write_lanes
   always_ff @(posedge i_clk) begin
     entry_xts256_r <= (white_cipher_r == CIPH_XTS256);
     entry_bypass_r <= white_bypass;
-    entry_state_r  <= whitened;
-    entry_key_r    <= i_wk1_key;
-    entry_side_r   <= '{tag: white_tag_r, line: line_data, t0: tweaks[0]};
-    ue_tag_r       <= white_tag_r;
+    entry_state_r <= whitened;
+    entry_key_r <= i_wk1_key;
+    entry_side_r <= '{
+        tag: white_tag_r,
+        kid: white_kid_r,
+        integrity: white_integrity_r,
+        line: line_data,
+        t0: tweaks[0]
+    };
+    ue_tag_r <= white_tag_r;
   end
 
   assign o_ue_valid = ue_valid_r;
@@ -383,11 +455,8 @@ module ime_write_lanes
       .i_state(entry_state_r),
       .i_key(entry_key_r),
       .i_side(entry_side_r),
-      // verilator lint_off PINCONNECTEMPTY
-      // The output buffer needs no notice ahead of an exit.
-      .o_soon_valid(),
-      .o_soon_side(),
-      // verilator lint_on PINCONNECTEMPTY
+      .o_soon_valid(soon_valid),
+      .o_soon_side(soon_side),
       .o_exit_valid(exit_valid),
       .o_exit_bypass(exit_bypass),
       .o_exit_state(exit_state),
@@ -407,26 +476,101 @@ module ime_write_lanes
     end
   end
 
-  // OUTPUT BUFFER
-  ime_fifo #(
-      .WIDTH($bits(out_t)),
-      .DEPTH(WOB_DEPTH)
-  ) u_out_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (exit_valid),
-      .i_data ({exit_side.tag, exit_side.line, cipher_text}),
-      .o_full (out_full),
-      .i_pop  (out_pop),
-      .o_data (out_head),
-      .o_empty(out_empty),
-      .o_count(out_count)
-  );
+  // MAC PATH
+  // The key table read leaves from flops a cycle ahead of the line, and the line enters the MAC
+  // unit from flops, so neither the final round nor the tweak XOR reaches the GF multipliers.
+  assign exit_plain = exit_valid && !exit_side.integrity;
 
-  assign o_out_valid = !out_empty;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mac_read_valid_r <= 1'b0;
+      mac_valid_r      <= 1'b0;
+    end else begin
+      mac_read_valid_r <= soon_valid && soon_side.integrity;
+      mac_valid_r      <= exit_valid && exit_side.integrity;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mac_read_tag_r <= soon_side.tag;
+    mac_text_r     <= cipher_text;
+    mac_kid_r      <= exit_side.kid;
+    mac_line_r     <= exit_side.line;
+    mac_slot_r     <= exit_slot;
+  end
+
+  assign o_mac_read_valid = mac_read_valid_r;
+  assign o_mac_read_tag   = mac_read_tag_r;
+  assign o_mac_valid      = mac_valid_r;
+  assign o_mac_text       = mac_text_r;
+  assign o_mac_kid        = mac_kid_r;
+  assign o_mac_line       = mac_line_r;
+  assign o_mac_slot       = mac_slot_r;
+
+  // OUTPUT BUFFER
+  // Every line takes a slot at its lane exit. A line without integrity is ready at once and an
+  // integrity line when its MAC comes back, so lines leave in the order they become ready.
+  function automatic wob_slot_t wob_advance(input wob_slot_t position, input logic [1:0] step);
+    logic [WOB_SLOT_W:0] sum;
+    sum = {1'b0, position} + (WOB_SLOT_W + 1)'(step);
+    if (sum >= (WOB_SLOT_W + 1)'(WOB_LINES)) sum = sum - (WOB_SLOT_W + 1)'(WOB_LINES);
+    return sum[WOB_SLOT_W-1:0];
+  endfunction
+
+  assign exit_slot = free_r[free_head_r];
+  assign head_slot = ready_r[ready_head_r];
+  assign out_head = slot_r[head_slot];
+  assign ready_pushes = 2'(i_mac_valid) + 2'(exit_plain);
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < WOB_LINES; k++) begin
+      if (exit_valid && (exit_slot == wob_slot_t'(k))) begin
+        slot_r[k] <= '{tag: exit_side.tag, line: exit_side.line, data: cipher_text, mac: '0};
+      end
+      if (i_mac_valid && (i_mac_slot == wob_slot_t'(k))) slot_r[k].mac <= i_mac;
+    end
+  end
+
+  // FREE SLOTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < WOB_LINES; k++) free_r[k] <= wob_slot_t'(k);
+      free_head_r  <= '0;
+      free_tail_r  <= '0;
+      free_count_r <= CREDITS;
+    end else begin
+      if (out_pop) free_r[free_tail_r] <= head_slot;
+      if (exit_valid) free_head_r <= wob_advance(free_head_r, 2'd1);
+      if (out_pop) free_tail_r <= wob_advance(free_tail_r, 2'd1);
+      free_count_r <= free_count_r + CREDIT_W'(out_pop) - CREDIT_W'(exit_valid);
+    end
+  end
+
+  // READY QUEUE
+  // A MAC that comes back and a plain line that leaves the lanes in the same cycle are both
+  // queued, the MAC first, so neither path ever waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_head_r  <= '0;
+      ready_tail_r  <= '0;
+      ready_count_r <= '0;
+    end else begin
+      if (out_pop) ready_head_r <= wob_advance(ready_head_r, 2'd1);
+      ready_tail_r  <= wob_advance(ready_tail_r, ready_pushes);
+      ready_count_r <= ready_count_r + CREDIT_W'(ready_pushes) - CREDIT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mac_valid) ready_r[ready_tail_r] <= i_mac_slot;
+    if (exit_plain) ready_r[wob_advance(ready_tail_r, 2'(i_mac_valid))] <= exit_slot;
+  end
+
+  assign o_out_valid = (ready_count_r != '0);
   assign o_out_tag   = out_head.tag;
   assign o_out_line  = out_head.line;
   assign o_out_data  = out_head.data;
+  assign o_out_mac   = out_head.mac;
   assign out_pop     = o_out_valid && i_out_ready;
 
   // CREDITS
@@ -440,24 +584,28 @@ module ime_write_lanes
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  int   in_lanes_r;
-  int   held;
-  logic out_waiting_r;
-  out_t out_held_r;
+  int                   in_lanes_r;
+  int                   held;
+  logic                 out_waiting_r;
+  out_t                 out_held_r;
+  logic [WOB_LINES-1:0] mac_waiting_r;  // slot holds an integrity line without its MAC
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_lanes_r    <= 0;
       out_waiting_r <= 1'b0;
+      mac_waiting_r <= '0;
     end else begin
       in_lanes_r    <= in_lanes_r + int'(entry_valid_r) - int'(exit_valid);
       out_waiting_r <= o_out_valid && !i_out_ready;
+      if (i_mac_valid) mac_waiting_r[i_mac_slot] <= 1'b0;
+      if (exit_valid && exit_side.integrity) mac_waiting_r[exit_slot] <= 1'b1;
     end
     out_held_r <= out_head;
   end
 
   assign held = int'(lookup_valid_r) + int'(fetch_valid_r) + int'(white_valid_r)
-              + int'(entry_valid_r) + in_lanes_r + int'(out_count);
+              + int'(entry_valid_r) + in_lanes_r + WOB_LINES - int'(free_count_r);
 
   a_credits_match_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owned_r) == held);
@@ -495,7 +643,29 @@ module ime_write_lanes
       white_valid_r && white_fresh_r |-> i_wt_valid && !i_wt_ue && (i_wt_tag == white_tag_r));
 
   a_out_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_valid |-> !out_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_valid |-> free_count_r != '0);
+
+  a_slots_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ready_count_r) + $countones(
+      mac_waiting_r
+  ) + int'(free_count_r) == WOB_LINES);
+
+  a_mac_for_waiting_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mac_valid |-> mac_waiting_r[i_mac_slot]);
+
+  a_wmac_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wmac_valid == (white_valid_r && white_integrity_r));
+
+  a_mac_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mac_read_valid_r == (exit_valid && exit_side.integrity)
+      && (!mac_read_valid_r || (mac_read_tag_r == exit_side.tag)));
+
+  a_plain_without_mac :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_valid && !tag_info_r[o_out_tag].integrity |-> o_out_mac == '0);
 
   a_one_go_per_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

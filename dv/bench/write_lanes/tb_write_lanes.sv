@@ -1,8 +1,17 @@
-// Unit testbench of the write lanes behind the tweak engine, against the C model.
+// Unit testbench of the write lanes and the MAC unit behind the tweak engine, against the C model.
 module tb_write_lanes;
 
   import ime_pkg::*;
   import ime_dpi_pkg::*;
+
+  import "DPI-C" function void bench_mac_line(
+    input bit [127:0] h,
+    input bit [127:0] km,
+    input bit [511:0] line,
+    input int kid,
+    input longint unsigned line_index,
+    output bit [31:0] mac
+  );
 
   localparam int KEY_SLOTS = 24;
   localparam int DRAIN_LIMIT = 4000;
@@ -10,18 +19,20 @@ module tb_write_lanes;
   localparam int MODES = 3;
 
   typedef struct {
-    int         tag;
-    kid_t       kid;
-    logic       epoch;
-    cipher_e    cipher;
-    line_idx_t  line;
-    line_data_t plain;
-    line_data_t cipher_text;
-    logic       k2_ue;
-    longint     admitted;
-    longint     go_due;
-    bit         go_sent;
-    longint     first_valid;
+    int               tag;
+    kid_t             kid;
+    logic             epoch;
+    cipher_e          cipher;
+    logic             integrity;
+    line_idx_t        line;
+    line_data_t       plain;
+    line_data_t       cipher_text;
+    logic [MAC_W-1:0] mac;
+    logic             k2_ue;
+    longint           admitted;
+    longint           go_due;
+    bit               go_sent;
+    longint           first_valid;
   } op_t;
 
   typedef struct {
@@ -35,102 +46,138 @@ module tb_write_lanes;
     logic epoch;
   } kid_epoch_t;
 
+  typedef struct {
+    longint    due;
+    wob_slot_t slot;
+  } mac_due_t;
+
   // SETTINGS
-  string            test_name;
-  int               seed;
-  int               cycles;
-  int               rate_pct;
-  int               xts256_pct;
-  int               bypass_pct;
-  int               k2_ue_pct;
-  int               k1_ue_pct;
-  int               ready_pct;
-  int               go_late_pct;
-  int               go_max;
-  int               stall_per_mille;
-  int               min_rate_pct;
-  bit               idle;
-  int               reset_every;
+  string                  test_name;
+  int                     seed;
+  int                     cycles;
+  int                     rate_pct;
+  int                     xts256_pct;
+  int                     bypass_pct;
+  int                     k2_ue_pct;
+  int                     k1_ue_pct;
+  int                     ready_pct;
+  int                     go_late_pct;
+  int                     go_max;
+  int                     stall_per_mille;
+  int                     min_rate_pct;
+  int                     integrity_pct;
+  int                     mac_ue_pct;
+  int                     min_both;
+  bit                     idle;
+  int                     reset_every;
 
   // KEY STORE STAND-IN
-  kid_t             slot_kid         [KEY_SLOTS];
-  key_t             slot_k1          [KEY_SLOTS];
-  key_t             slot_k2          [KEY_SLOTS];
-  cipher_e          slot_cipher      [KEY_SLOTS];
-  lookup_t          wk2_bank_r;
-  lookup_t          wk1_bank_r;
-  int               stall_left;
-  bit               stall_next;
-  bit               last_stall;
-  bit               last_wk1;
-  int               stall_count;
-  int               busy_stalls;
-  int               k1_lookups       [int];
-  kid_epoch_t       k1_ue_queue      [        $];
+  kid_t                   slot_kid         [KEY_SLOTS];
+  key_t                   slot_k1          [KEY_SLOTS];
+  key_t                   slot_k2          [KEY_SLOTS];
+  cipher_e                slot_cipher      [KEY_SLOTS];
+  logic                   slot_integrity   [KEY_SLOTS];
+  mac_key_t               slot_mac_key     [KEY_SLOTS];
+  lookup_t                wk2_bank_r;
+  lookup_t                wk1_bank_r;
+  lookup_t                wmac_bank_r;
+  int                     stall_left;
+  bit                     stall_next;
+  bit                     last_stall;
+  bit                     last_wk1;
+  int                     stall_count;
+  int                     busy_stalls;
+  int                     k1_lookups       [int];
+  int                     mac_lookups      [int];
+  kid_epoch_t             k1_ue_queue      [        $];
+  mac_due_t               mac_due          [        $];
 
   // SCOREBOARD
-  op_t              ops              [int];
-  longint           now;
-  bit               stimulus_on;
-  int               admitted_count;
-  int               written_count;
-  int               k1_drop_count;
-  int               k2_fail_count;
-  int               reset_drop_count;
-  int               window_writes;
-  longint           latency_min      [    MODES];
-  longint           latency_max      [    MODES];
-  longint           latency_sum      [    MODES];
-  int               latency_count    [    MODES];
+  op_t                    ops              [int];
+  longint                 now;
+  bit                     stimulus_on;
+  int                     admitted_count;
+  int                     written_count;
+  int                     k1_drop_count;
+  int                     k2_fail_count;
+  int                     reset_drop_count;
+  int                     window_writes;
+  int                     mac_line_count;
+  int                     mac_drop_count;
+  int                     both_ready_count;
+  int                     in_flight;
+  int                     in_flight_max;
+  longint                 latency_min      [  2*MODES];
+  longint                 latency_max      [  2*MODES];
+  longint                 latency_sum      [  2*MODES];
+  int                     latency_count    [  2*MODES];
 
   // DUT
-  logic             clk;
-  logic             rst_n;
-  logic             adm_valid;
-  wr_tag_t          adm_tag;
-  kid_t             adm_kid;
-  logic             adm_epoch;
-  cipher_e          adm_cipher;
-  line_idx_t        adm_line;
-  line_data_t       adm_data;
-  logic             wk2_req;
-  kid_t             wk2_kid;
-  logic             wk2_epoch;
-  logic             wk2_valid;
-  key_t             wk2_key;
-  logic             wk2_ue;
-  logic             wt_soon;
-  wr_tag_t          wt_soon_tag;
-  logic             wt_valid;
-  wr_tag_t          wt_tag;
-  line_data_t       wt_tweak;
-  logic             wt_ue;
-  logic       [1:0] go_valid;
-  wr_tag_t    [1:0] go_tag;
-  logic             bank_stall;
-  logic             bank_stall_early;
-  logic             wk1_req;
-  kid_t             wk1_kid;
-  logic             wk1_epoch;
-  logic             wk1_valid;
-  key_t             wk1_key;
-  logic             wk1_ue;
-  logic             ue_valid;
-  wr_tag_t          ue_tag;
-  logic             out_valid;
-  wr_tag_t          out_tag;
-  line_idx_t        out_line;
-  line_data_t       out_data;
-  logic             out_ready;
-  logic             rk2_req;
-  kid_t             rk2_kid;
-  logic             rk2_epoch;
-  logic             rt_start;
-  rd_tag_t          rt_start_tag;
-  logic             rt_valid;
-  rd_tag_t          rt_tag;
-  block_t           rt_t0;
-  logic             rt_ue;
+  logic                   clk;
+  logic                   rst_n;
+  logic                   adm_valid;
+  wr_tag_t                adm_tag;
+  kid_t                   adm_kid;
+  logic                   adm_epoch;
+  cipher_e                adm_cipher;
+  logic                   adm_integrity;
+  line_idx_t              adm_line;
+  line_data_t             adm_data;
+  logic                   wk2_req;
+  kid_t                   wk2_kid;
+  logic                   wk2_epoch;
+  logic                   wk2_valid;
+  key_t                   wk2_key;
+  logic                   wk2_ue;
+  logic                   wt_soon;
+  wr_tag_t                wt_soon_tag;
+  logic                   wt_valid;
+  wr_tag_t                wt_tag;
+  line_data_t             wt_tweak;
+  logic                   wt_ue;
+  logic       [      1:0] go_valid;
+  wr_tag_t    [      1:0] go_tag;
+  logic                   bank_stall;
+  logic                   bank_stall_early;
+  logic                   wk1_req;
+  kid_t                   wk1_kid;
+  logic                   wk1_epoch;
+  logic                   wk1_valid;
+  key_t                   wk1_key;
+  logic                   wk1_ue;
+  logic                   ue_valid;
+  wr_tag_t                ue_tag;
+  logic                   wmac_req;
+  logic                   wmac_valid;
+  key_t                   wmac_key;
+  logic                   wmac_ue;
+  logic                   mkey_we;
+  wr_tag_t                mkey_tag;
+  logic                   mac_read_valid;
+  wr_tag_t                mac_read_tag;
+  logic                   mac_in_valid;
+  line_data_t             mac_in_text;
+  kid_t                   mac_in_kid;
+  line_idx_t              mac_in_line;
+  wob_slot_t              mac_in_slot;
+  logic                   mac_out_valid;
+  wob_slot_t              mac_out_slot;
+  logic       [MAC_W-1:0] mac_out;
+  logic                   out_valid;
+  wr_tag_t                out_tag;
+  line_idx_t              out_line;
+  line_data_t             out_data;
+  logic       [MAC_W-1:0] out_mac;
+  logic                   out_ready;
+  logic                   rk2_req;
+  kid_t                   rk2_kid;
+  logic                   rk2_epoch;
+  logic                   rt_start;
+  rd_tag_t                rt_start_tag;
+  logic                   rt_valid;
+  rd_tag_t                rt_tag;
+  block_t                 rt_t0;
+  logic                   rt_ue;
 
   ime_tweak_engine u_tweak_engine (
       .i_clk(clk),
@@ -182,6 +229,7 @@ module tb_write_lanes;
       .i_adm_kid(adm_kid),
       .i_adm_epoch(adm_epoch),
       .i_adm_cipher(adm_cipher),
+      .i_adm_integrity(adm_integrity),
       .i_adm_line(adm_line),
       .i_adm_data(adm_data),
       .i_wt_soon(wt_soon),
@@ -208,11 +256,45 @@ module tb_write_lanes;
       .i_wk1_ue(wk1_ue),
       .o_ue_valid(ue_valid),
       .o_ue_tag(ue_tag),
+      .o_wmac_req(wmac_req),
+      .i_wmac_valid(wmac_valid),
+      .i_wmac_ue(wmac_ue),
+      .o_mkey_we(mkey_we),
+      .o_mkey_tag(mkey_tag),
+      .o_mac_read_valid(mac_read_valid),
+      .o_mac_read_tag(mac_read_tag),
+      .o_mac_valid(mac_in_valid),
+      .o_mac_text(mac_in_text),
+      .o_mac_kid(mac_in_kid),
+      .o_mac_line(mac_in_line),
+      .o_mac_slot(mac_in_slot),
+      .i_mac_valid(mac_out_valid),
+      .i_mac_slot(mac_out_slot),
+      .i_mac(mac_out),
       .o_out_valid(out_valid),
       .o_out_tag(out_tag),
       .o_out_line(out_line),
       .o_out_data(out_data),
+      .o_out_mac(out_mac),
       .i_out_ready(out_ready)
+  );
+
+  ime_mac_gen u_mac_gen (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_key_we(mkey_we),
+      .i_key_tag(mkey_tag),
+      .i_key(wmac_key),
+      .i_read_valid(mac_read_valid),
+      .i_read_tag(mac_read_tag),
+      .i_valid(mac_in_valid),
+      .i_text(mac_in_text),
+      .i_kid(mac_in_kid),
+      .i_line(mac_in_line),
+      .i_slot(mac_in_slot),
+      .o_valid(mac_out_valid),
+      .o_slot(mac_out_slot),
+      .o_mac(mac_out)
   );
 
   // CHECKING
@@ -225,19 +307,23 @@ module tb_write_lanes;
     return int'($urandom_range(99, 0));
   endfunction
 
-  function automatic int mode_of(input cipher_e cipher);
-    return (cipher == CIPH_BYPASS) ? 0 : (cipher == CIPH_XTS128) ? 1 : 2;
+  // Integrity lines are counted apart from the others in modes 3 to 5.
+  function automatic int mode_of(input cipher_e cipher, input logic integrity);
+    return ((cipher == CIPH_BYPASS) ? 0 : (cipher == CIPH_XTS128) ? 1 : 2) + (integrity ? MODES : 0);
   endfunction
 
   function automatic string mode_name(input int mode);
-    return (mode == 0) ? "bypass" : (mode == 1) ? "XTS-128" : "XTS-256";
+    string name;
+    name = (mode % MODES == 0) ? "bypass" : (mode % MODES == 1) ? "XTS-128" : "XTS-256";
+    return (mode >= MODES) ? {name, " MAC"} : name;
   endfunction
 
-  // Idle budget from admission to o_out_valid: key 2, tweak Nr, lanes Nr, read-ahead 1
-  function automatic int budget_of(input cipher_e cipher);
+  // Idle budget from admission to o_out_valid: key 2, tweak Nr, lanes Nr, read-ahead 1, and for
+  // an integrity line the MAC register, the MAC pipe and the ready queue
+  function automatic int budget_of(input int mode);
     int nr;
-    nr = (cipher == CIPH_XTS256) ? NR_XTS256 : NR_XTS128;
-    return 2 + nr + nr + 1;
+    nr = (mode % MODES == 2) ? NR_XTS256 : NR_XTS128;
+    return 2 + nr + nr + 1 + ((mode >= MODES) ? MAC_LATENCY + 1 : 0);
   endfunction
 
   function automatic int lookup_key(input kid_t kid, input logic epoch);
@@ -246,10 +332,12 @@ module tb_write_lanes;
 
   // KEYS
   task automatic make_keys();
-    slot_kid[0]    = '0;
-    slot_k1[0]     = '0;
-    slot_k2[0]     = '0;
-    slot_cipher[0] = CIPH_BYPASS;
+    slot_kid[0]       = '0;
+    slot_k1[0]        = '0;
+    slot_k2[0]        = '0;
+    slot_cipher[0]    = CIPH_BYPASS;
+    slot_integrity[0] = 1'b0;
+    slot_mac_key[0]   = '0;
     for (int s = 1; s < KEY_SLOTS; s++) begin
       slot_kid[s] = kid_t'(s * 21 + int'($urandom_range(20, 1)));
       for (int w = 0; w < 8; w++) begin
@@ -257,6 +345,11 @@ module tb_write_lanes;
         slot_k2[s][32*w+:32] = $urandom();
       end
       slot_cipher[s] = (percent() < 50) ? CIPH_XTS256 : CIPH_XTS128;
+      slot_integrity[s] = percent() < integrity_pct;
+      slot_mac_key[s] = '{
+          km: {$urandom(), $urandom(), $urandom(), $urandom()},
+          h: {$urandom(), $urandom(), $urandom(), $urandom()}
+      };
       if (slot_cipher[s] == CIPH_XTS128) begin
         slot_k1[s][255:128] = '0;
         slot_k2[s][255:128] = '0;
@@ -294,6 +387,7 @@ module tb_write_lanes;
     op.kid = slot_kid[slot];
     op.epoch = 1'($urandom());
     op.cipher = slot_cipher[slot];
+    op.integrity = slot_integrity[slot];
     op.line = {$urandom(), $urandom()};
     for (int w = 0; w < LINE_W / 32; w++) op.plain[32*w+:32] = $urandom();
     if (op.cipher == CIPH_BYPASS) begin
@@ -301,6 +395,11 @@ module tb_write_lanes;
     end else begin
       dpi_xts_encrypt_line(slot_k1[slot], slot_k2[slot], op.cipher == CIPH_XTS256 ? 8 : 4,
                            64'(op.line), op.plain, op.cipher_text);
+    end
+    op.mac = '0;
+    if (op.integrity) begin
+      bench_mac_line(slot_mac_key[slot].h, slot_mac_key[slot].km, op.cipher_text, int'(op.kid),
+                     64'(op.line), op.mac);
     end
     op.k2_ue = percent() < k2_ue_pct;
     op.admitted = now + 1;
@@ -315,6 +414,7 @@ module tb_write_lanes;
     adm_kid    <= op.kid;
     adm_epoch  <= op.epoch;
     adm_cipher <= op.cipher;
+    adm_integrity <= op.integrity;
     adm_line   <= op.line;
     adm_data   <= op.plain;
   endtask
@@ -327,6 +427,7 @@ module tb_write_lanes;
   // Both banks answer two cycles after the request. A W-K1 word is made uncorrectable at random.
   task automatic serve_lookups();
     lookup_t next;
+    lookup_t mac_next;
     int      slot;
 
     // Every bank lookup pauses in both switch stall cycles
@@ -358,21 +459,40 @@ module tb_write_lanes;
     wk2_bank_r = next;
 
     next = '{valid: 1'b0, key: '0, ue: 1'b0};
+    mac_next = '{valid: 1'b0, key: '0, ue: 1'b0};
+    if (wmac_req && !wk1_req) fail("W-MAC lookup without W-K1");
     if (wk1_req) begin
       slot = slot_of(wk1_kid);
       if (slot < 0) fail("W-K1 lookup of an unknown kid");
       next.valid = 1'b1;
       next.ue = percent() < k1_ue_pct;
       next.key = next.ue ? '0 : slot_k1[slot];
-      if (next.ue) k1_ue_queue.push_back('{kid: wk1_kid, epoch: wk1_epoch});
       if (!k1_lookups.exists(lookup_key(wk1_kid, wk1_epoch)))
         k1_lookups[lookup_key(wk1_kid, wk1_epoch)] = 0;
       k1_lookups[lookup_key(wk1_kid, wk1_epoch)]++;
+
+      // The W-MAC lookup goes out with W-K1 and uses its kid and epoch, for integrity lines
+      // only. An uncorrectable MAC key word drops the line like a bad k1 word.
+      if (wmac_req != slot_integrity[slot]) fail("W-MAC lookup does not follow the integrity flag");
+      if (wmac_req) begin
+        mac_next.valid = 1'b1;
+        mac_next.ue = percent() < mac_ue_pct;
+        mac_next.key = mac_next.ue ? '0 : slot_mac_key[slot];
+        if (mac_next.ue && !next.ue) mac_drop_count++;
+        if (!mac_lookups.exists(lookup_key(wk1_kid, wk1_epoch)))
+          mac_lookups[lookup_key(wk1_kid, wk1_epoch)] = 0;
+        mac_lookups[lookup_key(wk1_kid, wk1_epoch)]++;
+      end
+      if (next.ue || mac_next.ue) k1_ue_queue.push_back('{kid: wk1_kid, epoch: wk1_epoch});
     end
     wk1_valid <= wk1_bank_r.valid;
     wk1_key <= wk1_bank_r.key;
     wk1_ue <= wk1_bank_r.ue;
     wk1_bank_r = next;
+    wmac_valid <= wmac_bank_r.valid;
+    wmac_key <= wmac_bank_r.key;
+    wmac_ue <= wmac_bank_r.ue;
+    wmac_bank_r = mac_next;
   endtask
 
   // Every line that leaves or is dropped must have made exactly one W-K1 lookup with its kid and epoch
@@ -382,6 +502,32 @@ module tb_write_lanes;
     if (!k1_lookups.exists(key) || k1_lookups[key] == 0)
       fail($sformatf("tag %0d left without a W-K1 lookup", tag));
     k1_lookups[key]--;
+    if (ops[tag].integrity) begin
+      if (!mac_lookups.exists(key) || mac_lookups[key] == 0)
+        fail($sformatf("integrity tag %0d left without a W-MAC lookup", tag));
+      mac_lookups[key]--;
+    end
+  endtask
+
+  // The MAC path never waits: every integrity line that enters the MAC unit comes back exactly
+  // MAC_LATENCY cycles later with its slot.
+  task automatic check_mac_path();
+    if (mac_out_valid) begin
+      mac_due_t head;
+      if (mac_due.size() == 0) fail("MAC out of the MAC unit without a line in");
+      head = mac_due.pop_front();
+      if (head.due != now || head.slot != mac_out_slot) fail("MAC unit output out of step");
+      mac_line_count++;
+    end else if (mac_due.size() != 0 && mac_due[0].due <= now) begin
+      fail("MAC unit output missing");
+    end
+    if (mac_in_valid) mac_due.push_back('{due: now + MAC_LATENCY, slot: mac_in_slot});
+    if (mac_out_valid && u_dut.exit_plain) both_ready_count++;
+
+    // Credits: lines between the W-K1 lookup and the output handshake or the drop
+    in_flight += int'(wk1_req);
+    if (in_flight > in_flight_max) in_flight_max = in_flight;
+    if (in_flight > WOB_LINES) fail($sformatf("%0d lines hold credits", in_flight));
   endtask
 
   // OUTPUT CHECKS
@@ -405,6 +551,7 @@ module tb_write_lanes;
       if (ops[tag].kid != dropped.kid || ops[tag].epoch != dropped.epoch)
         fail("o_ue_tag kid or epoch");
       if (!ops[tag].go_sent) fail("dropped line entered without its go");
+      in_flight--;
       close_lookup(tag);
       k1_drop_count++;
       finish_op(tag);
@@ -419,22 +566,22 @@ module tb_write_lanes;
       if (ops[tag].k2_ue) fail($sformatf("tag %0d left after a tweak ue", tag));
       if (ops[tag].first_valid < 0) begin
         ops[tag].first_valid = now;
-        mode = mode_of(ops[tag].cipher);
+        mode = mode_of(ops[tag].cipher, ops[tag].integrity);
         if (now - ops[tag].admitted < latency_min[mode])
           latency_min[mode] = now - ops[tag].admitted;
         if (now - ops[tag].admitted > latency_max[mode])
           latency_max[mode] = now - ops[tag].admitted;
         latency_sum[mode] += now - ops[tag].admitted;
         latency_count[mode]++;
-        if (idle && now - ops[tag].admitted > budget_of(ops[tag].cipher)) begin
+        if (idle && now - ops[tag].admitted != budget_of(mode)) begin
           fail($sformatf(
-               "%s line took %0d cycles, budget %0d",
+               "%s line took %0d cycles, idle figure %0d",
                mode_name(
                    mode
                ),
                now - ops[tag].admitted,
                budget_of(
-                   ops[tag].cipher
+                   mode
                )
                ));
         end
@@ -447,13 +594,26 @@ module tb_write_lanes;
                "tag %0d %s line %h: ciphertext %h, want %h",
                tag,
                mode_name(
-                   mode_of(ops[tag].cipher)
+                   mode_of(ops[tag].cipher, ops[tag].integrity)
                ),
                ops[tag].line,
                out_data,
                ops[tag].cipher_text
                ));
         end
+        if (out_mac !== ops[tag].mac) begin
+          fail($sformatf(
+               "tag %0d %s line %h: MAC %h, want %h",
+               tag,
+               mode_name(
+                   mode_of(ops[tag].cipher, ops[tag].integrity)
+               ),
+               ops[tag].line,
+               out_mac,
+               ops[tag].mac
+               ));
+        end
+        in_flight--;
         close_lookup(tag);
         written_count++;
         if (stimulus_on) window_writes++;
@@ -475,10 +635,10 @@ module tb_write_lanes;
     bank_stall       <= stall_next;
     bank_stall_early <= (stall_left > 0);
 
-    out_ready  <= percent() < ready_pct;
+    out_ready        <= percent() < ready_pct;
 
-    adm_valid  <= 1'b0;
-    adm_data   <= {LINE_W / 32{$urandom()}};
+    adm_valid        <= 1'b0;
+    adm_data         <= {LINE_W / 32{$urandom()}};
     if (stimulus_on && !stall_next && ops.num() < WR_TAGS && percent() < rate_pct
         && (!idle || ops.num() == 0)) begin
       admit();
@@ -496,8 +656,8 @@ module tb_write_lanes;
       go_tag_next[k] = wr_tag_t'(due[k]);
       ops[due[k]].go_sent = 1'b1;
     end
-    go_valid   <= go_valid_next;
-    go_tag     <= go_tag_next;
+    go_valid <= go_valid_next;
+    go_tag   <= go_tag_next;
     stall_next = (stall_left > 0);
   endtask
 
@@ -507,13 +667,17 @@ module tb_write_lanes;
     reset_drop_count += ops.num();
     ops.delete();
     k1_lookups.delete();
+    mac_lookups.delete();
     k1_ue_queue.delete();
+    mac_due.delete();
+    in_flight = 0;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    wmac_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     stall_left = 0;
     stall_next = 1'b0;
     last_stall = 1'b0;
-    last_wk1   = 1'b0;
+    last_wk1 = 1'b0;
     rst_n <= 1'b0;
     adm_valid <= 1'b0;
     go_valid <= '0;
@@ -521,6 +685,7 @@ module tb_write_lanes;
     bank_stall_early <= 1'b0;
     wk1_valid <= 1'b0;
     wk2_valid <= 1'b0;
+    wmac_valid <= 1'b0;
     repeat (3) begin
       @(posedge clk);
       now++;
@@ -550,6 +715,9 @@ module tb_write_lanes;
     if (!$value$plusargs("GO_MAX=%d", go_max)) go_max = 60;
     if (!$value$plusargs("STALL=%d", stall_per_mille)) stall_per_mille = 0;
     if (!$value$plusargs("MIN_RATE=%d", min_rate_pct)) min_rate_pct = 0;
+    if (!$value$plusargs("INTEGRITY=%d", integrity_pct)) integrity_pct = 0;
+    if (!$value$plusargs("MACUE=%d", mac_ue_pct)) mac_ue_pct = 0;
+    if (!$value$plusargs("MIN_BOTH=%d", min_both)) min_both = 0;
     idle = $test$plusargs("IDLE");
     if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
     void'($urandom(seed));
@@ -559,8 +727,9 @@ module tb_write_lanes;
         test_name, seed, cycles, rate_pct, xts256_pct, bypass_pct, k2_ue_pct, k1_ue_pct);
     $display("  ready %0d%%, late go %0d%% up to %0d cycles, stall %0d per mille%s", ready_pct,
              go_late_pct, go_max, stall_per_mille, idle ? ", idle" : "");
+    $display("  integrity on %0d%% of the keys, MAC key ue %0d%%", integrity_pct, mac_ue_pct);
 
-    for (int m = 0; m < MODES; m++) begin
+    for (int m = 0; m < 2 * MODES; m++) begin
       latency_min[m]   = 1 << 30;
       latency_max[m]   = 0;
       latency_sum[m]   = 0;
@@ -574,6 +743,9 @@ module tb_write_lanes;
     last_wk1 = 1'b0;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    wmac_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    in_flight = 0;
+    in_flight_max = 0;
     rst_n = 1'b0;
     adm_valid = 1'b0;
     go_valid = '0;
@@ -586,6 +758,9 @@ module tb_write_lanes;
     wk2_key = '0;
     wk1_ue = 1'b0;
     wk2_ue = 1'b0;
+    wmac_valid = 1'b0;
+    wmac_key = '0;
+    wmac_ue = 1'b0;
     repeat (4) @(posedge clk);
 
     // The first admission lands in the first cycle after reset
@@ -605,6 +780,7 @@ module tb_write_lanes;
         end
         fail($sformatf("%0d lines never finished", ops.num()));
       end
+      check_mac_path();
       check_outputs();
       if (stimulus_on && reset_every > 0 && now % reset_every == reset_every - 1) begin
         mid_reset();
@@ -617,6 +793,9 @@ module tb_write_lanes;
     if (k1_ue_queue.size() != 0) fail("uncorrectable W-K1 word without o_ue_valid");
     foreach (k1_lookups[k])
     if (k1_lookups[k] != 0) fail("W-K1 lookup count does not match the lines");
+    foreach (mac_lookups[k])
+    if (mac_lookups[k] != 0) fail("W-MAC lookup count does not match the integrity lines");
+    if (mac_due.size() != 0) fail("line left in the MAC unit");
 
     $display(
         "%0d lines: %0d written, %0d dropped on a k1 ue, %0d failed on a k2 ue, %0d dropped by reset",
@@ -624,16 +803,23 @@ module tb_write_lanes;
     if (written_count + k1_drop_count + k2_fail_count + reset_drop_count != admitted_count) begin
       fail("line counts do not add up");
     end
-    for (int m = 0; m < MODES; m++) begin
+    for (int m = 0; m < 2 * MODES; m++) begin
       if (latency_count[m] > 0) begin
         $display(
             "  %-7s latency from admission to o_out_valid: min %0d, mean %0.1f, max %0d cycles (budget %0d idle)",
             mode_name(m), latency_min[m], real'(latency_sum[m]) / real'(latency_count[m]),
-            latency_max[m], budget_of(m == 0 ? CIPH_BYPASS : m == 1 ? CIPH_XTS128 : CIPH_XTS256));
+            latency_max[m], budget_of(m));
       end
     end
     $display("  %0d switch stalls, %0d of them right after a W-K1 lookup", stall_count,
              busy_stalls);
+    $display(
+        "  %0d lines through the MAC unit, %0d dropped on a MAC key ue, %0d cycles with a MAC and a plain exit",
+        mac_line_count, mac_drop_count, both_ready_count);
+    $display("  at most %0d lines held output credits (%0d credits)", in_flight_max, WOB_LINES);
+    if (integrity_pct > 0 && mac_line_count == 0) fail("no line went through the MAC unit");
+    if (mac_ue_pct > 0 && mac_drop_count == 0) fail("no line dropped on a MAC key ue");
+    if (both_ready_count < min_both) fail("too few cycles with a MAC and a plain exit together");
     if (stall_per_mille > 0 && busy_stalls == 0) fail("no switch stall met a W-K1 lookup stream");
     $display("  throughput %0.3f lines per cycle while admitting",
              real'(window_writes) / real'(cycles));
