@@ -160,10 +160,10 @@ module ime_mac_core
   end
 
   // AES-128 UNDER Km
-  // Every line is AES-128, so each one leaves at the tap after exactly ten rounds.
   ime_aes_enc_pipe #(
       .LANES (1),
-      .SIDE_W(SIDE_W)
+      .SIDE_W(SIDE_W),
+      .AES256(1'b0)
   ) u_aes (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -25,7 +25,6 @@ module ime_mac_gen
     output logic      [MAC_W-1:0] o_mac
 );
 
-  localparam int WT_TAGS = WR_TAGS + RMW_TAGS;
 
   mac_key_t key;
   block_t   binding;
@@ -34,7 +33,7 @@ module ime_mac_gen
   // The enables are gated with reset, because the RAM must see no access before the first reset
   // edge.
   ime_ram_1r1w #(
-      .DEPTH(WT_TAGS),
+      .DEPTH(WR_INDEXES),
       .WIDTH(KEY_W)
   ) u_key_table (
       .i_clk(i_clk),
@@ -81,7 +80,7 @@ module ime_mac_gen
 
   a_tag_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_key_we || (int'(i_key_tag) < WT_TAGS)) && (!i_read_valid || (int'(i_read_tag) < WT_TAGS)));
+      (!i_key_we || (int'(i_key_tag) < WR_INDEXES)) && (!i_read_valid || (int'(i_read_tag) < WR_INDEXES)));
 `endif
 
 endmodule

@@ -79,7 +79,9 @@ module ime_write_lanes
   // rate and MAC_LATENCY + 1 more for an integrity line. The buffer has a line for every credit.
   localparam int CREDIT_W = $clog2(WOB_LINES + 1);
   localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(WOB_LINES);
-  localparam int WT_TAGS = WR_TAGS + RMW_TAGS;
+  localparam int WRITE_W = $clog2(WR_TAGS);
+
+  typedef logic [WRITE_W-1:0] write_index_t;  // write tags only, without the RMW positions
 
   typedef struct packed {
     kid_t    kid;
@@ -103,12 +105,19 @@ module ime_write_lanes
     logic [MAC_W-1:0] mac;
   } out_t;
 
+  // Only write tags index the WDB, the WTB and the go and tweak flags.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic write_index_t write_index(input wr_tag_t tag);
+    return write_index_t'(tag);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // PER-TAG STATE
-  tag_info_t tag_info_r[WT_TAGS];
+  tag_info_t tag_info_r[WR_INDEXES];
   logic [WR_TAGS-1:0] go_r;
   logic [WR_TAGS-1:0] tweak_r;  // T0 is in the tweak buffer
-  logic [WT_TAGS-1:0] entered_r;
-  logic [WT_TAGS-1:0] ready;
+  logic [WR_INDEXES-1:0] entered_r;
+  logic [WR_INDEXES-1:0] ready;
   logic adm_write;
   logic wt_write;
 
@@ -231,15 +240,15 @@ module ime_write_lanes
   ) u_wdb (
       .i_clk(i_clk),
       .i_wr_en(i_adm_valid && !i_adm_rmw && i_rst_n),
-      .i_wr_addr(i_adm_tag),
+      .i_wr_addr(write_index(i_adm_tag)),
       .i_wr_data(i_adm_data),
       .i_rd_en(fetch_valid_r && !fetch_rmw && i_rst_n),
-      .i_rd_addr(fetch_tag_r),
+      .i_rd_addr(write_index(fetch_tag_r)),
       .o_rd_data(wdb_data)
   );
 
   ime_ram_1r1w #(
-      .DEPTH(WT_TAGS),
+      .DEPTH(WR_INDEXES),
       .WIDTH(LINE_IDX_W)
   ) u_line_table (
       .i_clk(i_clk),
@@ -258,10 +267,10 @@ module ime_write_lanes
   ) u_wtb (
       .i_clk(i_clk),
       .i_wr_en(i_wt_valid && !i_wt_ue && wt_write && i_rst_n),
-      .i_wr_addr(i_wt_tag),
+      .i_wr_addr(write_index(i_wt_tag)),
       .i_wr_data(i_wt_tweak[BLOCK_W-1:0]),
       .i_rd_en(fetch_valid_r && !fetch_fresh_r && !fetch_rmw && i_rst_n),
-      .i_rd_addr(fetch_tag_r),
+      .i_rd_addr(write_index(fetch_tag_r)),
       .o_rd_data(wtb_data)
   );
 
@@ -278,14 +287,14 @@ module ime_write_lanes
       entered_r <= '0;
     end else begin
       if (i_adm_valid && adm_write) begin
-        go_r[i_adm_tag]    <= 1'b0;
-        tweak_r[i_adm_tag] <= 1'b0;
+        go_r[write_index(i_adm_tag)]    <= 1'b0;
+        tweak_r[write_index(i_adm_tag)] <= 1'b0;
       end
       if (i_adm_valid) entered_r[i_adm_tag] <= 1'b0;
       for (int k = 0; k < 2; k++) begin
-        if (i_go_valid[k]) go_r[i_go_tag[k]] <= 1'b1;
+        if (i_go_valid[k]) go_r[write_index(i_go_tag[k])] <= 1'b1;
       end
-      if (i_wt_valid && !i_wt_ue && wt_write) tweak_r[i_wt_tag] <= 1'b1;
+      if (i_wt_valid && !i_wt_ue && wt_write) tweak_r[write_index(i_wt_tag)] <= 1'b1;
       if (launch) entered_r[launch_tag] <= 1'b1;
     end
   end
@@ -297,7 +306,7 @@ module ime_write_lanes
   // Round-robin over woken writes whose tweak sits in the buffer and merged RMW lines. One
   // pointer over both classes keeps either from starving the other.
   ime_rr_candidate #(
-      .N(WT_TAGS)
+      .N(WR_INDEXES)
   ) u_candidate (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -323,7 +332,7 @@ module ime_write_lanes
   assign soon_write = i_wt_soon_tag < wr_tag_t'(WR_TAGS);
 
   always_comb begin
-    fresh_go = soon_write && go_r[i_wt_soon_tag];
+    fresh_go = soon_write && go_r[write_index(i_wt_soon_tag)];
     for (int k = 0; k < 2; k++) begin
       if (i_go_valid[k] && (i_go_tag[k] == i_wt_soon_tag)) fresh_go = 1'b1;
     end
@@ -584,11 +593,17 @@ module ime_write_lanes
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  int                   in_lanes_r;
-  int                   held;
-  logic                 out_waiting_r;
-  out_t                 out_held_r;
-  logic [WOB_LINES-1:0] mac_waiting_r;  // slot holds an integrity line without its MAC
+  int                           in_lanes_r;
+  int                           held;
+  logic                         out_waiting_r;
+  out_t                         out_held_r;
+  logic         [WOB_LINES-1:0] mac_waiting_r;  // slot holds an integrity line without its MAC
+  write_index_t                 launch_write;
+  write_index_t [          1:0] go_write;
+
+  assign launch_write = write_index(launch_tag);
+  assign go_write[0]  = write_index(i_go_tag[0]);
+  assign go_write[1]  = write_index(i_go_tag[1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -624,7 +639,7 @@ module ime_write_lanes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       launch_stored |-> (launch_tag >= wr_tag_t'(WR_TAGS)) ?
         i_rmw_ready[rmw_tag_t'(launch_tag - wr_tag_t'(WR_TAGS))] :
-        go_r[launch_tag] && tweak_r[launch_tag]);
+        go_r[launch_write] && tweak_r[launch_write]);
 
   a_fresh_is_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -670,7 +685,7 @@ module ime_write_lanes
   a_one_go_per_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_go_valid[0] && i_go_valid[1] && (i_go_tag[0] == i_go_tag[1]))
-      && !(i_go_valid[0] && go_r[i_go_tag[0]]) && !(i_go_valid[1] && go_r[i_go_tag[1]]));
+      && !(i_go_valid[0] && go_r[go_write[0]]) && !(i_go_valid[1] && go_r[go_write[1]]));
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
