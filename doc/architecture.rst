@@ -119,18 +119,18 @@ The inverse pipe carries only a read tag, so the read lanes run a copy of its va
 Lane entry
 ~~~~~~~~~~
 
-The stored candidate of the lane entry scheduler is picked by one round-robin pointer over 112 positions, the 96 write tags and the 16 RMW contexts. A write is a candidate once its grant and T0 are in, and an RMW once its line is merged. A stored candidate that loses to a fresh write wins the next cycle, so stored candidates launch at least every other cycle in which a launch is possible. With one pointer over both classes, a waiting position is served within 111 stored launches, so neither woken writes nor merged lines can starve the other.
+The stored candidate of the lane entry scheduler is picked by one round-robin pointer over 144 positions, the 128 write tags and the 16 RMW contexts. A write is a candidate once its grant and T0 are in, and an RMW once its line is merged. A stored candidate that loses to a fresh write wins the next cycle, so stored candidates launch at least every other cycle in which a launch is possible. With one pointer over both classes, a waiting position is served within 143 stored launches, so neither woken writes nor merged lines can starve the other.
 
 The launch decision in cycle D sends the W-K1 lookup in D+1, reads the WDB and WTB in D+2 and whitens in D+3. It uses the following inputs:
 
-- the stored candidate and the per-tag go and tweak flags (go and tweak flags exist for the 96 write tags only), and the CAM grants of cycle D,
+- the stored candidate and the per-tag go and tweak flags (go and tweak flags exist for the 128 write tags only), and the CAM grants of cycle D,
 - the output credit count, which takes a credit at the decision,
 - the early stall flag of the key store, which is high in the cycle before each of the two switch stall cycles,
 - the tweak pipe's notice of a fresh T0, which is registered and comes three cycles before the T0 leaves the pipe.
 
 The pipe's own exit notice comes only two cycles ahead, so the tweak engine keeps a copy of the write pipe's valid bits, XTS-256 bits and tags beside it with the same tap rule, and an assertion compares the copy with the pipe. A fresh write must have its grant by its notice cycle to launch fresh. A stored candidate launches at the earliest two cycles after it is picked. An idle write always launches fresh, so the registered decision adds nothing to the idle latency.
 
-A credit is held from the decision to the output handshake, 19 cycles for an XTS-256 line at line rate, and the output buffer has 20 entries.
+A credit is held from the decision to the output handshake, 19 cycles for an XTS-256 line at line rate and 33 when the line also takes a MAC. There are 34 credits and the output buffer has one line per credit (see Write side below).
 
 Failures
 ~~~~~~~~
@@ -272,9 +272,10 @@ RDB (read lanes)                    128 x 512     1R1W  8 fakeregfile_128x64
 WDB (write lanes)                   128 x 512     1R1W  8 fakeregfile_128x64
 WTB (write lanes)                   128 x 128     1R1W  2 fakeregfile_128x64
 Tag place RAM (read lanes)          128 x 35      1R1W  1 fakeregfile_128x64
+MAC key table (write MAC unit)      144 x 256     1R1W  8 fakeregfile_128x64
 =================================== ============= ===== ===========================================
 
-The write output buffer (20 lines), the error log (16 entries), the small per-tag tables and the RMW merge buffer (16 x 576 and 16 x 128 for T0) stay in flops.
+The write output buffer (34 lines), the error log (16 entries), the small per-tag tables and the RMW merge buffer (16 x 576 and 16 x 128 for T0) stay in flops.
 
 The macro mapping is selected by the define ``IME_SYNTH_MACROS``, which only ``make synth`` sets, and simulation uses the flop model of each wrapper. A macro's read data is not held after a write or an idle cycle, so each wrapper keeps its last read word in a register and muxes it out, which matches the flop model. Note that the register file's Liberty view says nothing about a read and a write of one address in the same cycle, so the wrapper's old-data behaviour for that case holds for the flop model only.
 
@@ -633,3 +634,62 @@ Unit                   Port                        Width    Source or meaning
 ====================== =========================== ======== ===================================================
 
 The W queue of the downstream port holds the MAC beside the data, so ``o_m_wuser`` changes only with ``o_m_wdata`` and is held with it under WREADY backpressure. RUSER enters the R queue with its beat and leaves with it. A stray R beat drops its RUSER with its data. The tracker, the tweak engine and the RMW engine do not use the flag, because none of them depends on whether a line has a MAC.
+
+Write side
+~~~~~~~~~~
+
+The MAC of a write line is formed in ``ime_mac_gen``, a unit beside the write lanes. It keeps H and Km of every line in the lanes, forms the binding block B and runs the line MAC pipe ``ime_mac_core``, which the read side uses too. The write lanes make the W-MAC lookup, hand each integrity line to the MAC unit as it leaves the lanes, and join the MAC to its line in the output buffer. Lines without integrity never touch the MAC unit.
+
+``ime_mac_core`` takes one line per cycle, never stalls and returns the MAC exactly ``MAC_LATENCY`` (13) cycles after the line. Its inputs must come from flops or a RAM output, because the first stage already holds a full multiply.
+
+========= ===============================================================================================
+Stage     Work
+========= ===============================================================================================
+1         C0.H and C2.H (``ime_ghash_mul``), H^2, H^4 and L.H xor B xor Km (``ime_ghash_map``)
+2         (C0.H xor C1).H^4 and (C2.H xor C3).H^2 (``ime_ghash_mul``)
+3         S xor B xor Km, the XOR of the two products and the stage 1 term
+4 to 13   AES-128 under Km, the encrypt pipe in its AES-128 build, then the first four bytes in a register
+========= ===============================================================================================
+
+We fold B and Km into the L.H term in stage 1, where all three are known, so stage 3 is one three-input XOR and the AES pipe gets a state already whitened with round key 0, as the lanes do. The multiplier works in the GCM bit order. Each product bit is one AND of two 128-bit slices and one XOR tree, and each result bit of the reduction is one XOR over the product bits that fold onto it. H^2, H^4 and L.H are fixed linear maps whose rows are computed at elaboration, so they are XOR networks of a few levels.
+
+A write line with integrity goes through these steps, counted from the launch decision D and the lane exit E:
+
+1. In D+1 the write lanes send the W-MAC lookup beside W-K1, with the same kid and epoch and close 0.
+2. In D+3 the W-MAC word comes back with W-K1. An uncorrectable W-MAC word drops the line exactly as a bad k1 word does, on ``o_ue_valid`` with cause KEY_UE, and the line gets no AW and no W. Otherwise H and Km are written into the key table at the line's write-side index (144 x 256).
+3. In E-1 the encrypt pipe's exit notice reads the key table, so the read address comes from flops.
+4. In E the line takes a slot of the output buffer, and its ciphertext after the tweak XOR, its kid, its line index and its slot number are registered for the MAC unit.
+5. In E+1 the line enters ``ime_mac_core`` with H and Km from the table, and in E+14 its MAC comes back with the slot number. The MAC is written into the slot and the slot joins the ready queue.
+6. In E+15 the line is offered to the downstream port with its MAC.
+
+A key table entry is read once, at the exit of its line, and the next line of the same index rewrites it before its own exit, so the table keeps no valid bits. A line without integrity takes its slot and joins the ready queue in E, so it reaches the port in E+1 as before, and its MAC field is 0.
+
+The output buffer has 34 slots (tag, line index, ciphertext and MAC) in flops, a free list of slot numbers and a ready queue of slot numbers. The ready queue takes two slot numbers in a cycle, the slot of a returning MAC first and then a plain line leaving the lanes, so neither path waits. The head of the ready queue selects the slot on ``o_out_*``. Lines leave in the order they became ready, which the downstream port allows because the CAM never has two ops of one line in the lanes.
+
+A credit is held from the launch decision to the output handshake: 19 cycles for an XTS-256 line at line rate and 33 with the MAC (the MAC register and the 13 pipe stages). The 34 credits therefore keep an all-integrity XTS-256 stream at line rate. Every line that holds a credit and has left the lanes sits in a slot, so the buffer cannot overflow under AW or W backpressure.
+
+New ports of ``ime_write_lanes``:
+
+===================== ====== ============= ==========================================================
+Port                  Dir    Width         Meaning
+===================== ====== ============= ==========================================================
+``i_adm_integrity``   in     1             the admitted line gets a MAC
+``o_wmac_req``        out    1             W-MAC lookup, kid and epoch on ``o_wk1_kid``, ``o_wk1_epoch``
+``i_wmac_valid``      in     1             W-MAC word returned, same cycle as ``i_wk1_valid``
+``i_wmac_ue``         in     1             the W-MAC word is uncorrectable
+``o_mkey_we``         out    1             the W-MAC word of this cycle belongs to ``o_mkey_tag``
+``o_mkey_tag``        out    8             write-side index of that line
+``o_mac_read_valid``  out    1             the key table is read at ``o_mac_read_tag``, the line follows
+``o_mac_read_tag``    out    8             write-side index of the next line to the MAC unit
+``o_mac_valid``       out    1             an integrity line enters the MAC unit
+``o_mac_text``        out    512           its ciphertext
+``o_mac_kid``         out    9             its key ID
+``o_mac_line``        out    34            its line index
+``o_mac_slot``        out    6             its output buffer slot
+``i_mac_valid``       in     1             a MAC comes back
+``i_mac_slot``        in     6             the slot it belongs to
+``i_mac``             in     32            the MAC
+``o_out_mac``         out    32            MAC of the line on ``o_out_data``, 0 without integrity
+===================== ====== ============= ==========================================================
+
+``ime_mac_gen`` takes the W-MAC word (``i_key``) straight from the key store, ``i_key_we`` and ``i_key_tag`` from ``o_mkey_we`` and ``o_mkey_tag``, and the line from the ``o_mac_*`` ports. Its ``o_valid``, ``o_slot`` and ``o_mac`` come from the pipe's output register. Every signal between the two units leaves a flop.

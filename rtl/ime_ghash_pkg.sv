@@ -27,6 +27,8 @@ package ime_ghash_pkg;
   endfunction
 
   // CONSTANT TABLES
+  // Only the low seven bits of a row number are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   // Row k of the reduction has bit j set when product bit 128 + j folds onto result bit k,
   // which is bit k of x^(128+j) mod P.
   function automatic logic [FOLDS-1:0] fold_row(input int k);
@@ -64,5 +66,7 @@ package ime_ghash_pkg;
     end
     return row;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

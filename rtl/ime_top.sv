@@ -216,6 +216,24 @@ module ime_top
   line_idx_t                         wout_line;
   line_data_t                        wout_data;
   logic [MAC_W-1:0]                  wout_mac;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              wmac_req;  // no W-MAC bank in the key store yet
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              wmac_valid;
+  logic                              wmac_ue;
+  key_t                              wmac_key;
+  logic                              mkey_we;
+  wr_tag_t                           mkey_tag;
+  logic                              mac_read_valid;
+  wr_tag_t                           mac_read_tag;
+  logic                              mac_in_valid;
+  line_data_t                        mac_in_text;
+  kid_t                              mac_in_kid;
+  line_idx_t                         mac_in_line;
+  wob_slot_t                         mac_in_slot;
+  logic                              mac_out_valid;
+  wob_slot_t                         mac_out_slot;
+  logic [MAC_W-1:0]                  mac_out;
   logic                              wout_ready;
   logic                              ar_valid;
   ds_id_t                            ar_id;
@@ -296,7 +314,6 @@ module ime_top
 
   // Integrity sources not yet built: no key ID has the flag, and every line leaves with MAC 0
   assign flag_integrity = '0;
-  assign wout_mac = '0;
 
   assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
   assign rd_done_tag = {trk_rd_done_tag, lane_done_tag};
@@ -595,6 +612,7 @@ module ime_top
     .i_adm_kid(wr_adm_line.kid),
     .i_adm_epoch(wr_adm_line.epoch),
     .i_adm_cipher(wr_adm_line.cipher),
+    .i_adm_integrity(wr_adm_line.integrity),
     .i_adm_line(wr_adm_line.line),
     .i_adm_data(wr_adm_data),
     .i_wt_soon(wt_soon),
@@ -619,13 +637,53 @@ module ime_top
     .i_wk1_ue(lk_ue[BANK_WK1]),
     .o_ue_valid(wk1_ue_valid),
     .o_ue_tag(wk1_ue_tag),
+    .o_wmac_req(wmac_req),
+    .i_wmac_valid(wmac_valid),
+    .i_wmac_ue(wmac_ue),
+    .o_mkey_we(mkey_we),
+    .o_mkey_tag(mkey_tag),
+    .o_mac_read_valid(mac_read_valid),
+    .o_mac_read_tag(mac_read_tag),
+    .o_mac_valid(mac_in_valid),
+    .o_mac_text(mac_in_text),
+    .o_mac_kid(mac_in_kid),
+    .o_mac_line(mac_in_line),
+    .o_mac_slot(mac_in_slot),
+    .i_mac_valid(mac_out_valid),
+    .i_mac_slot(mac_out_slot),
+    .i_mac(mac_out),
     .o_out_valid(wout_valid),
     .o_out_tag(wout_tag),
     .o_out_line(wout_line),
     .o_out_data(wout_data),
+    .o_out_mac(wout_mac),
     .i_out_ready(wout_ready)
   );
   assign lk_close[BANK_WK1] = 1'b1;
+
+  // W-MAC LOOKUP
+  // The key store has no W-MAC bank yet and no key ID has integrity, so no lookup is made.
+  assign wmac_valid = 1'b0;
+  assign wmac_ue = 1'b0;
+  assign wmac_key = '0;
+
+  ime_mac_gen u_mac_gen (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_key_we(mkey_we),
+    .i_key_tag(mkey_tag),
+    .i_key(wmac_key),
+    .i_read_valid(mac_read_valid),
+    .i_read_tag(mac_read_tag),
+    .i_valid(mac_in_valid),
+    .i_text(mac_in_text),
+    .i_kid(mac_in_kid),
+    .i_line(mac_in_line),
+    .i_slot(mac_in_slot),
+    .o_valid(mac_out_valid),
+    .o_slot(mac_out_slot),
+    .o_mac(mac_out)
+  );
 
   ime_read_lanes u_read_lanes (
     .i_clk(i_clk),
