@@ -152,6 +152,7 @@ module ime_top
   logic                              cmd_we;
   key_op_e                           cmd_op;
   logic                              cmd_xts256;
+  logic                              cmd_integrity;
   kid_t                              cmd_kid;
   logic                              cmd_allowed;
   key_sts_t                          key_sts;
@@ -160,9 +161,16 @@ module ime_top
   kid_t                              sw_kid;
   logic                              sw_valid;
   logic                              sw_xts256;
+  logic                              sw_integrity;
   key_t                              sw_k1;
   key_t                              sw_k2;
   key_t                              sw_k1d;
+  mac_key_t                          sw_mac;
+  kid_t                              info_kid;
+  logic                              info_valid;
+  logic                              info_xts256;
+  logic                              info_integrity;
+  logic [NUM_PORTS-1:0]              mac_fail;
   logic                              sw_ack;
   logic                              drain_done;
   port_cfg_t [NUM_PORTS-1:0]         port_cfg;
@@ -216,12 +224,6 @@ module ime_top
   line_idx_t                         wout_line;
   line_data_t                        wout_data;
   logic [MAC_W-1:0]                  wout_mac;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                              wmac_req;  // no W-MAC bank in the key store yet
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                              wmac_valid;
-  logic                              wmac_ue;
-  key_t                              wmac_key;
   logic                              mkey_we;
   wr_tag_t                           mkey_tag;
   logic                              mac_read_valid;
@@ -311,9 +313,6 @@ module ime_top
   assign rmw_adm_live = wr_adm_live && wr_adm_line.rmw;
   assign rmw_adm_tag = rmw_tag_t'(wr_adm_tag - wr_tag_t'(WR_TAGS));
   assign ds_r_kind = ds_kind_e'(ds_r_id[DS_ID_W-1-:DS_KIND_W]);
-
-  // Integrity sources not yet built: no key ID has the flag, and every line leaves with MAC 0
-  assign flag_integrity = '0;
 
   assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
   assign rd_done_tag = {trk_rd_done_tag, lane_done_tag};
@@ -637,9 +636,9 @@ module ime_top
     .i_wk1_ue(lk_ue[BANK_WK1]),
     .o_ue_valid(wk1_ue_valid),
     .o_ue_tag(wk1_ue_tag),
-    .o_wmac_req(wmac_req),
-    .i_wmac_valid(wmac_valid),
-    .i_wmac_ue(wmac_ue),
+    .o_wmac_req(lk_req[BANK_WMAC]),
+    .i_wmac_valid(lk_valid[BANK_WMAC]),
+    .i_wmac_ue(lk_ue[BANK_WMAC]),
     .o_mkey_we(mkey_we),
     .o_mkey_tag(mkey_tag),
     .o_mac_read_valid(mac_read_valid),
@@ -661,18 +660,17 @@ module ime_top
   );
   assign lk_close[BANK_WK1] = 1'b1;
 
-  // W-MAC LOOKUP
-  // The key store has no W-MAC bank yet and no key ID has integrity, so no lookup is made.
-  assign wmac_valid = 1'b0;
-  assign wmac_ue = 1'b0;
-  assign wmac_key = '0;
+  // W-MAC goes out with W-K1 and does not close the epoch count.
+  assign lk_kid[BANK_WMAC] = lk_kid[BANK_WK1];
+  assign lk_epoch[BANK_WMAC] = lk_epoch[BANK_WK1];
+  assign lk_close[BANK_WMAC] = 1'b0;
 
   ime_mac_gen u_mac_gen (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_key_we(mkey_we),
     .i_key_tag(mkey_tag),
-    .i_key(wmac_key),
+    .i_key(lk_key[BANK_WMAC]),
     .i_read_valid(mac_read_valid),
     .i_read_tag(mac_read_tag),
     .i_valid(mac_in_valid),
@@ -735,6 +733,15 @@ module ime_top
     .o_err(err[ERR_SRC_RD_LANES])
   );
   assign lk_close[BANK_RK1D] = rk1d_close;
+
+  // R-MAC LOOKUP
+  // The read lanes look up R-MAC beside R-K1D. Until their MAC path is in, no R-MAC lookup is
+  // made and no MAC failure is reported.
+  assign lk_req[BANK_RMAC]    = 1'b0;
+  assign lk_kid[BANK_RMAC]    = '0;
+  assign lk_epoch[BANK_RMAC]  = 1'b0;
+  assign mac_fail             = '0;
+  assign lk_close[BANK_RMAC]  = 1'b0;
 
   ime_rmw_engine u_rmw_engine (
     .i_clk(i_clk),
@@ -836,7 +843,12 @@ module ime_top
     .i_flag_kid(flag_kid),
     .o_flag_valid(flag_valid),
     .o_flag_xts256(flag_xts256),
+    .o_flag_integrity(flag_integrity),
     .o_epoch(epoch),
+    .i_info_kid(info_kid),
+    .o_info_valid(info_valid),
+    .o_info_xts256(info_xts256),
+    .o_info_integrity(info_integrity),
     .i_open_cnt(open_cnt),
     .i_lk_req(lk_req),
     .i_lk_kid(lk_kid),
@@ -853,9 +865,11 @@ module ime_top
     .i_sw_kid(sw_kid),
     .i_sw_valid(sw_valid),
     .i_sw_xts256(sw_xts256),
+    .i_sw_integrity(sw_integrity),
     .i_sw_k1(sw_k1),
     .i_sw_k2(sw_k2),
     .i_sw_k1d(sw_k1d),
+    .i_sw_mac(sw_mac),
     .o_sw_ack(sw_ack),
     .o_drain_done(drain_done),
     .o_ecc_ce(ecc_ce),
@@ -872,6 +886,7 @@ module ime_top
     .i_cmd_we(cmd_we),
     .i_cmd_op(cmd_op),
     .i_cmd_xts256(cmd_xts256),
+    .i_cmd_integrity(cmd_integrity),
     .i_cmd_kid(cmd_kid),
     .o_cmd_allowed(cmd_allowed),
     .o_sts(key_sts),
@@ -884,9 +899,11 @@ module ime_top
     .o_sw_kid(sw_kid),
     .o_sw_valid(sw_valid),
     .o_sw_xts256(sw_xts256),
+    .o_sw_integrity(sw_integrity),
     .o_sw_k1(sw_k1),
     .o_sw_k2(sw_k2),
     .o_sw_k1d(sw_k1d),
+    .o_sw_mac(sw_mac),
     .i_sw_ack(sw_ack),
     .i_drain_done(drain_done)
   );
@@ -911,10 +928,15 @@ module ime_top
     .o_cmd_we(cmd_we),
     .o_cmd_op(cmd_op),
     .o_cmd_xts256(cmd_xts256),
+    .o_cmd_integrity(cmd_integrity),
     .o_cmd_kid(cmd_kid),
     .i_cmd_allowed(cmd_allowed),
     .i_key_sts(key_sts),
     .i_key_done(key_done),
+    .o_info_kid(info_kid),
+    .i_info_valid(info_valid),
+    .i_info_xts256(info_xts256),
+    .i_info_integrity(info_integrity),
     .o_port_cfg(port_cfg),
     .i_scrub_done(scrub_done),
     .i_err_valid(err_valid),
@@ -922,7 +944,8 @@ module ime_top
     .i_ecc_ce(ecc_ce),
     .i_ecc_ue(ecc_ue),
     .i_rd_line(rd_grant),
-    .i_wr_line(wr_grant)
+    .i_wr_line(wr_grant),
+    .i_mac_fail(mac_fail)
   );
 
   // ---------------------------------------------------------------------------
