@@ -750,3 +750,14 @@ Port                  Dir    Width         Meaning
 ===================== ====== ============= ==========================================================
 
 ``ime_mac_gen`` takes the W-MAC word (``i_key``) straight from the key store, ``i_key_we`` and ``i_key_tag`` from ``o_mkey_we`` and ``o_mkey_tag``, and the line from the ``o_mac_*`` ports. Its ``o_valid``, ``o_slot`` and ``o_mac`` come from the pipe's output register. Every signal between the two units leaves a flop.
+
+``make synth`` on each unit alone, at the slow corner against the 2,353 ps clock with 30% of the period as input and output delay:
+
+=================== ======= ========= ================================================================
+Unit                Cells   WNS (ps)  Worst path
+=================== ======= ========= ================================================================
+``ime_mac_gen``     189,782 +908.6    ``i_text`` through a stage 1 multiply into the stage 1 register
+``ime_write_lanes`` 350,143 +480.6    ``i_rmw_ready`` into the round-robin state of the lane entry pick
+=================== ======= ========= ================================================================
+
+The write lanes grew from 317,249 cells, mostly by the 34-slot output buffer. The linked top run with the MAC unit has not been made yet.
