@@ -224,6 +224,18 @@ module ime_top
   line_idx_t                         wout_line;
   line_data_t                        wout_data;
   logic [MAC_W-1:0]                  wout_mac;
+  logic                              mkey_we;
+  wr_tag_t                           mkey_tag;
+  logic                              mac_read_valid;
+  wr_tag_t                           mac_read_tag;
+  logic                              mac_in_valid;
+  line_data_t                        mac_in_text;
+  kid_t                              mac_in_kid;
+  line_idx_t                         mac_in_line;
+  wob_slot_t                         mac_in_slot;
+  logic                              mac_out_valid;
+  wob_slot_t                         mac_out_slot;
+  logic [MAC_W-1:0]                  mac_out;
   logic                              wout_ready;
   logic                              ar_valid;
   ds_id_t                            ar_id;
@@ -301,9 +313,6 @@ module ime_top
   assign rmw_adm_live = wr_adm_live && wr_adm_line.rmw;
   assign rmw_adm_tag = rmw_tag_t'(wr_adm_tag - wr_tag_t'(WR_TAGS));
   assign ds_r_kind = ds_kind_e'(ds_r_id[DS_ID_W-1-:DS_KIND_W]);
-
-  // Integrity sources not yet built: every line leaves with MAC 0
-  assign wout_mac = '0;
 
   assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
   assign rd_done_tag = {trk_rd_done_tag, lane_done_tag};
@@ -602,6 +611,7 @@ module ime_top
     .i_adm_kid(wr_adm_line.kid),
     .i_adm_epoch(wr_adm_line.epoch),
     .i_adm_cipher(wr_adm_line.cipher),
+    .i_adm_integrity(wr_adm_line.integrity),
     .i_adm_line(wr_adm_line.line),
     .i_adm_data(wr_adm_data),
     .i_wt_soon(wt_soon),
@@ -626,13 +636,52 @@ module ime_top
     .i_wk1_ue(lk_ue[BANK_WK1]),
     .o_ue_valid(wk1_ue_valid),
     .o_ue_tag(wk1_ue_tag),
+    .o_wmac_req(lk_req[BANK_WMAC]),
+    .i_wmac_valid(lk_valid[BANK_WMAC]),
+    .i_wmac_ue(lk_ue[BANK_WMAC]),
+    .o_mkey_we(mkey_we),
+    .o_mkey_tag(mkey_tag),
+    .o_mac_read_valid(mac_read_valid),
+    .o_mac_read_tag(mac_read_tag),
+    .o_mac_valid(mac_in_valid),
+    .o_mac_text(mac_in_text),
+    .o_mac_kid(mac_in_kid),
+    .o_mac_line(mac_in_line),
+    .o_mac_slot(mac_in_slot),
+    .i_mac_valid(mac_out_valid),
+    .i_mac_slot(mac_out_slot),
+    .i_mac(mac_out),
     .o_out_valid(wout_valid),
     .o_out_tag(wout_tag),
     .o_out_line(wout_line),
     .o_out_data(wout_data),
+    .o_out_mac(wout_mac),
     .i_out_ready(wout_ready)
   );
   assign lk_close[BANK_WK1] = 1'b1;
+
+  // W-MAC goes out with W-K1 and does not close the epoch count.
+  assign lk_kid[BANK_WMAC] = lk_kid[BANK_WK1];
+  assign lk_epoch[BANK_WMAC] = lk_epoch[BANK_WK1];
+  assign lk_close[BANK_WMAC] = 1'b0;
+
+  ime_mac_gen u_mac_gen (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_key_we(mkey_we),
+    .i_key_tag(mkey_tag),
+    .i_key(lk_key[BANK_WMAC]),
+    .i_read_valid(mac_read_valid),
+    .i_read_tag(mac_read_tag),
+    .i_valid(mac_in_valid),
+    .i_text(mac_in_text),
+    .i_kid(mac_in_kid),
+    .i_line(mac_in_line),
+    .i_slot(mac_in_slot),
+    .o_valid(mac_out_valid),
+    .o_slot(mac_out_slot),
+    .o_mac(mac_out)
+  );
 
   ime_read_lanes u_read_lanes (
     .i_clk(i_clk),
@@ -685,18 +734,14 @@ module ime_top
   );
   assign lk_close[BANK_RK1D] = rk1d_close;
 
-  // MAC BANK LOOKUPS
-  // The read lanes look up R-MAC beside R-K1D and the write lanes W-MAC beside W-K1. Until
-  // their MAC paths are in, no MAC lookup is made and no MAC failure is reported.
+  // R-MAC LOOKUP
+  // The read lanes look up R-MAC beside R-K1D. Until their MAC path is in, no R-MAC lookup is
+  // made and no MAC failure is reported.
   assign lk_req[BANK_RMAC]    = 1'b0;
   assign lk_kid[BANK_RMAC]    = '0;
   assign lk_epoch[BANK_RMAC]  = 1'b0;
-  assign lk_req[BANK_WMAC]    = 1'b0;
-  assign lk_kid[BANK_WMAC]    = '0;
-  assign lk_epoch[BANK_WMAC]  = 1'b0;
   assign mac_fail             = '0;
   assign lk_close[BANK_RMAC]  = 1'b0;
-  assign lk_close[BANK_WMAC]  = 1'b0;
 
   ime_rmw_engine u_rmw_engine (
     .i_clk(i_clk),
