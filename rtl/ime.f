@@ -17,6 +17,7 @@ rtl/ime_tweak_engine.sv
 rtl/ime_write_lanes.sv
 rtl/ime_read_pipe.sv
 rtl/ime_read_lanes.sv
+rtl/ime_mac_check.sv
 rtl/ime_resp_order.sv
 rtl/ime_intake_rresp.sv
 rtl/ime_intake_bresp.sv

@@ -13,6 +13,7 @@ module ime_read_lanes
     input kid_t      i_adm_kid,
     input logic      i_adm_epoch,
     input cipher_e   i_adm_cipher,
+    input logic      i_adm_integrity,
     input line_idx_t i_adm_line,
 
     // READ TWEAKS INTO THE TWEAK BUFFER
@@ -26,13 +27,15 @@ module ime_read_lanes
     input kid_t     i_rmw_adm_kid,
     input logic     i_rmw_adm_epoch,
     input cipher_e  i_rmw_adm_cipher,
+    input logic     i_rmw_adm_integrity,
 
     // CONTROLLER R BEAT (captured, tweak present)
-    input logic       i_r_valid,
-    input logic       i_r_fetch,  // RMW fetch, the tag is the RMW tag
-    input rd_tag_t    i_r_tag,
-    input line_data_t i_r_data,
-    input logic       i_r_err,
+    input logic                   i_r_valid,
+    input logic                   i_r_fetch,  // RMW fetch, the tag is the RMW tag
+    input rd_tag_t                i_r_tag,
+    input line_data_t             i_r_data,
+    input logic       [MAC_W-1:0] i_r_user,
+    input logic                   i_r_err,
 
     // R-K1D LOOKUP
     output logic o_rk1d_req,
@@ -43,10 +46,35 @@ module ime_read_lanes
     input  key_t i_rk1d_key,
     input  logic i_rk1d_ue,
 
-    // FETCH T0 FROM THE RMW ENGINE (cycle after the request)
-    output logic     o_t0_req,
-    output rmw_tag_t o_t0_tag,
-    input  block_t   i_fetch_t0,
+    // R-MAC LOOKUP (lines with integrity, never closes the line op)
+    output logic o_rmac_req,
+    output kid_t o_rmac_kid,
+    output logic o_rmac_epoch,
+    input  logic i_rmac_valid,
+    input  logic i_rmac_ue,
+
+    // FETCH T0 AND LINE FROM THE RMW ENGINE (cycle after the request)
+    output logic      o_t0_req,
+    output rmw_tag_t  o_t0_tag,
+    input  block_t    i_fetch_t0,
+    input  line_idx_t i_fetch_line,
+
+    // CAPTURED R BEAT TO THE MAC CHECK
+    output logic                   o_beat_valid,
+    output logic                   o_beat_fetch,
+    output rd_tag_t                o_beat_tag,
+    output logic                   o_beat_err,
+    output logic                   o_beat_integrity,
+    output kid_t                   o_beat_kid,
+    output line_idx_t              o_beat_line,
+    output line_data_t             o_beat_data,
+    output logic       [MAC_W-1:0] o_beat_user,
+
+    // MAC CHECK OUTCOME OF THE NEXT LINE TO LEAVE
+    output logic       o_query_valid,
+    output logic       o_query_fetch,
+    output rd_tag_t    o_query_tag,
+    input  err_cause_e i_cause,        // in the exit cycle
 
     // FETCHED PLAINTEXT TO THE RMW ENGINE
     output logic       o_fetch_valid,
@@ -67,21 +95,25 @@ module ime_read_lanes
     output logic       [NUM_PORTS-1:0] o_rdb_gnt,
     output line_data_t                 o_rdb_data, // cycle after the grant
 
-    // ERROR LOG
-    output logic       o_err_valid,
-    output err_entry_t o_err
+    // ERROR LOG AND MAC FAILURE COUNT
+    output logic                       o_err_valid,
+    output err_entry_t                 o_err,
+    output logic       [NUM_PORTS-1:0] o_mac_fail
 );
 
   typedef struct packed {
     kid_t    kid;
     logic    epoch;
     cipher_e cipher;
+    logic    integrity;
   } tag_key_t;
 
+  // Written at admission and read when a failed read leaves the lanes
   typedef struct packed {
     logic      port;
+    kid_t      kid;
     line_idx_t line;
-  } tag_place_t;
+  } tag_log_t;
 
   // Stage registers ahead of the pipe: c2 holds the captured beat, c3 the whitened line
   typedef struct packed {
@@ -90,45 +122,57 @@ module ime_read_lanes
     rd_tag_t tag;
     logic    err;
     cipher_e cipher;
-    kid_t    kid;
   } front_ctrl_t;
 
   localparam int STAGES = 2 * NR_XTS256;
   localparam int TAP_STAGE = 2 * NR_XTS128;
 
-  tag_key_t                    tag_key_r    [RD_TAGS];
-  tag_key_t                    fetch_key_r  [RMW_TAGS];
+  tag_key_t                    tag_key_r       [ RD_TAGS];
+  tag_key_t                    fetch_key_r     [RMW_TAGS];
   tag_key_t                    r_tag_key;
   rmw_tag_t                    r_rmw_tag;
   logic                        r_read;
-  tag_place_t                  c2_place;
+  line_idx_t                   c2_read_line;
 
   front_ctrl_t                 c2_ctrl_r;
+  kid_t                        c2_kid_r;
+  logic                        c2_integrity_r;
   line_data_t                  c2_data_r;
+  logic        [    MAC_W-1:0] c2_user_r;
   block_t                      c2_t0;
   block_t                      rtb_t0;
   line_data_t                  c2_whitened;
 
   front_ctrl_t                 c3_ctrl_r;
-  tag_place_t                  c3_place_r;
   line_data_t                  c3_data_r;
   block_t                      c3_t0_r;
   logic                        c3_fail;
 
   // FETCH MARK BESIDE THE PIPE
-  logic        [  STAGES:1]    mark_valid_r;
-  logic        [  STAGES:1]    mark_xts256_r;
-  logic        [  STAGES:1]    mark_fetch_r;
+  logic        [     STAGES:1] mark_valid_r;
+  logic        [     STAGES:1] mark_xts256_r;
+  logic        [     STAGES:1] mark_fetch_r;
   logic                        mark_early;
+  logic                        next_late;
+  logic                        next_early;
+  logic                        next_valid;
+  logic                        next_fetch;
+  logic                        pipe_next_valid;
+  rd_tag_t                     next_tag;
   logic                        exit_valid;
   logic                        exit_fetch;
   rd_tag_t                     exit_tag;
   logic                        exit_err;
   line_data_t                  exit_data;
-  err_cause_e                  fetch_cause_r[RMW_TAGS];
+  logic                        exit_mac_fail;
+  logic                        exit_fail;
+  line_data_t                  exit_plain;
 
+  tag_log_t                    exit_log;
   logic                        err_valid_r;
   err_entry_t                  err_r;
+  logic        [NUM_PORTS-1:0] mac_fail_nxt;
+  logic        [NUM_PORTS-1:0] mac_fail_r;
 
   logic        [NUM_PORTS-1:0] rdb_gnt;
   logic                        rdb_rd_en;
@@ -137,11 +181,16 @@ module ime_read_lanes
   logic                        rdb_last_nxt;
 
   // TAG TABLE
-  // Kid, epoch and cipher sit in flops because the key lookup leaves in the R cycle itself.
-  // Port and line are needed only for the error log and go through a RAM.
+  // Kid, epoch, cipher and the integrity flag sit in flops because the key lookups leave in the
+  // R cycle itself. The line index goes through a RAM read at the R beat for the MAC binding.
   always_ff @(posedge i_clk) begin
     if (i_adm_valid) begin
-      tag_key_r[i_adm_tag] <= '{kid: i_adm_kid, epoch: i_adm_epoch, cipher: i_adm_cipher};
+      tag_key_r[i_adm_tag] <= '{
+          kid: i_adm_kid,
+          epoch: i_adm_epoch,
+          cipher: i_adm_cipher,
+          integrity: i_adm_integrity
+      };
     end
   end
 
@@ -150,7 +199,8 @@ module ime_read_lanes
       fetch_key_r[i_rmw_adm_tag] <= '{
           kid: i_rmw_adm_kid,
           epoch: i_rmw_adm_epoch,
-          cipher: i_rmw_adm_cipher
+          cipher: i_rmw_adm_cipher,
+          integrity: i_rmw_adm_integrity
       };
     end
   end
@@ -161,24 +211,41 @@ module ime_read_lanes
 
   ime_ram_1r1w #(
       .DEPTH(RD_TAGS),
-      .WIDTH($bits(tag_place_t))
-  ) u_place_ram (
+      .WIDTH(LINE_IDX_W)
+  ) u_line_ram (
       .i_clk(i_clk),
       .i_wr_en(i_adm_valid),
       .i_wr_addr(i_adm_tag),
-      .i_wr_data({i_adm_port, i_adm_line}),
-      .i_rd_en(r_read),
+      .i_wr_data(i_adm_line),
+      .i_rd_en(r_read && r_tag_key.integrity),
       .i_rd_addr(i_r_tag),
-      .o_rd_data(c2_place)
+      .o_rd_data(c2_read_line)
   );
 
-  // R-K1D LOOKUP
-  // Every R beat makes exactly one lookup, error or not. A read closes its line op with it, while a
-  // fetch leaves the op open for its W-K1 lookup.
+  ime_ram_1r1w #(
+      .DEPTH(RD_TAGS),
+      .WIDTH($bits(tag_log_t))
+  ) u_log_ram (
+      .i_clk(i_clk),
+      .i_wr_en(i_adm_valid),
+      .i_wr_addr(i_adm_tag),
+      .i_wr_data({i_adm_port, i_adm_kid, i_adm_line}),
+      .i_rd_en(next_valid && !next_fetch),
+      .i_rd_addr(next_tag),
+      .o_rd_data(exit_log)
+  );
+
+  // KEY LOOKUPS
+  // Every R beat makes exactly one R-K1D lookup, error or not. A read closes its line op with
+  // it, while a fetch leaves the op open for its W-K1 lookup. R-MAC never closes.
   assign o_rk1d_req   = i_r_valid;
   assign o_rk1d_kid   = r_tag_key.kid;
   assign o_rk1d_epoch = r_tag_key.epoch;
   assign o_rk1d_close = !i_r_fetch;
+
+  assign o_rmac_req   = i_r_valid && r_tag_key.integrity;
+  assign o_rmac_kid   = r_tag_key.kid;
+  assign o_rmac_epoch = r_tag_key.epoch;
 
   // TWEAK BUFFER
   ime_ram_1r1w #(
@@ -209,9 +276,22 @@ module ime_read_lanes
     c2_ctrl_r.tag    <= i_r_tag;
     c2_ctrl_r.err    <= i_r_err;
     c2_ctrl_r.cipher <= r_tag_key.cipher;
-    c2_ctrl_r.kid    <= r_tag_key.kid;
+    c2_kid_r         <= r_tag_key.kid;
+    c2_integrity_r   <= r_tag_key.integrity;
     c2_data_r        <= i_r_data;
+    c2_user_r        <= i_r_user;
   end
+
+  // BEAT TO THE MAC CHECK
+  assign o_beat_valid     = c2_ctrl_r.valid;
+  assign o_beat_fetch     = c2_ctrl_r.fetch;
+  assign o_beat_tag       = c2_ctrl_r.tag;
+  assign o_beat_err       = c2_ctrl_r.err;
+  assign o_beat_integrity = c2_integrity_r;
+  assign o_beat_kid       = c2_kid_r;
+  assign o_beat_line      = c2_ctrl_r.fetch ? i_fetch_line : c2_read_line;
+  assign o_beat_data      = c2_data_r;
+  assign o_beat_user      = c2_user_r;
 
   // TWEAK DOUBLING AND PRE-WHITENING
   always_comb begin
@@ -234,14 +314,12 @@ module ime_read_lanes
     c3_ctrl_r.tag    <= c2_ctrl_r.tag;
     c3_ctrl_r.err    <= c2_ctrl_r.err;
     c3_ctrl_r.cipher <= c2_ctrl_r.cipher;
-    c3_ctrl_r.kid    <= c2_ctrl_r.kid;
-    c3_place_r       <= c2_place;
     c3_data_r        <= c2_whitened;
     c3_t0_r          <= c2_t0;
   end
 
   // INVERSE LANES
-  assign c3_fail = c3_ctrl_r.err || (i_rk1d_valid && i_rk1d_ue);
+  assign c3_fail = c3_ctrl_r.err || (i_rk1d_valid && i_rk1d_ue) || (i_rmac_valid && i_rmac_ue);
 
   ime_read_pipe u_pipe (
       .i_clk(i_clk),
@@ -253,6 +331,8 @@ module ime_read_lanes
       .i_data(c3_data_r),
       .i_tweak(c3_t0_r),
       .i_key(i_rk1d_key),
+      .o_next_valid(pipe_next_valid),
+      .o_next_tag(next_tag),
       .o_valid(exit_valid),
       .o_tag(exit_tag),
       .o_err(exit_err),
@@ -278,43 +358,72 @@ module ime_read_lanes
     mark_fetch_r  <= {mark_fetch_r[STAGES-1:1], c3_ctrl_r.fetch};
   end
 
-  assign exit_fetch = mark_early ? mark_fetch_r[TAP_STAGE] : mark_fetch_r[STAGES];
+  assign exit_fetch    = mark_early ? mark_fetch_r[TAP_STAGE] : mark_fetch_r[STAGES];
 
-  always_ff @(posedge i_clk) begin
-    if (c3_ctrl_r.valid && c3_ctrl_r.fetch) begin
-      fetch_cause_r[rmw_tag_t'(c3_ctrl_r.tag)] <= c3_ctrl_r.err ? ERR_RMW_FETCH : ERR_KEY_UE;
-    end
-  end
+  // NEXT LINE TO LEAVE
+  // The MAC outcome and the log fields are read one cycle ahead of the exit, so they are flops
+  // when the line leaves.
+  assign next_late     = mark_valid_r[STAGES-1];
+  assign next_early    = mark_valid_r[TAP_STAGE-1] && !mark_xts256_r[TAP_STAGE-1] && !next_late;
+  assign next_valid    = next_late || next_early;
+  assign next_fetch    = next_late ? mark_fetch_r[STAGES-1] : mark_fetch_r[TAP_STAGE-1];
 
-  // OUTPUTS
+  assign o_query_valid = next_valid;
+  assign o_query_fetch = next_fetch;
+  assign o_query_tag   = next_tag;
+
+  // EXIT
+  // The MAC outcome ranks below a controller error and a key error, which the pipe has already
+  // turned into a zero line.
+  assign exit_mac_fail = i_cause == ERR_MAC;
+  assign exit_fail     = exit_err || exit_mac_fail;
+  assign exit_plain    = exit_mac_fail ? '0 : exit_data;
+
   assign o_done_valid  = exit_valid && !exit_fetch;
   assign o_done_tag    = exit_tag;
-  assign o_done_err    = exit_err;
-  assign o_done_data   = exit_data;
+  assign o_done_err    = exit_fail;
+  assign o_done_data   = exit_plain;
 
   assign o_fetch_valid = exit_valid && exit_fetch;
   assign o_fetch_tag   = rmw_tag_t'(exit_tag);
-  assign o_fetch_err   = exit_err;
-  assign o_fetch_cause = fetch_cause_r[rmw_tag_t'(exit_tag)];
-  assign o_fetch_data  = exit_data;
+  assign o_fetch_err   = exit_fail;
+  assign o_fetch_cause = i_cause;
+  assign o_fetch_data  = exit_plain;
 
   // ERROR LOG
   // A failed fetch is logged by the tracker as a write of the I/O port.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) err_valid_r <= 1'b0;
-    else err_valid_r <= c3_ctrl_r.valid && c3_fail && !c3_ctrl_r.fetch;
+    else err_valid_r <= o_done_valid && exit_fail;
   end
 
   always_ff @(posedge i_clk) begin
-    err_r.addr  <= {c3_place_r.line, LINE_OFS_W'(0)};
-    err_r.kid   <= c3_ctrl_r.kid;
-    err_r.port  <= c3_place_r.port;
+    err_r.addr  <= {exit_log.line, LINE_OFS_W'(0)};
+    err_r.kid   <= exit_log.kid;
+    err_r.port  <= exit_log.port;
     err_r.write <= 1'b0;
-    err_r.cause <= c3_ctrl_r.err ? ERR_DS_RD : ERR_KEY_UE;
+    err_r.cause <= i_cause;
   end
 
   assign o_err_valid = err_valid_r;
   assign o_err       = err_r;
+
+  // MAC FAILURE PULSES
+  // At most one line leaves per cycle, so each port gets at most one pulse per cycle.
+  always_comb begin
+    mac_fail_nxt = '0;
+    if (exit_valid && exit_mac_fail) begin
+      if (exit_fetch) mac_fail_nxt[PORT_IO] = 1'b1;
+      else mac_fail_nxt[exit_log.port] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mac_fail_r <= '0;
+    else mac_fail_r <= mac_fail_nxt;
+  end
+
+  assign o_mac_fail = mac_fail_r;
 
   // READ DATA BUFFER
   ime_ram_1r1w #(
@@ -391,6 +500,23 @@ module ime_read_lanes
   a_mark_follows_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     exit_valid == (mark_early || mark_valid_r[STAGES]));
+
+  a_next_follows_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid == pipe_next_valid);
+
+  a_next_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    next_valid |=> exit_fetch == $past(next_fetch));
+
+  a_rmac_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rmac_valid || c3_ctrl_r.valid);
+
+  a_cause_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_valid |-> exit_err == (i_cause inside {ERR_DS_RD, ERR_RMW_FETCH, ERR_KEY_UE}));
+
+  a_mac_fail_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mac_fail));
 
   a_done_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

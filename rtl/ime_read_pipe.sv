@@ -15,6 +15,10 @@ module ime_read_pipe
     input block_t     i_tweak,   // T0
     input key_t       i_key,     // decryption start words
 
+    // LINE THAT LEAVES IN THE NEXT CYCLE
+    output logic    o_next_valid,
+    output rd_tag_t o_next_tag,
+
     // PLAINTEXT OUT
     output logic       o_valid,
     output rd_tag_t    o_tag,
@@ -40,6 +44,7 @@ module ime_read_pipe
   key_t        key_q      [STAGES+1];
 
   logic        take_early;
+  logic        next_late;
 
   // INPUT
   always_comb begin
@@ -147,6 +152,13 @@ module ime_read_pipe
     end
   end
 
+  // NEXT EXIT
+  // The tap rule one stage earlier: the stage ahead of the last and the stage ahead of the tap
+  // move on unchanged.
+  assign next_late    = ctrl_q[STAGES-1].valid;
+  assign o_next_valid = next_late || (ctrl_q[TAP_STAGE-1].valid && !ctrl_q[TAP_STAGE-1].xts256);
+  assign o_next_tag   = next_late ? ctrl_q[STAGES-1].tag : ctrl_q[TAP_STAGE-1].tag;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_cipher_legal :
@@ -155,6 +167,14 @@ module ime_read_pipe
 
   a_tap_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_early && ctrl_q[STAGES].valid));
+
+  a_next_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_next_valid |=> o_valid && (o_tag == $past(o_next_tag)));
+
+  a_exit_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && $past(i_rst_n) |-> $past(o_next_valid));
 
   a_tap_not_xts256 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,10 +27,11 @@ module ime_rmw_engine
     output line_idx_t o_fetch_line,
     input  logic      i_fetch_take,
 
-    // T0 FOR THE FETCH DECRYPT (cycle after the request)
-    input  logic     i_t0_req,
-    input  rmw_tag_t i_t0_tag,
-    output block_t   o_t0,
+    // T0 AND LINE FOR THE FETCH DECRYPT AND MAC CHECK (cycle after the request)
+    input  logic      i_t0_req,
+    input  rmw_tag_t  i_t0_tag,
+    output block_t    o_t0,
+    output line_idx_t o_t0_line,
 
     // FETCHED LINE FROM THE READ LANES
     input logic       i_fetched_valid,
@@ -153,7 +154,10 @@ module ime_rmw_engine
 
   // FETCH TWEAK
   always_ff @(posedge i_clk) begin
-    if (i_t0_req) o_t0 <= t0_r[i_t0_tag];
+    if (i_t0_req) begin
+      o_t0      <= t0_r[i_t0_tag];
+      o_t0_line <= line_r[i_t0_tag];
+    end
   end
 
   // FETCHED LINE
@@ -172,6 +176,8 @@ module ime_rmw_engine
   assign merge = ret_valid_r && !ret_err_r;
 
   // FAILURES
+  // A fetch that failed its MAC check fails like any other fetch, with cause MAC, and its context
+  // is never merged or written.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) fail_valid_r <= 1'b0;
     else fail_valid_r <= ret_valid_r && ret_err_r;
@@ -236,7 +242,7 @@ module ime_rmw_engine
 
   a_fetch_error_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fetched_valid && i_fetched_err |-> i_fetched_cause inside {ERR_RMW_FETCH, ERR_KEY_UE});
+      i_fetched_valid && i_fetched_err |-> i_fetched_cause inside {ERR_RMW_FETCH, ERR_KEY_UE, ERR_MAC});
 `endif
 
 endmodule

@@ -1,8 +1,22 @@
-// Unit testbench of the read lanes with a key store stand-in and the C model.
+// Unit testbench of the read lanes and the MAC check with a key store stand-in and the C model.
 module tb_read_lanes;
 
   import ime_pkg::*;
   import ime_dpi_pkg::*;
+
+  // Line MAC and GHASH cross-check of the bench's own C reference
+  import "DPI-C" function void tb_line_mac(
+    input bit [127:0] h,
+    input bit [127:0] km,
+    input bit [511:0] line,
+    input longint unsigned line_index,
+    input int kid,
+    output bit [31:0] mac
+  );
+  import "DPI-C" function int tb_ghash_check(
+    input int seed,
+    input int trials
+  );
 
   localparam int TEST_KIDS = 16;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -18,19 +32,36 @@ module tb_read_lanes;
     TAG_DONE
   } tag_state_e;
 
+  typedef enum int {
+    TAMPER_NONE,
+    TAMPER_DATA,
+    TAMPER_MAC
+  } tamper_e;
+
+  typedef enum int {
+    OUT_PASS,
+    OUT_DS,
+    OUT_UE,
+    OUT_MAC
+  } outcome_e;
+
   typedef struct {
-    tag_state_e state;
-    int         kid;
-    logic       port;
-    logic       epoch;
-    line_idx_t  line;
-    line_data_t plain;
-    line_data_t cipher;
-    block_t     t0;
-    logic       r_err;
-    logic       ue;
-    int         stamp;       // cycle of the last state change
-    int         exit_cycle;
+    tag_state_e       state;
+    int               kid;
+    logic             port;
+    logic             epoch;
+    line_idx_t        line;
+    line_data_t       plain;
+    line_data_t       cipher;
+    block_t           t0;
+    logic             r_err;
+    logic             ue;
+    logic             integrity;
+    logic             rmac_ue;
+    tamper_e          tamper;
+    logic [MAC_W-1:0] mac;
+    int               stamp;       // cycle of the last state change
+    int               exit_cycle;
   } tag_rec_t;
 
   typedef struct {
@@ -38,12 +69,9 @@ module tb_read_lanes;
     logic fetch;
     rd_tag_t tag;
     logic ue;
+    logic rmac;
+    logic rmac_ue;
   } lookup_t;
-
-  typedef struct {
-    int         cycle;
-    err_entry_t entry;
-  } err_expect_t;
 
   // DUT SIGNALS
   logic                       clk;
@@ -68,6 +96,30 @@ module tb_read_lanes;
   logic                       rk1d_valid;
   key_t                       rk1d_key;
   logic                       rk1d_ue;
+  logic                       rmac_req;
+  kid_t                       rmac_kid;
+  logic                       rmac_epoch;
+  logic                       rmac_valid;
+  mac_key_t                   rmac_key;
+  logic                       rmac_ue;
+  logic       [    MAC_W-1:0] r_user;
+  logic                       adm_integrity;
+  logic                       fadm_integrity;
+  line_idx_t                  fetch_line;
+  logic                       beat_valid;
+  logic                       beat_fetch;
+  rd_tag_t                    beat_tag;
+  logic                       beat_err;
+  logic                       beat_integrity;
+  kid_t                       beat_kid;
+  line_idx_t                  beat_line;
+  line_data_t                 beat_data;
+  logic       [    MAC_W-1:0] beat_user;
+  logic                       query_valid;
+  logic                       query_fetch;
+  rd_tag_t                    query_tag;
+  err_cause_e                 exit_cause;
+  logic       [NUM_PORTS-1:0] mac_fail;
   logic                       done_valid;
   rd_tag_t                    done_tag;
   logic                       done_err;
@@ -103,6 +155,7 @@ module tb_read_lanes;
       .i_adm_kid(adm_kid),
       .i_adm_epoch(adm_epoch),
       .i_adm_cipher(adm_cipher),
+      .i_adm_integrity(adm_integrity),
       .i_adm_line(adm_line),
       .i_rt_valid(rt_valid),
       .i_rt_tag(rt_tag),
@@ -112,10 +165,12 @@ module tb_read_lanes;
       .i_rmw_adm_kid(fadm_kid),
       .i_rmw_adm_epoch(fadm_epoch),
       .i_rmw_adm_cipher(fadm_cipher),
+      .i_rmw_adm_integrity(fadm_integrity),
       .i_r_valid(r_valid),
       .i_r_fetch(r_fetch),
       .i_r_tag(r_tag),
       .i_r_data(r_data),
+      .i_r_user(r_user),
       .i_r_err(r_err),
       .o_rk1d_req(rk1d_req),
       .o_rk1d_kid(rk1d_kid),
@@ -124,9 +179,28 @@ module tb_read_lanes;
       .i_rk1d_valid(rk1d_valid),
       .i_rk1d_key(rk1d_key),
       .i_rk1d_ue(rk1d_ue),
+      .o_rmac_req(rmac_req),
+      .o_rmac_kid(rmac_kid),
+      .o_rmac_epoch(rmac_epoch),
+      .i_rmac_valid(rmac_valid),
+      .i_rmac_ue(rmac_ue),
       .o_t0_req(t0_req),
       .o_t0_tag(t0_tag),
       .i_fetch_t0(fetch_t0),
+      .i_fetch_line(fetch_line),
+      .o_beat_valid(beat_valid),
+      .o_beat_fetch(beat_fetch),
+      .o_beat_tag(beat_tag),
+      .o_beat_err(beat_err),
+      .o_beat_integrity(beat_integrity),
+      .o_beat_kid(beat_kid),
+      .o_beat_line(beat_line),
+      .o_beat_data(beat_data),
+      .o_beat_user(beat_user),
+      .o_query_valid(query_valid),
+      .o_query_fetch(query_fetch),
+      .o_query_tag(query_tag),
+      .i_cause(exit_cause),
       .o_fetch_valid(fetch_valid),
       .o_fetch_tag(fetch_tag),
       .o_fetch_err(fetch_err),
@@ -141,7 +215,31 @@ module tb_read_lanes;
       .o_rdb_gnt(rdb_gnt),
       .o_rdb_data(rdb_data),
       .o_err_valid(err_valid),
-      .o_err(err)
+      .o_err(err),
+      .o_mac_fail(mac_fail)
+  );
+
+  ime_mac_check u_check (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_beat_valid(beat_valid),
+      .i_beat_fetch(beat_fetch),
+      .i_beat_tag(beat_tag),
+      .i_beat_err(beat_err),
+      .i_beat_integrity(beat_integrity),
+      .i_beat_kid(beat_kid),
+      .i_beat_line(beat_line),
+      .i_beat_data(beat_data),
+      .i_beat_user(beat_user),
+      .i_rk1d_valid(rk1d_valid),
+      .i_rk1d_ue(rk1d_ue),
+      .i_rmac_valid(rmac_valid),
+      .i_rmac_key(rmac_key),
+      .i_rmac_ue(rmac_ue),
+      .i_query_valid(query_valid),
+      .i_query_fetch(query_fetch),
+      .i_query_tag(query_tag),
+      .o_cause(exit_cause)
   );
 
   // TEST STATE
@@ -167,6 +265,13 @@ module tb_read_lanes;
   key_t        kid_k2          [TEST_KIDS];
   key_t        kid_start       [TEST_KIDS];
   cipher_e     kid_cipher      [TEST_KIDS];
+  logic        kid_integrity   [TEST_KIDS];
+  block_t      kid_h           [TEST_KIDS];
+  block_t      kid_km          [TEST_KIDS];
+  int          integrity_percent;
+  int          tamper_percent;
+  int          rmac_ue_percent;
+  bit          alias_mode;
   int          kid_of_mode     [        3] [$];
 
   tag_rec_t    tags            [  RD_TAGS];
@@ -177,7 +282,8 @@ module tb_read_lanes;
   bit          long_exit       [int];
   lookup_t     lookup_now;
   lookup_t     lookup_prev;
-  err_expect_t err_queue       [        $];
+  err_entry_t  err_expect      [      int];  // by cycle
+  int          mac_fail_expect [      int];  // port by cycle
   rd_tag_t     rdb_queue       [NUM_PORTS] [$];
   logic        rdb_last;
   logic        rdb_check_valid;
@@ -192,6 +298,14 @@ module tb_read_lanes;
   int          run_length;
   int          longest_run;
   int          rdb_ties;
+  int          outcome_count   [        4];
+  int          fetch_outcome   [        4];
+  int          integrity_lines;
+  int          precedence_ds;    // controller error with a bad MAC
+  int          precedence_ue;    // key error with a bad MAC
+  int          precedence_rmac;  // R-MAC word error alone
+  int          alias_read_first;
+  int          alias_fetch_first;
 
   // CHECKING
   task automatic fail(input string reason);
@@ -239,6 +353,9 @@ module tb_read_lanes;
           kid_start[kid] = {128'h0, last};
         end
       end
+      kid_integrity[kid] = kid != 0 && percent(integrity_percent);
+      dpi_aes_encrypt(kid_k2[kid], nk_of(kid_cipher[kid]), MAC_DERIVE_H, kid_h[kid]);
+      dpi_aes_encrypt(kid_k1[kid], nk_of(kid_cipher[kid]), MAC_DERIVE_M, kid_km[kid]);
       kid_of_mode[int'(kid_cipher[kid])].push_back(kid);
     end
   endtask
@@ -259,6 +376,10 @@ module tb_read_lanes;
     line_data_t value;
     for (int w = 0; w < LINE_W / 32; w++) value[32*w+:32] = $urandom();
     return value;
+  endfunction
+
+  function automatic block_t random_block();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
   function automatic bit percent(input int p);
@@ -284,6 +405,10 @@ module tb_read_lanes;
     rec.plain = random_line();
     rec.r_err = percent(r_err_percent);
     rec.ue = percent(ue_percent);
+    rec.integrity = kid_integrity[kid];
+    rec.rmac_ue = rec.integrity && percent(rmac_ue_percent);
+    rec.tamper = TAMPER_NONE;
+    if (rec.integrity && percent(tamper_percent)) rec.tamper = percent(50) ? TAMPER_DATA : TAMPER_MAC;
     rec.stamp = stamp;
     if (kid_cipher[kid] == CIPH_BYPASS) begin
       rec.cipher = rec.plain;
@@ -295,12 +420,71 @@ module tb_read_lanes;
       dpi_xts_tweaks(kid_k2[kid], nk_of(kid_cipher[kid]), 64'(rec.line), tweaks);
       rec.t0 = tweaks[127:0];
     end
+    tb_line_mac(kid_h[kid], kid_km[kid], rec.cipher, 64'(rec.line), kid, rec.mac);
     return rec;
   endfunction
 
+  // Expected result in the order of precedence of the interface
+  function automatic outcome_e outcome_of(input tag_rec_t rec);
+    if (rec.r_err) return OUT_DS;
+    if (rec.ue || rec.rmac_ue) return OUT_UE;
+    if (rec.integrity && rec.tamper != TAMPER_NONE) return OUT_MAC;
+    return OUT_PASS;
+  endfunction
+
+  function automatic err_cause_e cause_of(input tag_rec_t rec, input bit fetch);
+    case (outcome_of(rec))
+      OUT_DS:  return fetch ? ERR_RMW_FETCH : ERR_DS_RD;
+      OUT_UE:  return ERR_KEY_UE;
+      OUT_MAC: return ERR_MAC;
+      default: return ERR_NONE;
+    endcase
+  endfunction
+
+  // Beat as the controller returns it, tampered where the record says so
+  function automatic line_data_t beat_data_of(input tag_rec_t rec);
+    line_data_t value;
+    value = rec.r_err ? random_line() : rec.cipher;
+    if (rec.tamper == TAMPER_DATA) value[$urandom_range(0, LINE_W-1)] ^= 1'b1;
+    return value;
+  endfunction
+
+  function automatic logic [MAC_W-1:0] beat_user_of(input tag_rec_t rec);
+    logic [MAC_W-1:0] value;
+    if (!rec.integrity || rec.r_err) return $urandom();
+    value = rec.mac;
+    if (rec.tamper == TAMPER_MAC) value[$urandom_range(0, MAC_W-1)] ^= 1'b1;
+    return value;
+  endfunction
+
+  // Statistics and expectations of one line entering the lanes
+  task automatic count_entry(input tag_rec_t rec, input bit fetch);
+    outcome_e result;
+    result = outcome_of(rec);
+    if (rec.integrity) integrity_lines++;
+    if (rec.r_err && rec.integrity && rec.tamper != TAMPER_NONE) precedence_ds++;
+    if (!rec.r_err && rec.ue && rec.tamper != TAMPER_NONE) precedence_ue++;
+    if (!rec.r_err && !rec.ue && rec.rmac_ue) precedence_rmac++;
+    if (fetch) begin
+      fetch_outcome[int'(result)]++;
+    end else begin
+      outcome_count[int'(result)]++;
+      if (result != OUT_PASS) begin
+        err_entry_t entry;
+        entry.addr = {rec.line, 6'b0};
+        entry.kid = kid_t'(rec.kid);
+        entry.port = rec.port;
+        entry.write = 1'b0;
+        entry.cause = cause_of(rec, 1'b0);
+        err_expect[rec.exit_cycle+1] = entry;
+      end
+    end
+    if (result == OUT_MAC) mac_fail_expect[rec.exit_cycle+1] = fetch ? PORT_IO : int'(rec.port);
+  endtask
+
   function automatic int pick_tag(input tag_state_e state, input int before_cycle);
     int candidates[$];
-    for (int t = 0; t < RD_TAGS; t++) begin
+    for (int t = 0; t < (alias_mode ? RMW_TAGS : RD_TAGS); t++) begin
       if (tags[t].state == state && tags[t].stamp < before_cycle) candidates.push_back(t);
     end
     if (candidates.size() == 0) return -1;
@@ -335,6 +519,13 @@ module tb_read_lanes;
     fadm_cipher <= CIPH_BYPASS;
     r_fetch    <= 1'b0;
     fetch_t0   <= '0;
+    fetch_line <= '0;
+    r_user     <= '0;
+    rmac_valid <= 1'b0;
+    rmac_key   <= '0;
+    rmac_ue    <= 1'b0;
+    adm_integrity <= 1'b0;
+    fadm_integrity <= 1'b0;
   endtask
 
   // RMW admission, a fetch is ready for its R beat at once because T0 sits in the engine
@@ -356,6 +547,7 @@ module tb_read_lanes;
     fadm_kid    <= kid_t'(kid);
     fadm_epoch  <= fetches[f].epoch;
     fadm_cipher <= kid_cipher[kid];
+    fadm_integrity <= kid_integrity[kid];
   endtask
 
   // Admission of a fresh line, ciphertext from the C model
@@ -370,25 +562,7 @@ module tb_read_lanes;
     if (t < 0) return;
     mode = pick_mode();
     kid = kid_of_mode[mode][$urandom_range(0, kid_of_mode[mode].size()-1)];
-    tags[t].state = TAG_ADMITTED;
-    tags[t].kid = kid;
-    tags[t].port = 1'($urandom_range(0, 1));
-    tags[t].epoch = 1'($urandom_range(0, 1));
-    tags[t].line = {$urandom(), $urandom()};
-    tags[t].plain = random_line();
-    tags[t].r_err = percent(r_err_percent);
-    tags[t].ue = percent(ue_percent);
-    tags[t].stamp = next_cycle;
-    if (kid_cipher[kid] == CIPH_BYPASS) begin
-      tags[t].cipher = tags[t].plain;
-      tags[t].t0 = {$urandom(), $urandom(), $urandom(), $urandom()};
-    end else begin
-      logic [511:0] tweaks;
-      dpi_xts_encrypt_line(kid_k1[kid], kid_k2[kid], nk_of(kid_cipher[kid]), 64'(tags[t].line),
-                           tags[t].plain, tags[t].cipher);
-      dpi_xts_tweaks(kid_k2[kid], nk_of(kid_cipher[kid]), 64'(tags[t].line), tweaks);
-      tags[t].t0 = tweaks[127:0];
-    end
+    tags[t] = new_line(kid, next_cycle);
     lines_started++;
     adm_valid  <= 1'b1;
     adm_tag    <= rd_tag_t'(t);
@@ -396,6 +570,7 @@ module tb_read_lanes;
     adm_kid    <= kid_t'(kid);
     adm_epoch  <= tags[t].epoch;
     adm_cipher <= kid_cipher[kid];
+    adm_integrity <= kid_integrity[kid];
     adm_line   <= tags[t].line;
   endtask
 
@@ -447,21 +622,21 @@ module tb_read_lanes;
       tags[t].exit_cycle = next_cycle + END_EXIT;
       long_exit[next_cycle+END_EXIT] = 1'b1;
     end
-    if (tags[t].r_err || tags[t].ue) begin
-      err_expect_t expected;
-      expected.cycle = next_cycle + 3;
-      expected.entry.addr = {tags[t].line, 6'b0};
-      expected.entry.kid = kid_t'(tags[t].kid);
-      expected.entry.port = tags[t].port;
-      expected.entry.write = 1'b0;
-      expected.entry.cause = tags[t].r_err ? ERR_DS_RD : ERR_KEY_UE;
-      err_queue.push_back(expected);
+    count_entry(tags[t], 1'b0);
+    if (t < RMW_TAGS && fetches[t].state == TAG_IN_PIPE && mac_differs(tags[t], fetches[t])) begin
+      alias_fetch_first++;
     end
     r_valid <= 1'b1;
     r_tag   <= rd_tag_t'(t);
-    r_data  <= tags[t].r_err ? random_line() : tags[t].cipher;
+    r_data  <= beat_data_of(tags[t]);
+    r_user  <= beat_user_of(tags[t]);
     r_err   <= tags[t].r_err;
   endtask
+
+  // A read and a fetch of one tag number in the lanes together, exactly one failing its MAC
+  function automatic bit mac_differs(input tag_rec_t read, input tag_rec_t fetch);
+    return (outcome_of(read) == OUT_MAC) != (outcome_of(fetch) == OUT_MAC);
+  endfunction
 
   // Fetch R beat, with the same tap rule as a read and no error log entry
   task automatic drive_fetch_r(input int f, input int next_cycle);
@@ -477,10 +652,13 @@ module tb_read_lanes;
       fetches[f].exit_cycle = next_cycle + END_EXIT;
       long_exit[next_cycle+END_EXIT] = 1'b1;
     end
+    count_entry(fetches[f], 1'b1);
+    if (tags[f].state == TAG_IN_PIPE && mac_differs(tags[f], fetches[f])) alias_read_first++;
     r_valid <= 1'b1;
     r_fetch <= 1'b1;
     r_tag   <= rd_tag_t'(f);
-    r_data  <= fetches[f].r_err ? random_line() : fetches[f].cipher;
+    r_data  <= beat_data_of(fetches[f]);
+    r_user  <= beat_user_of(fetches[f]);
     r_err   <= fetches[f].r_err;
   endtask
 
@@ -490,6 +668,16 @@ module tb_read_lanes;
     rk1d_ue <= lookup_prev.valid && lookup_prev.ue;
     rk1d_key <= !lookup_prev.valid || lookup_prev.ue ? '0 :
         lookup_prev.fetch ? kid_start[fetches[lookup_prev.tag].kid] : kid_start[tags[lookup_prev.tag].kid];
+    rmac_valid <= lookup_prev.rmac;
+    rmac_ue <= lookup_prev.rmac && lookup_prev.rmac_ue;
+    if (lookup_prev.rmac) begin
+      int kid;
+      kid = lookup_prev.fetch ? fetches[lookup_prev.tag].kid : tags[lookup_prev.tag].kid;
+      rmac_key <= lookup_prev.rmac_ue ? '{km: random_block(), h: random_block()} :
+          '{km: kid_km[kid], h: kid_h[kid]};
+    end else begin
+      rmac_key <= '{km: random_block(), h: random_block()};
+    end
     lookup_prev = lookup_now;
   endtask
 
@@ -509,28 +697,33 @@ module tb_read_lanes;
   // MONITORS, each sees the cycle that just ended
   task automatic observe();
     int m;
-    lookup_now.valid = 1'b0;
+    lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0, rmac: 1'b0, rmac_ue: 1'b0};
 
     // Lookup
     if (rk1d_req !== r_valid) fail("R-K1D request not in the R cycle");
     if (r_valid && rk1d_close !== !r_fetch) fail("lookup close flag is wrong");
     if (t0_req !== (r_valid && r_fetch)) fail("T0 request not in the fetch R cycle");
     fetch_t0 <= fetches[t0_tag].t0;
-    if (r_valid && r_fetch) begin
-      expect_eq(512'(t0_tag), 512'(r_tag), "T0 request tag");
-      expect_eq(512'(rk1d_kid), 512'(fetches[r_tag].kid), "fetch lookup kid");
-      expect_eq(512'(rk1d_epoch), 512'(fetches[r_tag].epoch), "fetch lookup epoch");
+    fetch_line <= fetches[t0_tag].line;
+    if (r_valid) begin
+      tag_rec_t rec;
+      rec = r_fetch ? fetches[r_tag] : tags[r_tag];
+      if (r_fetch) expect_eq(512'(t0_tag), 512'(r_tag), "T0 request tag");
+      expect_eq(512'(rk1d_kid), 512'(rec.kid), "lookup kid");
+      expect_eq(512'(rk1d_epoch), 512'(rec.epoch), "lookup epoch");
+      expect_eq(512'(rmac_req), 512'(rec.integrity), "R-MAC request");
+      if (rec.integrity) begin
+        expect_eq(512'(rmac_kid), 512'(rec.kid), "R-MAC lookup kid");
+        expect_eq(512'(rmac_epoch), 512'(rec.epoch), "R-MAC lookup epoch");
+      end
       lookup_now.valid = 1'b1;
-      lookup_now.fetch = 1'b1;
+      lookup_now.fetch = r_fetch;
       lookup_now.tag = r_tag;
-      lookup_now.ue = fetches[r_tag].ue;
-    end else if (r_valid) begin
-      expect_eq(512'(rk1d_kid), 512'(tags[r_tag].kid), "lookup kid");
-      expect_eq(512'(rk1d_epoch), 512'(tags[r_tag].epoch), "lookup epoch");
-      lookup_now.valid = 1'b1;
-      lookup_now.fetch = 1'b0;
-      lookup_now.tag = r_tag;
-      lookup_now.ue = tags[r_tag].ue;
+      lookup_now.ue = rec.ue;
+      lookup_now.rmac = rec.integrity;
+      lookup_now.rmac_ue = rec.rmac_ue;
+    end else if (rmac_req !== 1'b0) begin
+      fail("R-MAC request without an R beat");
     end
 
     // Fetched plaintext, to the engine stand-in only
@@ -539,12 +732,13 @@ module tb_read_lanes;
       rec = fetches[fetch_tag];
       if (rec.state != TAG_IN_PIPE) fail($sformatf("fetch %0d out but not in the pipe", fetch_tag));
       expect_eq(512'(cycle), 512'(rec.exit_cycle), $sformatf("exit cycle of fetch %0d", fetch_tag));
-      expect_eq(512'(fetch_err), 512'(rec.r_err || rec.ue), "fetch error flag");
-      if (rec.r_err || rec.ue) begin
-        expect_eq(512'(fetch_cause), 512'(rec.r_err ? ERR_RMW_FETCH : ERR_KEY_UE), "fetch cause");
+      expect_eq(512'(fetch_err), 512'(outcome_of(rec) != OUT_PASS), $sformatf(
+                "error flag of fetch %0d", fetch_tag));
+      if (outcome_of(rec) != OUT_PASS) begin
+        expect_eq(512'(fetch_cause), 512'(cause_of(rec, 1'b1)), "fetch cause");
         fetch_fail_count++;
       end
-      expect_eq(fetch_data, (rec.r_err || rec.ue) ? '0 : rec.plain, $sformatf(
+      expect_eq(fetch_data, (outcome_of(rec) != OUT_PASS) ? '0 : rec.plain, $sformatf(
                 "plaintext of fetch %0d", fetch_tag));
       fetch_count++;
       fetches[fetch_tag].state = TAG_FREE;
@@ -565,8 +759,9 @@ module tb_read_lanes;
       rec = tags[done_tag];
       if (rec.state != TAG_IN_PIPE) fail($sformatf("done for tag %0d not in the pipe", done_tag));
       expect_eq(512'(cycle), 512'(rec.exit_cycle), $sformatf("exit cycle of tag %0d", done_tag));
-      expect_eq(512'(done_err), 512'(rec.r_err || rec.ue), "done error flag");
-      expect_eq(done_data, (rec.r_err || rec.ue) ? '0 : rec.plain, $sformatf(
+      expect_eq(512'(done_err), 512'(outcome_of(rec) != OUT_PASS), $sformatf(
+                "error flag of tag %0d", done_tag));
+      expect_eq(done_data, (outcome_of(rec) != OUT_PASS) ? '0 : rec.plain, $sformatf(
                 "plaintext of tag %0d", done_tag));
       m = int'(kid_cipher[rec.kid]);
       mode_count[m]++;
@@ -576,7 +771,7 @@ module tb_read_lanes;
         if (cycle - rec.stamp == TAP_EXIT) early_count++;
         else ride_count++;
       end
-      if (rec.r_err || rec.ue) err_count++;
+      if (outcome_of(rec) != OUT_PASS) err_count++;
       tags[done_tag].state = TAG_DONE;
       tags[done_tag].stamp = cycle;
       rdb_queue[rec.port].push_back(done_tag);
@@ -589,22 +784,33 @@ module tb_read_lanes;
       end
     end
 
-    // Error log
+    // Error log, the cycle after the failed read leaves
     if (err_valid === 1'b1) begin
-      if (err_queue.size() == 0) fail("unexpected error log entry");
-      expect_eq(512'(cycle), 512'(err_queue[0].cycle), "error log cycle");
-      expect_eq(512'(err), 512'(err_queue[0].entry), "error log entry");
-      void'(err_queue.pop_front());
+      if (!err_expect.exists(cycle)) fail("unexpected error log entry");
+      expect_eq(512'(err), 512'(err_expect[cycle]), "error log entry");
+      err_expect.delete(cycle);
     end else if (err_valid !== 1'b0) begin
       fail("error log valid unknown");
+    end else if (err_expect.exists(cycle)) begin
+      fail("missing error log entry");
     end
-    if (err_queue.size() > 0 && err_queue[0].cycle < cycle) fail("missing error log entry");
+
+    // MAC failure pulses, the cycle after the line leaves
+    begin
+      logic [NUM_PORTS-1:0] want;
+      want = '0;
+      if (mac_fail_expect.exists(cycle)) begin
+        want[mac_fail_expect[cycle]] = 1'b1;
+        mac_fail_expect.delete(cycle);
+      end
+      if (mac_fail !== want) fail($sformatf("MAC failure pulses %b, want %b", mac_fail, want));
+    end
 
     // RDB read-back of the grant one cycle earlier
     if (rdb_check_valid) begin
       tag_rec_t rec;
       rec = tags[rdb_check_tag];
-      expect_eq(rdb_data, (rec.r_err || rec.ue) ? '0 : rec.plain, $sformatf(
+      expect_eq(rdb_data, (outcome_of(rec) != OUT_PASS) ? '0 : rec.plain, $sformatf(
                 "RDB data of tag %0d", rdb_check_tag));
       tags[rdb_check_tag].state = TAG_FREE;
       tags[rdb_check_tag].stamp = cycle;
@@ -653,17 +859,19 @@ module tb_read_lanes;
       fetches[f].stamp = -1;
     end
     long_exit.delete();
-    err_queue.delete();
+    err_expect.delete();
+    mac_fail_expect.delete();
     for (int p = 0; p < NUM_PORTS; p++) rdb_queue[p].delete();
     rdb_last = 1'b0;
     rdb_check_valid = 1'b0;
-    lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0};
+    lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0, rmac: 1'b0, rmac_ue: 1'b0};
     lookup_prev = lookup_now;
     run_length = 0;
     for (int i = 0; i < 3; i++) begin
       @(posedge clk);
       cycle++;
-      if (i > 0 && (done_valid !== 1'b0 || err_valid !== 1'b0 || fetch_valid !== 1'b0)) begin
+      if (i > 0 && (done_valid !== 1'b0 || err_valid !== 1'b0 || fetch_valid !== 1'b0 ||
+                    mac_fail !== '0)) begin
         fail("output during reset");
       end
     end
@@ -691,6 +899,10 @@ module tb_read_lanes;
     idle_mode = 1'b0;
     reset_at = -1;
     fetch_percent = 10;
+    integrity_percent = 50;
+    tamper_percent = 5;
+    rmac_ue_percent = 2;
+    alias_mode = 1'b0;
     case (test_name)
       "read_lanes_random": ;
       "read_lanes_bursty": begin
@@ -703,6 +915,24 @@ module tb_read_lanes;
         lines_wanted = 1500;
         r_err_percent = 25;
         ue_percent = 25;
+        tamper_percent = 30;
+        rmac_ue_percent = 15;
+      end
+      "read_lanes_mac": begin
+        lines_wanted = 3000;
+        integrity_percent = 100;
+        tamper_percent = 25;
+        fetch_percent = 30;
+      end
+      "read_lanes_mac_alias": begin
+        lines_wanted = 3000;
+        alias_mode = 1'b1;
+        integrity_percent = 100;
+        tamper_percent = 30;
+        rmac_ue_percent = 0;
+        r_err_percent = 0;
+        ue_percent = 0;
+        fetch_percent = 60;
       end
       "read_lanes_reset": begin
         lines_wanted = 2000;
@@ -714,6 +944,8 @@ module tb_read_lanes;
         fetch_percent = 0;
         r_err_percent = 0;
         ue_percent = 0;
+        tamper_percent = 0;
+        rmac_ue_percent = 0;
         rdb_percent = 100;
       end
       default: fail($sformatf("unknown test %s", test_name));
@@ -749,8 +981,21 @@ module tb_read_lanes;
     dropped = 0;
     rdb_last = 1'b0;
     rdb_check_valid = 1'b0;
-    lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0};
+    lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0, rmac: 1'b0, rmac_ue: 1'b0};
     lookup_prev = lookup_now;
+    integrity_lines = 0;
+    precedence_ds = 0;
+    precedence_ue = 0;
+    precedence_rmac = 0;
+    alias_read_first = 0;
+    alias_fetch_first = 0;
+    outcome_count = '{0, 0, 0, 0};
+    fetch_outcome = '{0, 0, 0, 0};
+    begin
+      int bad;
+      bad = tb_ghash_check(seed, 20);
+      if (bad != 0) fail($sformatf("bench GHASH disagrees with OpenSSL AES-GCM (%0d)", bad));
+    end
 
     idle_inputs();
     rst_n = 1'b0;
@@ -792,6 +1037,28 @@ module tb_read_lanes;
       fail("idle latency");
     end
     $display("fetches %0d, failed %0d", fetch_count, fetch_fail_count);
+    $display("lines with integrity %0d", integrity_lines);
+    $display("reads: pass %0d, controller error %0d, key error %0d, MAC %0d", outcome_count[0],
+             outcome_count[1], outcome_count[2], outcome_count[3]);
+    $display("fetches: pass %0d, controller error %0d, key error %0d, MAC %0d", fetch_outcome[0],
+             fetch_outcome[1], fetch_outcome[2], fetch_outcome[3]);
+    $display("bad MAC under a controller error %0d, under a key error %0d, R-MAC word error %0d",
+             precedence_ds, precedence_ue, precedence_rmac);
+    $display("same tag number, one bad MAC: read first %0d, fetch first %0d", alias_read_first,
+             alias_fetch_first);
+    if (integrity_percent > 0 && integrity_lines == 0) fail("no line with integrity");
+    if (tamper_percent > 0 && !idle_mode && outcome_count[OUT_MAC] == 0) fail("no read failed its MAC");
+    if (test_name inside {"read_lanes_mac", "read_lanes_mac_alias"} &&
+        (fetch_outcome[OUT_MAC] == 0 || fetch_outcome[OUT_PASS] == 0 || outcome_count[OUT_PASS] == 0)) begin
+      fail("MAC outcomes of reads and fetches not all reached");
+    end
+    if (test_name == "read_lanes_errors" &&
+        (precedence_ds == 0 || precedence_ue == 0 || precedence_rmac == 0)) begin
+      fail("precedence cases not reached");
+    end
+    if (test_name == "read_lanes_mac_alias" && (alias_read_first == 0 || alias_fetch_first == 0)) begin
+      fail("a read and a fetch of one tag number did not meet in both orders");
+    end
     if (fetch_percent > 0 && fetch_count == 0) fail("no fetch went through");
     if (test_name == "read_lanes_errors" && fetch_fail_count == 0) fail("no fetch failed");
     $display("%0d checks", checks);

@@ -30,6 +30,7 @@ module tb_rmw_engine;
     bit         k2_ue;
     bit         fetch_err;
     bit         k1_ue;
+    bit         mac_fail;  // fetch failed its MAC check in the read lanes
     bit         t0_seen;
     bit         go_seen;
     bit         fetch_taken;
@@ -64,6 +65,7 @@ module tb_rmw_engine;
   int         k2_ue_pct;
   int         fetch_err_pct;
   int         k1_ue_pct;
+  int         mac_fail_pct;
   int         go_max;
   int         tweak_max;
   int         ds_min;
@@ -91,6 +93,7 @@ module tb_rmw_engine;
   int         mask_seen            [MASK_KINDS];
   int         fails_fetch;
   int         fails_k1;
+  int         fails_mac;
   int         k2_failed;
   int         writes;
   int         resets_done;
@@ -114,6 +117,7 @@ module tb_rmw_engine;
   line_idx_t                 fetch_line;
   logic                      fetch_take;
   logic                      t0_req;
+  line_idx_t                 t0_line;
   rmw_tag_t                  t0_tag;
   block_t                    t0;
   logic                      fetched_valid;
@@ -150,6 +154,7 @@ module tb_rmw_engine;
       .i_t0_req(t0_req),
       .i_t0_tag(t0_tag),
       .o_t0(t0),
+      .o_t0_line(t0_line),
       .i_fetched_valid(fetched_valid),
       .i_fetched_tag(fetched_tag),
       .i_fetched_err(fetched_err),
@@ -183,6 +188,13 @@ module tb_rmw_engine;
     ctx_t value;
     value = '{state: CTX_FREE, default: '0};
     return value;
+  endfunction
+
+  // Cause the read lanes give a failed fetch, after their precedence
+  function automatic err_cause_e fetch_cause(int c);
+    if (ctx[c].fetch_err) return ERR_RMW_FETCH;
+    if (ctx[c].k1_ue) return ERR_KEY_UE;
+    return ERR_MAC;
   endfunction
 
   function automatic bit percent(int p);
@@ -240,6 +252,8 @@ module tb_rmw_engine;
     // Registered answers to last cycle's requests
     if (t0_check_valid) begin
       expect_true(t0 == ctx[t0_check_ctx].t0, $sformatf("fetch T0 of context %0d", t0_check_ctx));
+      expect_true(t0_line == ctx[t0_check_ctx].line, $sformatf("fetch line of context %0d",
+                                                               t0_check_ctx));
     end
     if (read_check_valid) begin
       int c;
@@ -265,11 +279,12 @@ module tb_rmw_engine;
       c = int'(fail_tag);
       expect_true(fail_q.size() != 0 && fail_q[0].ctx == c && fail_q[0].at == now,
                   $sformatf("unexpected failure of context %0d", c));
-      expect_true(fail_cause == (ctx[c].fetch_err ? ERR_RMW_FETCH : ERR_KEY_UE),
-                  $sformatf("failure cause %s of context %0d", fail_cause.name(), c));
+      expect_true(fail_cause == fetch_cause(c), $sformatf("failure cause %s of context %0d",
+                                                         fail_cause.name(), c));
       void'(fail_q.pop_front());
       if (ctx[c].fetch_err) fails_fetch++;
-      else fails_k1++;
+      else if (ctx[c].k1_ue) fails_k1++;
+      else fails_mac++;
       end_context(c);
     end
     expect_true(fail_q.size() == 0 || fail_q[0].at > now, "failure not reported");
@@ -399,6 +414,7 @@ module tb_rmw_engine;
       ctx[c].fetch_taken = 1'b1;
       ctx[c].fetch_err = percent(fetch_err_pct);
       ctx[c].k1_ue = !ctx[c].fetch_err && percent(k1_ue_pct);
+      ctx[c].mac_fail = !ctx[c].fetch_err && !ctx[c].k1_ue && percent(mac_fail_pct);
       ctx[c].fetched = random_line();
       r.ctx = c;
       r.at = now + ds_min + ($urandom % (ds_max - ds_min + 1));
@@ -436,8 +452,8 @@ module tb_rmw_engine;
         ret_q.delete(i);
         fetched_valid = 1'b1;
         fetched_tag = rmw_tag_t'(c);
-        fetched_err = ctx[c].fetch_err || ctx[c].k1_ue;
-        fetched_cause = ctx[c].fetch_err ? ERR_RMW_FETCH : ERR_KEY_UE;
+        fetched_err = ctx[c].fetch_err || ctx[c].k1_ue || ctx[c].mac_fail;
+        fetched_cause = fetched_err ? fetch_cause(c) : ERR_NONE;
         fetched_data = fetched_err ? '0 : ctx[c].fetched;
         ctx[c].returned = 1'b1;
         outstanding--;
@@ -522,6 +538,7 @@ module tb_rmw_engine;
     k2_ue_pct = 0;
     fetch_err_pct = 0;
     k1_ue_pct = 0;
+    mac_fail_pct = 0;
     go_max = 20;
     tweak_max = 16;
     ds_min = 5;
@@ -534,6 +551,7 @@ module tb_rmw_engine;
         k2_ue_pct = 15;
         fetch_err_pct = 15;
         k1_ue_pct = 15;
+        mac_fail_pct = 15;
       end
       "rmw_engine_order": begin
         go_max = 60;
@@ -552,6 +570,7 @@ module tb_rmw_engine;
         k2_ue_pct = 5;
         fetch_err_pct = 5;
         k1_ue_pct = 5;
+        mac_fail_pct = 5;
         resets = 4;
       end
       default: fail({"unknown test ", test_name});
@@ -586,8 +605,8 @@ module tb_rmw_engine;
       if (now - last_end > DRAIN_LIMIT) fail("contexts stopped ending");
     end
 
-    $display("admitted %0d ended %0d writes %0d k2 %0d fetch %0d k1 %0d max out %0d resets %0d",
-             admitted, ended, writes, k2_failed, fails_fetch, fails_k1, max_outstanding,
+    $display("admitted %0d ended %0d writes %0d k2 %0d fetch %0d k1 %0d mac %0d max out %0d resets %0d",
+             admitted, ended, writes, k2_failed, fails_fetch, fails_k1, fails_mac, max_outstanding,
              resets_done);
     $display("masks random %0d none_new %0d all_but_one %0d one %0d full %0d checks %0d",
              mask_seen[MASK_RANDOM], mask_seen[MASK_NONE_NEW], mask_seen[MASK_ALL_BUT_ONE],
@@ -596,7 +615,8 @@ module tb_rmw_engine;
     // Each test must reach what it is for
     if (writes == 0) fail("no merged line was written");
     foreach (mask_seen[k]) if (mask_seen[k] == 0) fail("a mask kind was never used");
-    if (test_name == "rmw_engine_abort" && (k2_failed == 0 || fails_fetch == 0 || fails_k1 == 0)) begin
+    if (test_name == "rmw_engine_abort" &&
+        (k2_failed == 0 || fails_fetch == 0 || fails_k1 == 0 || fails_mac == 0)) begin
       fail("an abort cause was never seen");
     end
     if (test_name == "rmw_engine_all_in_flight" && max_outstanding != RMW_TAGS) begin
