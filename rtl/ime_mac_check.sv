@@ -158,10 +158,10 @@ module ime_mac_check
   always_ff @(posedge i_clk) begin
     if (i_query_valid) begin
       unique case (query_code)
-        CODE_DS:  cause_r <= i_query_fetch ? ERR_RMW_FETCH : ERR_DS_RD;
-        CODE_UE:  cause_r <= ERR_KEY_UE;
-        CODE_MAC: cause_r <= ERR_MAC;
-        default:  cause_r <= ERR_NONE;
+        CODE_DS:   cause_r <= i_query_fetch ? ERR_RMW_FETCH : ERR_DS_RD;
+        CODE_UE:   cause_r <= ERR_KEY_UE;
+        CODE_MAC:  cause_r <= ERR_MAC;
+        CODE_PASS: cause_r <= ERR_NONE;
       endcase
     end
   end
