@@ -59,6 +59,7 @@ Key unit                     ime_key_unit, ime_key_expander   KEY_DATA staging, 
 Tweak engine                 ime_tweak_engine                 read-side and write-side AES encrypt pipes, GF(2^128) doubling
 Write lanes                  ime_write_lanes                  WDB, WTB, lane entry scheduler, four encrypt lanes with one shared key schedule, write output buffer and its credits
 Read lanes                   ime_read_lanes, ime_read_pipe    RTB, four inverse lanes with one shared reverse key schedule, RDB and its read arbiter
+Read MAC check               ime_mac_check                    MAC of every returned line beside the inverse lanes, outcome store joined at the lane exit
 RMW engine                   ime_rmw_engine                   16 RMW contexts with the merge buffer, fetch pick, merge, merged line for lane entry
 Downstream port              ime_ds_port                      AXI master, AR and AW/W issue, R and B decode by ID, stray responses
 CSR block                    ime_csr                          registers, error log FIFO, interrupts, per-port counters
@@ -84,7 +85,7 @@ Read path
 2. The regulator admits at most one read line per cycle. The line takes a read tag and enters the CAM. A request that already failed at its handshake still takes a tag, so that its SLVERR keeps its place in the ID order, but it takes no CAM entry and never reaches the controller.
 3. The read tweak pipe looks up k2 in bank R-K2, encrypts the line index, and writes T0 into the RTB at the tag.
 4. The tracker sends the AR once the CAM has granted the line and its tweak has entered the pipe. An R beat that arrives before its tweak is done is held, for at most the tweak pipe latency.
-5. On the controller's R beat the tag gives the key ID, bank R-K1D gives the decryption start words and the RTB gives T0. The doubling forms T1 to T3, the four inverse lanes decrypt, and the result goes to the RDB at the tag. This R beat is the read's completion for the CAM.
+5. On the controller's R beat the tag gives the key ID, bank R-K1D gives the decryption start words and the RTB gives T0. The doubling forms T1 to T3, the four inverse lanes decrypt, and the result goes to the RDB at the tag. A line of a key ID with integrity is checked against its RUSER beside the lanes, and the outcome joins the line at the lane exit (see Read side under Integrity MAC). This R beat is the read's completion for the CAM.
 6. Each intake asks for its lines in per-ID order. One round-robin arbiter owns the RDB read port for both intakes, because the controller delivers at most one line per cycle. An idle engine bypasses the RDB write and read. The tag is freed after the line's last upstream R beat.
 
 Write path
@@ -271,7 +272,8 @@ RTB (read lanes)                    128 x 128     1R1W  2 fakeregfile_128x64
 RDB (read lanes)                    128 x 512     1R1W  8 fakeregfile_128x64
 WDB (write lanes)                   128 x 512     1R1W  8 fakeregfile_128x64
 WTB (write lanes)                   128 x 128     1R1W  2 fakeregfile_128x64
-Tag place RAM (read lanes)          128 x 35      1R1W  1 fakeregfile_128x64
+Line RAM (read lanes)               128 x 34      1R1W  1 fakeregfile_128x64
+Log RAM (read lanes)                128 x 44      1R1W  1 fakeregfile_128x64
 =================================== ============= ===== ===========================================
 
 The write output buffer (20 lines), the error log (16 entries), the small per-tag tables and the RMW merge buffer (16 x 576 and 16 x 128 for T0) stay in flops.
