@@ -635,3 +635,81 @@ Unit                   Port                        Width    Source or meaning
 ====================== =========================== ======== ===================================================
 
 The W queue of the downstream port holds the MAC beside the data, so ``o_m_wuser`` changes only with ``o_m_wdata`` and is held with it under WREADY backpressure. RUSER enters the R queue with its beat and leaves with it. A stray R beat drops its RUSER with its data. The tracker, the tweak engine and the RMW engine do not use the flag, because none of them depends on whether a line has a MAC.
+
+Read side
+~~~~~~~~~
+
+``ime_mac_check`` checks every line that the controller returns, for a read or for the fetch of an RMW. It is a unit of its own at the top, beside the read lanes, and it runs the same ``ime_mac_core`` as the write side over the ciphertext as it was received. The read lanes stay the owner of the R beat, the lookups and the exit.
+
+1. At admission the read lanes write the integrity flag beside kid, mode and epoch into their tag tables (128 read tags and 16 RMW tags). The flag is the one the intake latched at the handshake.
+2. At the R beat the lanes send the R-MAC lookup in the same cycle as R-K1D, with the same kid and epoch and close 0, for lines with the flag only.
+3. In the capture cycle the lanes pass the ciphertext, RUSER, kid, flag and line index to the check. A read takes its line index from a RAM read at the R beat, and a fetch takes it from the RMW engine together with T0.
+4. Two cycles after the beat, H and Km arrive with the k1 words and the line enters the MAC pipe with its binding block B. Every line enters, so that one write port serves every outcome. The data register loads only for lines with integrity, which keeps the pipe quiet for the others.
+5. Thirteen cycles later the check compares the MAC with RUSER and writes a 2-bit outcome into a store of 144 positions, read tag t at t and RMW tag t at 128 + t.
+6. In the cycle before a line leaves the inverse lanes, the lanes name it to the check, which reads its outcome into a register. The line and its outcome leave together.
+
+A read and a fetch with the same tag number can be in the lanes together, so the store is indexed by the fetch mark as well as the tag. The lanes already keep the fetch mark beside the pipe, and the pipe names its next output from the stage ahead of the tap and the stage ahead of the end. An assertion compares the lanes' prediction with the pipe.
+
+=========== ============================================= ========================= =========================
+Outcome     Condition, in order of precedence             Read                      Fetch
+=========== ============================================= ========================= =========================
+controller  RRESP not OKAY                                SLVERR, log DS_RD         fails with RMW_FETCH
+key         R-K1D word, or R-MAC word of an integrity     SLVERR, log KEY_UE        fails with KEY_UE
+            line, uncorrectable
+MAC         integrity line and RUSER differs from the MAC SLVERR, log MAC, pulse    fails with MAC, pulse on
+                                                                                    port 1
+pass        otherwise                                     OKAY, plaintext           merged
+=========== ============================================= ========================= =========================
+
+The first two outcomes are known at pipe entry and already zero the line in the inverse pipe, as before. A MAC failure zeroes the line at the exit and sets its error flag. A line without integrity never gets the MAC outcome, whatever its RUSER.
+
+Timing
+^^^^^^
+
+Read latency does not change. Every line leaves the inverse pipe in the same cycle as without the check, and the check only has to be done first. The earliest exit is 20 cycles after pipe entry, at the XTS-128 tap, and the outcome is stored 14 cycles after pipe entry, so 6 cycles are spare. An elaboration check in ``ime_mac_check`` ties this to MAC_LATENCY, and an assertion checks every read of the store against a written entry.
+
+The MAC pipe is fed from flops only: the check's own capture register for the data, kid and line, and the key store's output register for H and Km. The outcome read crosses from the lanes to the check as a registered stage tag through a 2-way mux into a 144-way mux of 2 bits, and the outcome leaves the check from a register. At the exit it gates the 512 data bits, one AND level behind the pipe's existing output mux.
+
+Error log and counter
+^^^^^^^^^^^^^^^^^^^^^
+
+Every failed read is now logged one cycle after it leaves the lanes, whatever its cause. The controller and key errors used to be logged two cycles after the R beat, but a MAC failure is only known at the exit, and with one log port and at most one line leaving per cycle no two entries can meet. The entry fields come from a log RAM written at admission ({port, kid, line}) and read in the cycle before the exit, beside the outcome. The entry is therefore 20 to 28 cycles later than before, and still ahead of the line's upstream R beat.
+
+The lanes pulse ``o_mac_fail`` to the CSR block one cycle after a line leaves with the MAC outcome: the read's own port, or port 1 for a fetch. Because one line leaves per cycle, at most one pulse is high in any cycle.
+
+A fetch that fails its MAC goes to the RMW engine with its error flag and cause MAC, like any other failed fetch. The engine drops the context without a merge, nothing is written and the line keeps its old contents. The tracker logs {address, kid, port 1, write, MAC} and the burst's B is SLVERR.
+
+Storage
+^^^^^^^
+
+The tag place RAM is replaced by two RAMs of 128 words, because the line index is now read at the R beat (for B) and the log fields at the exit, and a 1R1W RAM has one read port.
+
+=================================== ============= ===== ====================
+RAM or flops                        Depth x width Ports Macros
+=================================== ============= ===== ====================
+Line RAM (read lanes)               128 x 34      1R1W  1 fakeregfile_128x64
+Log RAM (read lanes)                128 x 44      1R1W  1 fakeregfile_128x64
+Outcome store (MAC check)           144 x 2       flops
+Capture (MAC check)                 1 x 600       flops
+=================================== ============= ===== ====================
+
+The side band through the MAC pipe carries the fetch mark, tag, early outcome, flag and RUSER (43 bits).
+
+Verification
+^^^^^^^^^^^^
+
+The read lanes testbench runs the lanes and the check together against a key store stand-in. Expected MACs come from the testbench's own C: GHASH as written in NIST SP 800-38D, section 6.4, and the AES of the C model. At start the testbench checks its GHASH against OpenSSL's AES-128-GCM (the tag of an empty plaintext with the line as additional data). Every line is checked for its exit cycle, error flag, data, fetch cause, log entry and MAC failure pulse.
+
+===================== ====================================================================================
+Test                  Adds for the MAC
+===================== ====================================================================================
+read_lanes_random     half the key IDs with integrity, 5% tampered lines, 2% R-MAC word errors
+read_lanes_errors     controller, key and R-MAC word errors of 15 to 25% with 30% tampering, so every
+                      pair of causes meets, and the precedence is checked line by line
+read_lanes_mac        all key IDs with integrity, 25% tampered (a ciphertext bit or a RUSER bit), 30% fetches
+read_lanes_mac_alias  16 read tags only, 60% fetches, 30% tampered: a read and a fetch of one tag number
+                      meet with exactly one failing, in both orders
+read_lanes_idle       latency with and without integrity, unchanged
+===================== ====================================================================================
+
+The RMW engine testbench adds fetches that fail with cause MAC and checks that they are never merged or written and fail with that cause, and it checks the line index that the engine returns with T0.
