@@ -14,7 +14,7 @@ module ime_mac_check
     input kid_t                   i_beat_kid,
     input line_idx_t              i_beat_line,
     input line_data_t             i_beat_data,       // ciphertext as received
-    input logic       [MAC_W-1:0] i_beat_user,
+    input logic       [MAC_W-1:0] i_beat_mac,
 
     // KEY LOOKUPS OF THE BEAT (next cycle)
     input logic     i_rk1d_valid,
@@ -95,7 +95,7 @@ module ime_mac_check
     c3_integrity_r <= i_beat_integrity;
     c3_kid_r       <= i_beat_kid;
     c3_line_r      <= i_beat_line;
-    c3_user_r      <= i_beat_user;
+    c3_user_r      <= i_beat_mac;
   end
 
   // Lines without integrity leave the data register as it is, so the MAC pipe does not toggle.

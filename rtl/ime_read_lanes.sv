@@ -34,7 +34,7 @@ module ime_read_lanes
     input logic                   i_r_fetch,  // RMW fetch, the tag is the RMW tag
     input rd_tag_t                i_r_tag,
     input line_data_t             i_r_data,
-    input logic       [MAC_W-1:0] i_r_user,
+    input logic       [MAC_W-1:0] i_r_mac,
     input logic                   i_r_err,
 
     // R-K1D LOOKUP
@@ -68,7 +68,7 @@ module ime_read_lanes
     output kid_t                   o_beat_kid,
     output line_idx_t              o_beat_line,
     output line_data_t             o_beat_data,
-    output logic       [MAC_W-1:0] o_beat_user,
+    output logic       [MAC_W-1:0] o_beat_mac,
 
     // MAC CHECK OUTCOME OF THE NEXT LINE TO LEAVE
     output logic       o_query_valid,
@@ -138,7 +138,7 @@ module ime_read_lanes
   kid_t                        c2_kid_r;
   logic                        c2_integrity_r;
   line_data_t                  c2_data_r;
-  logic        [    MAC_W-1:0] c2_user_r;
+  logic        [    MAC_W-1:0] c2_mac_r;
   block_t                      c2_t0;
   block_t                      rtb_t0;
   line_data_t                  c2_whitened;
@@ -279,7 +279,7 @@ module ime_read_lanes
     c2_kid_r         <= r_tag_key.kid;
     c2_integrity_r   <= r_tag_key.integrity;
     c2_data_r        <= i_r_data;
-    c2_user_r        <= i_r_user;
+    c2_mac_r         <= i_r_mac;
   end
 
   // BEAT TO THE MAC CHECK
@@ -291,7 +291,7 @@ module ime_read_lanes
   assign o_beat_kid       = c2_kid_r;
   assign o_beat_line      = c2_ctrl_r.fetch ? i_fetch_line : c2_read_line;
   assign o_beat_data      = c2_data_r;
-  assign o_beat_user      = c2_user_r;
+  assign o_beat_mac       = c2_mac_r;
 
   // TWEAK DOUBLING AND PRE-WHITENING
   always_comb begin
