@@ -232,15 +232,27 @@ module ime_top
   logic                              ds_r_valid;
   ds_id_t                            ds_r_id;
   line_data_t                        ds_r_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MAC_W-1:0]                  ds_r_mac;  // for the read-side MAC check
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MAC_W-1:0]                  ds_r_mac;
   logic                              ds_r_err;
   logic                              ds_b_valid;
   ds_id_t                            ds_b_id;
   logic                              ds_b_err;
   ds_kind_e                          ds_r_kind;
   logic                              rk1d_close;
+  line_idx_t                         fetch_t0_line;
+  logic                              beat_valid;
+  logic                              beat_fetch;
+  rd_tag_t                           beat_tag;
+  logic                              beat_err;
+  logic                              beat_integrity;
+  kid_t                              beat_kid;
+  line_idx_t                         beat_line;
+  line_data_t                        beat_data;
+  logic [MAC_W-1:0]                  beat_user;
+  logic                              check_query_valid;
+  logic                              check_query_fetch;
+  rd_tag_t                           check_query_tag;
+  err_cause_e                        check_cause;
 
   // READ-MODIFY-WRITE
   logic [RMW_TAGS-1:0]               rmw_go;
@@ -643,6 +655,7 @@ module ime_top
     .i_adm_kid(rd_adm_line.kid),
     .i_adm_epoch(rd_adm_line.epoch),
     .i_adm_cipher(rd_adm_line.cipher),
+    .i_adm_integrity(rd_adm_line.integrity),
     .i_adm_line(rd_adm_line.line),
     .i_rt_valid(rt_valid),
     .i_rt_tag(rt_tag),
@@ -652,10 +665,12 @@ module ime_top
     .i_rmw_adm_kid(wr_adm_line.kid),
     .i_rmw_adm_epoch(wr_adm_line.epoch),
     .i_rmw_adm_cipher(wr_adm_line.cipher),
+    .i_rmw_adm_integrity(wr_adm_line.integrity),
     .i_r_valid(ds_r_valid && (ds_r_kind inside {DS_KIND_READ, DS_KIND_RMW})),
     .i_r_fetch(ds_r_kind == DS_KIND_RMW),
     .i_r_tag(ds_r_id[RD_TAG_W-1:0]),
     .i_r_data(ds_r_data),
+    .i_r_mac(ds_r_mac),
     .i_r_err(ds_r_err),
     .o_rk1d_req(lk_req[BANK_RK1D]),
     .o_rk1d_kid(lk_kid[BANK_RK1D]),
@@ -664,9 +679,28 @@ module ime_top
     .i_rk1d_valid(lk_valid[BANK_RK1D]),
     .i_rk1d_key(lk_key[BANK_RK1D]),
     .i_rk1d_ue(lk_ue[BANK_RK1D]),
+    .o_rmac_req(lk_req[BANK_RMAC]),
+    .o_rmac_kid(lk_kid[BANK_RMAC]),
+    .o_rmac_epoch(lk_epoch[BANK_RMAC]),
+    .i_rmac_valid(lk_valid[BANK_RMAC]),
+    .i_rmac_ue(lk_ue[BANK_RMAC]),
     .o_t0_req(fetch_t0_req),
     .o_t0_tag(fetch_t0_tag),
     .i_fetch_t0(fetch_t0),
+    .i_fetch_line(fetch_t0_line),
+    .o_beat_valid(beat_valid),
+    .o_beat_fetch(beat_fetch),
+    .o_beat_tag(beat_tag),
+    .o_beat_err(beat_err),
+    .o_beat_integrity(beat_integrity),
+    .o_beat_kid(beat_kid),
+    .o_beat_line(beat_line),
+    .o_beat_data(beat_data),
+    .o_beat_mac(beat_user),
+    .o_query_valid(check_query_valid),
+    .o_query_fetch(check_query_fetch),
+    .o_query_tag(check_query_tag),
+    .i_cause(check_cause),
     .o_fetch_valid(fetched_valid),
     .o_fetch_tag(fetched_tag),
     .o_fetch_err(fetched_err),
@@ -681,20 +715,40 @@ module ime_top
     .o_rdb_gnt(rdb_gnt),
     .o_rdb_data(rdb_data),
     .o_err_valid(err_valid[ERR_SRC_RD_LANES]),
-    .o_err(err[ERR_SRC_RD_LANES])
+    .o_err(err[ERR_SRC_RD_LANES]),
+    .o_mac_fail(mac_fail)
   );
   assign lk_close[BANK_RK1D] = rk1d_close;
 
+  ime_mac_check u_mac_check (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_beat_valid(beat_valid),
+    .i_beat_fetch(beat_fetch),
+    .i_beat_tag(beat_tag),
+    .i_beat_err(beat_err),
+    .i_beat_integrity(beat_integrity),
+    .i_beat_kid(beat_kid),
+    .i_beat_line(beat_line),
+    .i_beat_data(beat_data),
+    .i_beat_mac(beat_user),
+    .i_rk1d_valid(lk_valid[BANK_RK1D]),
+    .i_rk1d_ue(lk_ue[BANK_RK1D]),
+    .i_rmac_valid(lk_valid[BANK_RMAC]),
+    .i_rmac_key(mac_key_t'(lk_key[BANK_RMAC])),
+    .i_rmac_ue(lk_ue[BANK_RMAC]),
+    .i_query_valid(check_query_valid),
+    .i_query_fetch(check_query_fetch),
+    .i_query_tag(check_query_tag),
+    .o_cause(check_cause)
+  );
+
   // MAC BANK LOOKUPS
   // The read lanes look up R-MAC beside R-K1D and the write lanes W-MAC beside W-K1. Until
-  // their MAC paths are in, no MAC lookup is made and no MAC failure is reported.
-  assign lk_req[BANK_RMAC]    = 1'b0;
-  assign lk_kid[BANK_RMAC]    = '0;
-  assign lk_epoch[BANK_RMAC]  = 1'b0;
+  // the write side's MAC path is in, no W-MAC lookup is made.
   assign lk_req[BANK_WMAC]    = 1'b0;
   assign lk_kid[BANK_WMAC]    = '0;
   assign lk_epoch[BANK_WMAC]  = 1'b0;
-  assign mac_fail             = '0;
   assign lk_close[BANK_RMAC]  = 1'b0;
   assign lk_close[BANK_WMAC]  = 1'b0;
 
@@ -718,6 +772,7 @@ module ime_top
     .i_t0_req(fetch_t0_req),
     .i_t0_tag(fetch_t0_tag),
     .o_t0(fetch_t0),
+    .o_t0_line(fetch_t0_line),
     .i_fetched_valid(fetched_valid),
     .i_fetched_tag(fetched_tag),
     .i_fetched_err(fetched_err),
