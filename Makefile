@@ -38,7 +38,7 @@ synth:
 formal:
 	BUILD_DIR=$(BUILD_DIR) formal/run.sh
 
-# Line, branch and covergroup coverage of every test list, outside CI
+# Tests on benches built with line and covergroup coverage, then the report per unit
 .PHONY: coverage
 coverage:
 	COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage dv/run_tests.sh $(TEST) $(SEED); status=$$?; \

@@ -1,29 +1,21 @@
 #!/usr/bin/env bash
-# Builds the benches that the test lists name and runs their tests.
-# Usage: dv/run_tests.sh [TEST [SEED]]   (BUILD_DIR, JOBS, XFAIL_LIST and COVERAGE may be set)
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD_DIR:-build}
 jobs=${JOBS:-$(nproc)}
 xfail_list=${XFAIL_LIST:-dv/tests/known_failures.txt}
 
-# COVERAGE
-# COVERAGE=1 builds the benches with line and covergroup coverage and gives every run its own file.
+# COVERAGE=1 builds the benches with line and covergroup coverage and gives every run its own file
 coverage_flags="" coverage_args=""
-if [[ -n "${COVERAGE:-}" ]]; then
-  coverage_flags="--coverage-line --coverage-user "
-  mkdir -p "$build/coverage"
-fi
+[[ -n "${COVERAGE:-}" ]] && coverage_flags="--coverage-line --coverage-user " && mkdir -p "$build/coverage"
 
 # ONE RUN
 # Called back from the generated makefile, so every run shares the build's job slots.
 if [[ "${1:-}" == --run ]]; then
   name=$2 bench=$3 seed=$4 args=${5:-}
   log="$build/logs/${name}_$seed.log"
-  if [[ -n "$coverage_flags" ]]; then
-    coverage_args="+verilator+coverage+file+$build/coverage/${name}_$seed.dat"
-    rm -f "$build/coverage/${name}_$seed.dat"
-  fi
+  [[ -n "$coverage_flags" ]] && coverage_args="+verilator+coverage+file+$build/coverage/${name}_$seed.dat"
+  rm -f "$build/coverage/${name}_$seed.dat"
   start=$SECONDS
   if [[ "$bench" == cmodel ]]; then
     # shellcheck disable=SC2086

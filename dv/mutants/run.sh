@@ -104,6 +104,7 @@ done <"$table"
 wait
 if [[ ${#rows[@]} -eq 0 ]]; then
   echo "no row matches '$want_id'"
+  echo "mutants: 0 passed, 1 failed"
   exit 1
 fi
 
@@ -124,5 +125,7 @@ for id in "${rows[@]}"; do
   echo "$line"
 done
 echo "$killed killed, $equivalent equivalent, $survived survived, $waived waived, $not_run not run"
-if [[ $waived -gt 2 ]]; then echo "more than two waivers"; exit 1; fi
-[[ $survived -eq 0 && $not_run -eq 0 ]]
+over=$((waived > 2))
+((over)) && echo "more than two waivers"
+echo "mutants: $((killed + equivalent + waived)) passed, $((survived + not_run + over)) failed"
+[[ $survived -eq 0 && $not_run -eq 0 && $over -eq 0 ]]
