@@ -17,12 +17,16 @@ if [[ "${1:-}" == --run ]]; then
   [[ -n "$coverage_flags" ]] && coverage_args="+verilator+coverage+file+$build/coverage/${name}_$seed.dat"
   rm -f "$build/coverage/${name}_$seed.dat"
   start=$SECONDS
+
+  # A run may take 1,800 s of CPU time, and four times that in wall time, so that a loaded
+  # machine does not fail it
+  ulimit -t 1800
   if [[ "$bench" == cmodel ]]; then
     # shellcheck disable=SC2086
-    timeout 1800 "$build/cmodel/Vtb_cmodel" $args >"$log" 2>&1
+    timeout 7200 "$build/cmodel/Vtb_cmodel" $args >"$log" 2>&1
   else
     # shellcheck disable=SC2086
-    timeout 1800 "$build/$bench/Vtb_$bench" +TEST="$name" +SEED="$seed" \
+    timeout 7200 "$build/$bench/Vtb_$bench" +TEST="$name" +SEED="$seed" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 $coverage_args $args >"$log" 2>&1
   fi
   status=$?

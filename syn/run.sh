@@ -5,21 +5,19 @@ build=${BUILD_DIR:-build}/synth
 jobs=${JOBS:-2}
 only=${UNITS:-}
 top_mb=${TOP_MB:-6000}
-platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
-export TMPDIR=/tmp
+lib_src=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}/lib/NLDM
+lib_dir=$build/lib
+export TMPDIR=/tmp SYN_LIB_DIR=$lib_dir
+mkdir -p "$lib_dir"
 
 # LIBRARIES
-lib_src=$platform/lib/NLDM
-lib_dir=$build/lib
-mkdir -p "$lib_dir"
 for lib in AO INVBUF OA SIMPLE SEQ; do
   src=$(ls "$lib_src"/asap7sc7p5t_${lib}_RVT_SS_nldm_*.lib* 2>/dev/null | head -1)
   if [[ -z "$src" ]]; then
     echo "SYNTH FAILED: no ASAP7 $lib library under $lib_src (set FLOW_HOME or PLATFORM_DIR)"
     exit 1
   fi
-  dst=$lib_dir/$(basename "${src%.gz}")
-  if [[ "$src" == *.gz ]]; then zcat "$src" >"$dst"; else cp "$src" "$dst"; fi
+  zcat -f "$src" >"$lib_dir/$(basename "${src%.gz}")"
 done
 for macro in fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64; do
   cp "$lib_src/$macro.lib" "$lib_dir/" || exit 1
@@ -27,27 +25,23 @@ done
 
 # UNIT RUNS
 run_unit() {
-  local name=$1 module=$2 params=$3 out=$build/$1
+  local out=$build/$1
   rm -rf "$out"
   mkdir -p "$out"
-  SYN_MODULE=$module SYN_PARAMS=$params SYN_OUT=$out SYN_LIB_DIR=$lib_dir \
-    /usr/bin/time -f "%e %M" -o "$out/time.txt" \
+  SYN_MODULE=$2 SYN_PARAMS=$3 SYN_OUT=$out /usr/bin/time -f "%e %M" -o "$out/time.txt" \
     yosys -q -l "$out/yosys.log" -c syn/synth.tcl >"$out/yosys.out" 2>&1 || return
-  SYN_MODULE=$module SYN_OUT=$out SYN_LIB_DIR=$lib_dir \
-    sta -no_init -no_splash -exit syn/sta.tcl >"$out/sta.log" 2>&1
+  SYN_MODULE=$2 SYN_OUT=$out sta -no_init -no_splash -exit syn/sta.tcl >"$out/sta.log" 2>&1
 }
 
+# The top's own gates with the units as stubs, linked to the unit netlists
 run_top() {
-  local out=$build/top name module params src netlists=()
+  local out=$build/top name module params src netlists=() free_mb
   rm -rf "$out"
   mkdir -p "$out"
   while read -r name module params; do
     [[ -z "$name" || "$name" == \#* ]] && continue
     src=$build/$name/netlist.v
-    if [[ ! -s "$src" ]]; then
-      echo "top: no netlist for $name"
-      return 1
-    fi
+    [[ -s "$src" ]] || { echo "top: no netlist for $name"; return 1; }
     if [[ "$name" != "$module" ]]; then
       sed "s/^module $module(/module $name(/" "$src" >"$out/$name.v"
       src=$out/$name.v
@@ -58,21 +52,18 @@ run_top() {
       /^ *(input|output|inout) / { print }
       END { print "endmodule" }' "$src" >>"$out/stubs.v"
   done <syn/units.txt
-  SYN_MODULE=ime_top SYN_PARAMS="" SYN_STUBS=$out/stubs.v SYN_OUT=$out SYN_LIB_DIR=$lib_dir \
-    /usr/bin/time -f "%e %M" -o "$out/time.txt" \
-    yosys -q -l "$out/yosys.log" -c syn/synth.tcl >"$out/yosys.out" 2>&1 || return
+  SYN_MODULE=ime_top SYN_PARAMS="" SYN_STUBS=$out/stubs.v SYN_OUT=$out /usr/bin/time -f "%e %M" \
+    -o "$out/time.txt" yosys -q -l "$out/yosys.log" -c syn/synth.tcl >"$out/yosys.out" 2>&1 || return
 
   # The linked top peaks at about 4.7 GB in OpenSTA. It is not started on a machine that
   # has less free, because the kernel would then kill the largest job, which may be another.
-  local free_mb
   free_mb=$(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo)
   if ((free_mb < top_mb)); then
     echo "top: $free_mb MB free, $top_mb MB needed, run UNITS=top again later"
     return 1
   fi
-  SYN_MODULE=ime_top SYN_NETLISTS="$out/netlist.v ${netlists[*]}" SYN_OUT=$out SYN_LIB_DIR=$lib_dir \
-    /usr/bin/time -f "%e %M" -o "$out/sta_time.txt" \
-    sta -no_init -no_splash -exit syn/sta.tcl >"$out/sta.log" 2>&1
+  SYN_MODULE=ime_top SYN_NETLISTS="$out/netlist.v ${netlists[*]}" SYN_OUT=$out \
+    /usr/bin/time -f "%e %M" -o "$out/sta_time.txt" sta -no_init -no_splash -exit syn/sta.tcl >"$out/sta.log" 2>&1
 }
 
 names=()
@@ -92,6 +83,25 @@ if [[ ${#names[@]} -eq 0 && $top -eq 0 ]]; then
   exit 1
 fi
 
+# Reads the key lines of an STA log into value[KEY] (the last one), count[KEY] and lines[KEY],
+# and counts the lines whose key is not in the list given
+read_log() {
+  local key rest
+  value=() count=() lines=() unparsed=0
+  while read -r key rest; do
+    if [[ " $3 " != *" $key "* ]]; then
+      unparsed=$((unparsed + 1))
+      echo "$2: unparsed line: $key $rest"
+      continue
+    fi
+    value[$key]=$rest
+    count[$key]=$((${count[$key]:-0} + 1))
+    lines[$key]+=$rest$'\n'
+  done < <(cat "$1" 2>/dev/null)
+}
+negative() { awk -v s="$1" 'BEGIN { exit !(s < 0) }'; }
+declare -A value count lines
+
 # SUMMARY
 status=0
 table=""
@@ -101,38 +111,17 @@ for name in "${names[@]}"; do
   cells=$(awk '$3 == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$out/stat.rpt" 2>/dev/null)
   area=$(awk '/^ *Chip area for module/ { print $NF; exit }' "$out/stat.rpt" 2>/dev/null)
   read -r wall peak_kb <"$out/time.txt" 2>/dev/null || { wall=""; peak_kb=""; }
-  wns=""
-  path_count=0
-  unparsed=0
-  unit_paths=""
-  while read -r key rest; do
-    case "$key" in
-      WNS) wns=$rest ;;
-      TNS | FAILING) ;;
-      PATH)
-        path_count=$((path_count + 1))
-        unit_paths+=$(printf '  %-18s %s\n' "$name" "$rest")$'\n'
-        ;;
-      *)
-        unparsed=$((unparsed + 1))
-        echo "$name: unparsed line: $key $rest"
-        ;;
-    esac
-  done < <(cat "$out/sta.log" 2>/dev/null)
-  if [[ -z "$cells" || -z "$area" || -z "$wns" || -z "$wall" || $path_count -lt 10 || $unparsed -ne 0 ]]; then
+  read_log "$out/sta.log" "$name" "WNS TNS FAILING PATH"
+  wns=${value[WNS]:-}
+  if [[ -z "$cells" || -z "$area" || -z "$wns" || -z "$wall" || ${count[PATH]:-0} -lt 10 || $unparsed -ne 0 ]]; then
     echo "$name: report incomplete (see $out)"
     status=1
     continue
   fi
-  if awk -v s="$wns" 'BEGIN { exit !(s < 0) }'; then
-    echo "$name: setup slack $wns ps is negative"
-    status=1
-  fi
-  table+=$(printf '%-18s %9s %12s %10s %8s %8s' "$name" "$cells" "$area" "$wns" "$wall" \
-    "$((peak_kb / 1024))")$'\n'
-  paths+=$unit_paths
+  negative "$wns" && { echo "$name: setup slack $wns ps is negative"; status=1; }
+  table+=$(printf '%-18s %9s %12s %10s %8s %8s' "$name" "$cells" "$area" "$wns" "$wall" "$((peak_kb / 1024))")$'\n'
+  paths+=$(printf '%s' "${lines[PATH]}" | while read -r rest; do printf '  %-18s %s\n' "$name" "$rest"; done)$'\n'
 done
-
 if [[ ${#names[@]} -ne 0 ]]; then
   echo
   printf '%-18s %9s %12s %10s %8s %8s\n' unit cells "area um2" "WNS ps" "synth s" "peak MB"
@@ -148,69 +137,33 @@ if [[ $top -eq 1 ]]; then
   echo "timing the top"
   run_top
   out=$build/top
-  wns=""
-  tns=""
-  failing=""
-  unit_count=0
-  path_count=0
-  cross_count=0
-  signal_count=0
-  signals_listed=""
-  rm -f "$out/signals.txt"
-  unparsed=0
-  top_paths=""
-  cross_paths=""
-  while read -r key rest; do
-    case "$key" in
-      WNS) wns=$rest ;;
-      TNS) tns=$rest ;;
-      FAILING) failing=$rest ;;
-      UNIT) unit_count=$((unit_count + 1)) ;;
-      PATH)
-        path_count=$((path_count + 1))
-        read -r slack start end chain <<<"$rest"
-        mark=" "
-        [[ "$chain" == *">"* ]] && mark="x"
-        top_paths+=$(printf '  %s %9s %s %s  (%s)' "$mark" "$slack" "$start" "$end" "$chain")$'\n'
-        ;;
-      SIGNAL)
-        signal_count=$((signal_count + 1))
-        echo "$rest" >>"$out/signals.txt"
-        ;;
-      SIGNALS) signals_listed=$rest ;;
-      CROSS)
-        cross_count=$((cross_count + 1))
-        read -r slack start end chain <<<"$rest"
-        cross_paths+=$(printf '  %9s %s %s  (%s)' "$slack" "$start" "$end" "$chain")$'\n'
-        ;;
-      *)
-        unparsed=$((unparsed + 1))
-        echo "top: unparsed line: $key $rest"
-        ;;
-    esac
-  done < <(cat "$out/sta.log" 2>/dev/null)
+  read_log "$out/sta.log" top "WNS TNS FAILING UNIT PATH SIGNAL SIGNALS CROSS"
+  printf '%s' "${lines[SIGNAL]:-}" >"$out/signals.txt"
   read -r wall peak_kb 2>/dev/null <"$out/sta_time.txt" || { wall=""; peak_kb=""; }
-  unit_rows=$(grep -cv '^ *\(#\|$\)' syn/units.txt)
-  if [[ -z "$wns" || -z "$tns" || -z "$failing" || -z "$wall" || $path_count -lt 10 ||
-    $cross_count -eq 0 || "$signals_listed" != "$signal_count" || $unit_count -ne $unit_rows ||
-    $unparsed -ne 0 ]]; then
+  wns=${value[WNS]:-}
+  if [[ -z "$wns" || -z "${value[TNS]:-}" || -z "${value[FAILING]:-}" || -z "$wall" || ${count[PATH]:-0} -lt 10 ||
+    ${count[CROSS]:-0} -eq 0 || "${value[SIGNALS]:-}" != "${count[SIGNAL]:-0}" ||
+    ${count[UNIT]:-0} -ne $(grep -cv '^ *\(#\|$\)' syn/units.txt) || $unparsed -ne 0 ]]; then
     echo "top: report incomplete (see $out)"
     status=1
   else
-    echo "ime_top with $unit_count unit netlists: WNS $wns ps, TNS $tns ps, $failing failing endpoints"
+    echo "ime_top with ${count[UNIT]} unit netlists: WNS $wns ps, TNS ${value[TNS]} ps, ${value[FAILING]} failing endpoints"
     echo "STA $wall s, peak $((peak_kb / 1024)) MB"
     echo
     echo "Worst paths (x crosses units, slack ps, start, end, units on the path)"
-    printf '%s' "$top_paths"
+    while read -r slack start end chain; do
+      mark=" "
+      [[ "$chain" == *">"* ]] && mark="x"
+      printf '  %s %9s %s %s  (%s)\n' "$mark" "$slack" "$start" "$end" "$chain"
+    done <<<"${lines[PATH]%$'\n'}"
     echo
     echo "Worst paths between units (slack ps, start, end, units on the path)"
-    printf '%s' "$cross_paths"
+    while read -r slack start end chain; do
+      printf '  %9s %s %s  (%s)\n' "$slack" "$start" "$end" "$chain"
+    done <<<"${lines[CROSS]%$'\n'}"
     echo
-    echo "$signal_count unit output buses reach another unit through logic or a wire (see $out/signals.txt)"
-    if awk -v s="$wns" 'BEGIN { exit !(s < 0) }'; then
-      echo "top: setup slack $wns ps is negative"
-      status=1
-    fi
+    echo "${count[SIGNAL]:-0} unit output buses reach another unit through logic or a wire (see $out/signals.txt)"
+    negative "$wns" && { echo "top: setup slack $wns ps is negative"; status=1; }
   fi
 fi
 if [[ $status -ne 0 ]]; then

@@ -5,7 +5,7 @@ table=dv/mutants/mutants.tsv
 build=${BUILD_DIR:-build}/mutants
 jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-1}
-wall_limit=${WALL_LIMIT:-1800}
+cpu_limit=${CPU_LIMIT:-1800}
 want_id=${1:-}
 mkdir -p "$build"
 csrc=$(ls dv/model/*.c 2>/dev/null || true)
@@ -71,11 +71,14 @@ run_row() {
     return
   fi
   args=$(awk -v t="$test" '$1 == t { $1 = $2 = $3 = ""; print; exit }' dv/tests/*.list)
+  # The limit is in CPU seconds, so that a loaded machine does not time a run out, with four
+  # times that in wall time. Either one is a time-out (SIGXCPU, SIGKILL or timeout's 124), never
+  # a kill.
   # shellcheck disable=SC2086
-  (cd "$dir" && timeout "$wall_limit" obj/"Vtb_$bench" +TEST="$test" +SEED="$seed" \
+  (cd "$dir" && ulimit -t "$cpu_limit" && timeout $((4 * cpu_limit)) obj/"Vtb_$bench" +TEST="$test" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args) >"$dir/run.log" 2>&1
   status=$?
-  if [[ $status -eq 124 ]]; then
+  if [[ $status -eq 124 || $status -eq 137 || $status -eq 152 ]]; then
     echo TIMEOUT >"$dir/result"
   elif [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q 'TEST FAILED' "$dir/run.log"; then
     if [[ "$waiver" == proved:* ]]; then
