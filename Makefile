@@ -1,22 +1,17 @@
-# Guiro-IME build, lint and test entry points.
 SHELL := /bin/bash
 TOP := ime_top
 FILES := rtl/ime.f
 BUILD_DIR ?= build
-TEST ?=
-SEED ?=
-UNITS ?=
 export TMPDIR ?= /tmp
 
-# Verilator's C++ builds go through ccache where it is installed. A mutant changes one module,
-# so its build recompiles only that module's files.
+# Verilator's C++ builds go through ccache where it is installed
 OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 export OBJCACHE
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= 1
 
-.PHONY: all lint test elab synth pnr gls model clean
+.PHONY: all lint elab test coverage formal mutants synth pnr gls model clean
 
 all: lint elab test
 
@@ -24,35 +19,32 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILES)
 	slang --top $(TOP) -f $(FILES) -Wextra --error-limit=50
 
-test:
-	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(TEST) $(SEED)
-
 elab:
 	mkdir -p $(BUILD_DIR)
 	yosys -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
 
-synth:
-	BUILD_DIR=$(BUILD_DIR) UNITS="$(UNITS)" syn/run.sh
-
-.PHONY: formal
-formal:
-	BUILD_DIR=$(BUILD_DIR) formal/run.sh
+test:
+	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(TEST) $(SEED)
 
 # Tests on benches built with line and covergroup coverage, then the report per unit
-.PHONY: coverage
 coverage:
 	COVERAGE=1 BUILD_DIR=$(BUILD_DIR)/coverage dv/run_tests.sh $(TEST) $(SEED); status=$$?; \
 	dv/coverage.py $(BUILD_DIR)/coverage $(TEST) $(SEED) && exit $$status
+
+formal:
+	BUILD_DIR=$(BUILD_DIR) formal/run.sh
+
+mutants:
+	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh $(MUTANT)
+
+synth:
+	BUILD_DIR=$(BUILD_DIR) UNITS="$(UNITS)" syn/run.sh
 
 pnr:
 	BUILD_DIR=$(BUILD_DIR) PNR_UNITS="$(PNR_UNITS)" pnr/run.sh
 
 gls:
 	BUILD_DIR=$(BUILD_DIR) pnr/gls.sh
-
-.PHONY: mutants
-mutants:
-	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh $(MUTANT)
 
 MODELS := line_order rmw_order key_switch
 

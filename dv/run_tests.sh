@@ -3,41 +3,37 @@ set -u
 cd "$(dirname "$0")/.."
 build=${BUILD_DIR:-build}
 jobs=${JOBS:-$(nproc)}
-xfail_list=${XFAIL_LIST:-dv/tests/known_failures.txt}
+xfail_list=dv/tests/known_failures.txt
 
 # COVERAGE=1 builds the benches with line and covergroup coverage and gives every run its own file
-coverage_flags="" coverage_args=""
+coverage_flags=""
 [[ -n "${COVERAGE:-}" ]] && coverage_flags="--coverage-line --coverage-user " && mkdir -p "$build/coverage"
 
 # ONE RUN
-# Called back from the generated makefile, so every run shares the build's job slots.
+# Called back from the generated makefile, so every run shares the build's job slots. A run may
+# take 1,800 s of CPU time, and four times that in wall time, so that a loaded machine does not
+# fail it.
 if [[ "${1:-}" == --run ]]; then
   name=$2 bench=$3 seed=$4 args=${5:-}
   log="$build/logs/${name}_$seed.log"
-  [[ -n "$coverage_flags" ]] && coverage_args="+verilator+coverage+file+$build/coverage/${name}_$seed.dat"
+  command=("$build/cmodel/Vtb_cmodel")
+  if [[ "$bench" != cmodel ]]; then
+    command=("$build/$bench/Vtb_$bench" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2)
+    [[ -n "$coverage_flags" ]] && command+=("+verilator+coverage+file+$build/coverage/${name}_$seed.dat")
+  fi
   rm -f "$build/coverage/${name}_$seed.dat"
   start=$SECONDS
-
-  # A run may take 1,800 s of CPU time, and four times that in wall time, so that a loaded
-  # machine does not fail it
   ulimit -t 1800
-  if [[ "$bench" == cmodel ]]; then
-    # shellcheck disable=SC2086
-    timeout 7200 "$build/cmodel/Vtb_cmodel" $args >"$log" 2>&1
-  else
-    # shellcheck disable=SC2086
-    timeout 7200 "$build/$bench/Vtb_$bench" +TEST="$name" +SEED="$seed" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 $coverage_args $args >"$log" 2>&1
-  fi
+  # shellcheck disable=SC2086
+  timeout 7200 "${command[@]}" $args >"$log" 2>&1
   status=$?
   echo "$name $seed $((SECONDS - start))" >>"$build/logs/run_times.txt"
-  if [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
-    echo PASSED >"$log.result"
-  elif [[ "$bench" == cmodel && $status -eq 0 ]] && ! grep -q 'FAIL' "$log"; then
-    echo PASSED >"$log.result"
-  else
-    echo FAILED >"$log.result"
+  result=FAILED
+  if [[ $status -eq 0 ]] && { { grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; } ||
+    { [[ "$bench" == cmodel ]] && ! grep -q 'FAIL' "$log"; }; }; then
+    result=PASSED
   fi
+  echo $result >"$log.result"
   exit 0
 fi
 
@@ -50,7 +46,7 @@ runs=()
 while read -r name bench seeds args; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$want_test" && "$name" != "$want_test" ]] && continue
-  if [[ -n "$want_seed" ]]; then seeds=$want_seed; fi
+  seeds=${want_seed:-$seeds}
   for seed in ${seeds//,/ }; do runs+=("$name|$bench|$seed|$args"); done
 done < <(cat dv/tests/*.list 2>/dev/null)
 if [[ ${#runs[@]} -eq 0 ]]; then
@@ -82,24 +78,19 @@ mapfile -t order < <(printf '%s\n' "${order[@]}" | sort -t'|' -k1,1nr -s | cut -
 # because it runs once.
 benches=$(printf '%s\n' "${runs[@]}" | cut -d'|' -f2 | sort -u)
 csrc=$(ls dv/model/*.c 2>/dev/null | tr '\n' ' ')
-mk="$build/logs/tests.mk"
 {
-  echo ".PHONY: all"
   echo "all:"
   for run in "${order[@]}"; do
     IFS='|' read -r name bench seed args <<<"$run"
-    rm -f "$build/logs/${name}_$seed.log.result"
     target="$build/logs/${name}_$seed.log.result"
-    echo "all: $target"
-    echo "$target: $build/$bench/Vtb_$bench"
+    rm -f "$target"
+    printf 'all: %s\n%s: %s\n' "$target" "$target" "$build/$bench/Vtb_$bench"
     printf '\t@BUILD_DIR=%s dv/run_tests.sh --run %s %s %s '\''%s'\''\n' "$build" "$name" "$bench" "$seed" \
       "${args//\$/\$\$}"
   done
   for bench in $benches; do
     log="$build/logs/build_$bench.log"
-    echo ".PHONY: $build/$bench/Vtb_$bench"
-    echo "$build/$bench/Vtb_$bench:"
-    printf '\t@rm -f $@\n'
+    printf '.PHONY: %s\n%s:\n\t@rm -f $@\n' "$build/$bench/Vtb_$bench" "$build/$bench/Vtb_$bench"
     if [[ "$bench" == cmodel ]]; then
       printf '\t@mkdir -p %s/cmodel\n' "$build"
       printf '\t@cc -O2 -Idv/model -o $@ dv/model/test/*.c dv/model/*.c -lcrypto >%s 2>&1\n' "$log"
@@ -112,10 +103,10 @@ mk="$build/logs/tests.mk"
     printf '\t@$(MAKE) -s -C %s/%s -f Vtb_%s.mk OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 Vtb_%s >>%s 2>&1\n' \
       "$build" "$bench" "$bench" "$bench" "$log"
   done
-} >"$mk"
+} >"$build/logs/tests.mk"
 
 # BUILDS AND RUNS
-make -k -j "$jobs" -f "$mk" all >"$build/logs/make.log" 2>&1
+make -k -j "$jobs" -f "$build/logs/tests.mk" all >"$build/logs/make.log" 2>&1
 for bench in $benches; do
   [[ -x "$build/$bench/Vtb_$bench" ]] || echo "BUILD FAILED: $bench (see $build/logs/build_$bench.log)"
 done
@@ -125,9 +116,7 @@ pass=0; fail=0; known=0
 for run in "${runs[@]}"; do
   IFS='|' read -r name bench seed args <<<"$run"
   log="$build/logs/${name}_$seed.log"
-  if [[ ! -f "$log.result" && ! -x "$build/$bench/Vtb_$bench" ]]; then
-    echo "bench $bench did not build" >"$log"
-  fi
+  [[ ! -f "$log.result" && ! -x "$build/$bench/Vtb_$bench" ]] && echo "bench $bench did not build" >"$log"
   if [[ "$(cat "$log.result" 2>/dev/null)" == PASSED ]]; then
     pass=$((pass + 1)); echo "PASS  $name seed=$seed"
     grep -h '^FIGURE' "$log" | sed 's/^/      /'

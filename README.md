@@ -59,15 +59,15 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make test` | builds every bench and runs every test list in `dv/tests/` |
 | `make test TEST=name SEED=n` | runs one test with one seed |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
-| `make formal` | SymbiYosys runs on the hazard CAM and the share regulator, and their planted faults (outside CI) |
-| `make coverage` | every bench built with line and covergroup coverage, every test list run, merged and reported per RTL unit (outside CI) |
+| `make coverage` | builds every bench once with line and covergroup coverage, runs every test list on those builds, merges the data and reports it per RTL unit (`TEST=name SEED=n` runs one test) |
+| `make formal` | SymbiYosys runs every proof of the hazard CAM and the share regulator, and every planted fault |
 | `make synth` | synthesizes each unit to ASAP7, links the unit netlists under the top and times each unit and the top with OpenSTA at the slow corner (outside CI) |
 | `make synth UNITS="name ... top"` | runs only the named rows of `syn/units.txt`, and `top` re-times the top from the unit netlists already built |
 | `make pnr` | lays out the small units with the OpenROAD flow and prints their figures (outside CI, `PNR_UNITS=...` picks units) |
 | `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog, and top tests with four units' gates in the top (outside CI) |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
-The CI command is `.ci/run`, which installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`) and runs `make lint`, `make elab`, `make test` and `make mutants`. The Verilator C++ builds go through ccache, so a mutant recompiles only the module it changes. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
+The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, and the design review `doc/design_review.rst`.
 
