@@ -419,7 +419,7 @@ An eligible port is admitted within 16 cycles                   arbiter        a
 Read quota, read reserve of 8, write and RMW quotas, pool sizes quota          k-induction, depth 4
 =============================================================== ============== =====================
 
-The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``formal/regulator/faults.sh`` applies each fault to a copy of the sources and expects its property to fail. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
+The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``make formal`` applies each fault to a copy of the sources and expects its property to fail. A bucket or arbiter fault runs under abc pdr, which finds a counterexample of any length, and a quota fault as a bounded search of 24 cycles, because abc pdr is slow on the quota products. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
 
 Flow control
 ------------
@@ -585,9 +585,9 @@ bound       bounded, depth 10, abc bmc3         12.8     ``keep_failed_granted``
 internal    proved, 1-induction, bitwuzla       199.9    none
 =========== =================================== ======== ============================ ========================
 
-A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``formal/cam/faults.sh`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
+A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``make formal`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
 
-The CAM's part of ``make formal`` (``FORMAL_ONLY=cam FORMAL_JOBS=1``), faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target, with the regulator's proofs and all 17 planted faults, took 1,755 CPU seconds and 21 minutes with ``FORMAL_JOBS=2``. That is over the five CPU minutes allowed for CI, so ``make formal`` runs outside it. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+The CAM's part of ``make formal`` with one run at a time, faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target, with the regulator's proofs and all 17 planted faults, took 1,755 CPU seconds and 21 minutes with ``FORMAL_JOBS=2``. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
 
