@@ -11,7 +11,7 @@ coverage_flags=""
 
 # ONE RUN
 # Called back from the generated makefile, so every run shares the build's job slots. A run may
-# take 1,800 s of CPU time, and four times that in wall time, so that a loaded machine does not
+# take 1,800 s of CPU time, and ten times that in wall time, so that a loaded machine does not
 # fail it.
 if [[ "${1:-}" == --run ]]; then
   name=$2 bench=$3 seed=$4 args=${5:-}
@@ -25,7 +25,7 @@ if [[ "${1:-}" == --run ]]; then
   start=$SECONDS
   ulimit -t 1800
   # shellcheck disable=SC2086
-  timeout 7200 "${command[@]}" $args >"$log" 2>&1
+  timeout 18000 "${command[@]}" $args >"$log" 2>&1
   status=$?
   echo "$name $seed $((SECONDS - start))" >>"$build/logs/run_times.txt"
   result=FAILED

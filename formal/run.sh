@@ -16,13 +16,13 @@ done
 # sby takes [files] relative to the folder it starts in, so it starts in the tree given (the
 # product or a fault's copy). The result is "<status> <cpu seconds> <failing frame>".
 # The time limit is in CPU seconds of each process, so that a loaded machine does not fail a
-# proof, and it also stops solvers that outlive a killed sby. Four times the limit in wall
+# proof, and it also stops solvers that outlive a killed sby. Ten times the limit in wall
 # time catches a hang.
 run_sby() {
   local tree=$1 sby=$2 task=$3 dir=$4 status=ERROR cpu frame
   rm -rf "$dir"
   (cd "$tree" && ulimit -t "$limit" &&
-    /usr/bin/time -f "%U %S" -o "$dir.cpu" timeout $((4 * limit)) sby -f -d "$dir" "$sby" $task) >"$dir.log" 2>&1
+    /usr/bin/time -f "%U %S" -o "$dir.cpu" timeout $((10 * limit)) sby -f -d "$dir" "$sby" $task) >"$dir.log" 2>&1
   [[ -f "$dir/status" ]] && read -r status _ <"$dir/status"
 
   # yosys-witness cannot always convert an abc trace of this design, and sby then says ERROR

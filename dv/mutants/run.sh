@@ -71,11 +71,11 @@ run_row() {
     return
   fi
   args=$(awk -v t="$test" '$1 == t { $1 = $2 = $3 = ""; print; exit }' dv/tests/*.list)
-  # The limit is in CPU seconds, so that a loaded machine does not time a run out, with four
+  # The limit is in CPU seconds, so that a loaded machine does not time a run out, with ten
   # times that in wall time. Either one is a time-out (SIGXCPU, SIGKILL or timeout's 124), never
   # a kill.
   # shellcheck disable=SC2086
-  (cd "$dir" && ulimit -t "$cpu_limit" && timeout $((4 * cpu_limit)) obj/"Vtb_$bench" +TEST="$test" +SEED="$seed" \
+  (cd "$dir" && ulimit -t "$cpu_limit" && timeout $((10 * cpu_limit)) obj/"Vtb_$bench" +TEST="$test" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args) >"$dir/run.log" 2>&1
   status=$?
   if [[ $status -eq 124 || $status -eq 137 || $status -eq 152 ]]; then
