@@ -62,6 +62,7 @@ module tb_write_lanes;
   int               stall_left;
   bit               stall_next;
   bit               last_stall;
+  bit               last_stall_early;
   bit               last_wk1;
   int               stall_count;
   int               busy_stalls;
@@ -329,9 +330,13 @@ module tb_write_lanes;
     lookup_t next;
     int      slot;
 
-    // Every bank lookup pauses in both switch stall cycles
-    if (bank_stall && wk1_req) fail("W-K1 lookup from the write lanes during a switch stall");
+    // Every bank lookup pauses in both switch stall cycles. The write lanes see only the early
+    // flag, a cycle ahead, so their W-K1 lookups are checked against it.
+    if (last_stall_early && wk1_req) begin
+      fail("W-K1 lookup from the write lanes in the cycle after the early stall flag");
+    end
     if (bank_stall && wk2_req) fail("W-K2 lookup during a switch stall");
+    last_stall_early = bank_stall_early;
 
     // Stalls that cut into a W-K1 lookup stream
     if (bank_stall && !last_stall) begin
@@ -513,6 +518,7 @@ module tb_write_lanes;
     stall_left = 0;
     stall_next = 1'b0;
     last_stall = 1'b0;
+    last_stall_early = 1'b0;
     last_wk1   = 1'b0;
     rst_n <= 1'b0;
     adm_valid <= 1'b0;
@@ -571,6 +577,7 @@ module tb_write_lanes;
     stall_left = 0;
     stall_next = 1'b0;
     last_stall = 1'b0;
+    last_stall_early = 1'b0;
     last_wk1 = 1'b0;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
