@@ -64,7 +64,7 @@ Downstream port              ime_ds_port                      AXI master, AR and
 CSR block                    ime_csr                          registers, error log FIFO, interrupts, per-port counters
 ============================ ================================ =====================================================================
 
-Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, ``ime_fifo``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
+Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the AES round stages (``ime_aes_enc_round`` in every encrypt pipe ``ime_aes_enc_pipe`` of the tweak engine and the write lanes, ``ime_aes_dec_round`` in ``ime_read_pipe``), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, ``ime_fifo``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
 
 Tags
 ----
@@ -539,7 +539,7 @@ The harness ``ime_hazard_cam_proof`` drives the CAM's inputs freely under the tr
 - no tag appears twice among the completions and failures of one cycle,
 - for the wait bound only, every granted op completes or fails within 2 cycles of its grant.
 
-The checker ``ime_hazard_cam_check`` keeps shadow state per tag (admitted, granted, failed, line, admission order against every other tag) and asserts the properties below. Every property has a one-expression form for Yosys and concurrent twins. The checker is bound into every CAM of the CAM testbench, so all hazard_cam tests check the twins at full size.
+The checker ``ime_hazard_cam_check`` keeps shadow state per tag (admitted, granted, failed, line, admission order against every other tag) and asserts the properties below. Every property has a one-expression form for Yosys and concurrent twins. The checker is bound into every CAM by one bind file, which both the CAM testbench and the harness read, so all hazard_cam tests check the twins at full size. Under ``FORMAL`` the bind gives the checker the harness's completion and wait bounds.
 
 =========== ==========================================================================================
 Property    Statement

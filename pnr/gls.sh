@@ -48,99 +48,11 @@ result() {
 }
 
 declare -a rows
+declare -A replay
 
-# REGULATOR
-# The unit bench runs closed-loop on the gates, with the known-value check beside it. The RTL
-# run on the same seed must print the same lines. Only the first seed of each test is run,
-# because a gate-level run takes minutes.
-if [[ " $parts " != *" regulator "* ]]; then
-  :
-elif gates=$(netlist ime_regulator) && rtl_model ime_regulator; then
-  for model in rtl gates; do
-    if [[ $model == rtl ]]; then design=$out/ime_regulator_rtl.v; else design="$gates"; fi
-    iverilog -g2012 -DIME_GLS -o "$out/regulator_$model.vvp" -s tb_regulator -s gls_regulator \
-      rtl/ime_pkg.sv "$design" dv/bench/regulator/tb_regulator.sv \
-      dv/bench/regulator/gls_regulator.sv "$cells"/*RVT*.v "$cells/empty.v" \
-      >"$out/regulator_$model.build.log" 2>&1 || {
-      echo "GLS FAILED: regulator $model did not build (see $out/regulator_$model.build.log)"
-      status=1
-    }
-  done
-  while read -r name seed; do
-    for model in rtl gates; do
-      log=$out/${name}_${seed}_$model.log
-      while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-      timeout 3600 vvp -n "$out/regulator_$model.vvp" +TEST="$name" +SEED="$seed" \
-        >"$log" 2>&1 &
-    done
-  done < <(list_runs regulator reg_ 1)
-  wait
-  while read -r name seed; do
-    rtl=$(result "$out/${name}_${seed}_rtl.log")
-    gate=$(result "$out/${name}_${seed}_gates.log")
-    same=same
-    if ! diff -q <(grep -v '\$finish' "$out/${name}_${seed}_rtl.log") \
-      <(grep -v '\$finish' "$out/${name}_${seed}_gates.log") >/dev/null; then
-      same=DIFFERENT
-    fi
-    rows+=("ime_regulator $name $seed $rtl $gate $same")
-  done < <(list_runs regulator reg_ 1)
-else
-  status=1
-fi
-
-# KEY UNIT
-# The key store bench runs on the RTL in Verilator and records the key unit ports every cycle.
-# The gates replay the inputs and must give the recorded outputs.
-if [[ " $parts " != *" key_unit "* ]]; then
-  :
-elif gates=$(netlist ime_key_unit) && rtl_model ime_key_unit; then
-  capture=$out/ku_capture
-  if ! {
-    verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique --x-assign unique -j "$jobs" -LDFLAGS -lcrypto -Idv/model \
-      -f rtl/ime.f -f dv/bench/key_store/key_store.f dv/bench/key_store/gls_ku_capture.sv \
-      dv/model/*.c --top gls_ku_capture -Mdir "$capture" -o Vgls_ku_capture &&
-      make -s -j "$jobs" -C "$capture" -f Vgls_ku_capture.mk OPT_SLOW=-O0 OPT_FAST=-O1 \
-        OPT_GLOBAL=-O1 Vgls_ku_capture
-  } >"$out/ku_capture.build.log" 2>&1; then
-    echo "GLS FAILED: key unit capture did not build (see $out/ku_capture.build.log)"
-    status=1
-  fi
-  for model in rtl gates; do
-    if [[ $model == rtl ]]; then design=$out/ime_key_unit_rtl.v; else design="$gates"; fi
-    iverilog -g2012 -o "$out/key_unit_$model.vvp" -s gls_ku_replay \
-      dv/bench/key_store/gls_ku_replay.sv "$design" "$cells"/*RVT*.v "$cells/empty.v" \
-      >"$out/key_unit_$model.build.log" 2>&1 || {
-      echo "GLS FAILED: key unit $model did not build (see $out/key_unit_$model.build.log)"
-      status=1
-    }
-  done
-  while read -r name seed; do
-    trace=$out/${name}_${seed}.trace
-    "$capture/Vgls_ku_capture" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 +TRACE="$trace" >"$out/${name}_${seed}_capture.log" 2>&1
-    bench=$(result "$out/${name}_${seed}_capture.log")
-    for model in rtl gates; do
-      vvp -n "$out/key_unit_$model.vvp" +TRACE="$trace" >"$out/${name}_${seed}_$model.log" 2>&1
-    done
-    rtl=$(result "$out/${name}_${seed}_rtl.log")
-    gate=$(result "$out/${name}_${seed}_gates.log")
-    [[ $bench == PASS ]] || rtl="FAIL(bench)"
-    rows+=("ime_key_unit $name $seed $rtl $gate $(grep -o 'mismatches: [0-9]*' \
-      "$out/${name}_${seed}_gates.log" || echo 'no summary')")
-  done < <(list_runs key_store ku_ 0)
-else
-  status=1
-fi
-
-# TOP WITH UNIT GATES
-# The top bench runs with the gates of the small units in place of their RTL and the rest of the
-# top as RTL. Each test must pass and print the same lines as the all-RTL run, once with the flops
-# of the RTL run's random start and once with another. The RTL run also records the ports of the
-# four units, and Icarus replays them on the gates from X.
-top_units="ime_regulator ime_csr ime_ds_port ime_key_unit"
-top_tests=${GLS_TOP_TESTS:-err_log key_reprogram_traffic thru_read rmw_storm}
+# GENERATED CAPTURE AND REPLAY
+# A Verilator run of the RTL records the ports of a unit in every cycle, and Icarus replays them
+# on the unit from X.
 
 # Payload outputs and the condition that makes them valid. Every other output is a control output
 # and must be known from the first reset edge on.
@@ -280,6 +192,107 @@ replay_module() {
       print "endmodule"
     }' "$ports"
 }
+
+# REGULATOR
+# The unit bench runs closed-loop on the gates, with the known-value check beside it. The RTL
+# run on the same seed must print the same lines. Only the first seed of each test is run,
+# because a gate-level run takes minutes.
+if [[ " $parts " != *" regulator "* ]]; then
+  :
+elif gates=$(netlist ime_regulator) && rtl_model ime_regulator; then
+  for model in rtl gates; do
+    if [[ $model == rtl ]]; then design=$out/ime_regulator_rtl.v; else design="$gates"; fi
+    iverilog -g2012 -DIME_GLS -o "$out/regulator_$model.vvp" -s tb_regulator -s gls_regulator \
+      rtl/ime_pkg.sv "$design" dv/bench/regulator/tb_regulator.sv \
+      dv/bench/regulator/gls_regulator.sv "$cells"/*RVT*.v "$cells/empty.v" \
+      >"$out/regulator_$model.build.log" 2>&1 || {
+      echo "GLS FAILED: regulator $model did not build (see $out/regulator_$model.build.log)"
+      status=1
+    }
+  done
+  while read -r name seed; do
+    for model in rtl gates; do
+      log=$out/${name}_${seed}_$model.log
+      while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+      timeout 3600 vvp -n "$out/regulator_$model.vvp" +TEST="$name" +SEED="$seed" \
+        >"$log" 2>&1 &
+    done
+  done < <(list_runs regulator reg_ 1)
+  wait
+  while read -r name seed; do
+    rtl=$(result "$out/${name}_${seed}_rtl.log")
+    gate=$(result "$out/${name}_${seed}_gates.log")
+    same=same
+    if ! diff -q <(grep -v '\$finish' "$out/${name}_${seed}_rtl.log") \
+      <(grep -v '\$finish' "$out/${name}_${seed}_gates.log") >/dev/null; then
+      same=DIFFERENT
+    fi
+    rows+=("ime_regulator $name $seed $rtl $gate $same")
+  done < <(list_runs regulator reg_ 1)
+else
+  status=1
+fi
+
+# KEY UNIT
+# The key store bench runs on the RTL in Verilator with the key unit ports recorded. The RTL
+# model and the gates replay the inputs and must give the recorded outputs.
+if [[ " $parts " != *" key_unit "* ]]; then
+  :
+elif gates=$(netlist ime_key_unit) && rtl_model ime_key_unit; then
+  capture=$out/ku_capture
+  netlist_ports ime_key_unit "$gates" >"$out/ku_ports.txt"
+  capture_module ime_key_unit "$out/ku_ports.txt" >"$out/ku_capture.sv"
+  replay_module ime_key_unit "$out/ku_ports.txt" >"$out/ku_replay.v" || status=1
+  rm -rf "$capture"
+  if ! {
+    verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-initial unique --x-assign unique -j "$jobs" -LDFLAGS -lcrypto -Idv/model \
+      -f rtl/ime.f -f dv/bench/key_store/key_store.f "$out/ku_capture.sv" \
+      dv/model/*.c --top tb_key_store -Mdir "$capture" -o Vtb_key_store &&
+      make -s -j "$jobs" -C "$capture" -f Vtb_key_store.mk OPT_SLOW=-O0 OPT_FAST=-O1 \
+        OPT_GLOBAL=-O1 Vtb_key_store
+  } >"$out/ku_capture.build.log" 2>&1; then
+    echo "GLS FAILED: key unit capture did not build (see $out/ku_capture.build.log)"
+    status=1
+  fi
+  for model in rtl gates; do
+    if [[ $model == rtl ]]; then design=$out/ime_key_unit_rtl.v; else design="$gates"; fi
+    iverilog -g2012 -o "$out/key_unit_$model.vvp" -s gls_replay "$out/ku_replay.v" "$design" \
+      "$cells"/*RVT*.v "$cells/empty.v" >"$out/key_unit_$model.build.log" 2>&1 || {
+      echo "GLS FAILED: key unit $model did not build (see $out/key_unit_$model.build.log)"
+      status=1
+    }
+  done
+  while read -r name seed; do
+    trace=$out/ku_${name}_${seed}.ime_key_unit
+    "$capture/Vtb_key_store" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +CAPTURE="$out/ku_${name}_${seed}" \
+      >"$out/${name}_${seed}_capture.log" 2>&1
+    bench=$(result "$out/${name}_${seed}_capture.log")
+    lines=$(cat "$trace" 2>/dev/null | wc -l)
+    for model in rtl gates; do
+      log=$out/${name}_${seed}_$model.log
+      vvp -n "$out/key_unit_$model.vvp" +TRACE="$trace" >"$log" 2>&1
+      replay[$model]=$(result "$log")
+      grep -q "^cycles: $lines " "$log" || replay[$model]=FAIL
+    done
+    rtl=${replay[rtl]}
+    [[ $bench == PASS ]] || rtl="FAIL(bench)"
+    [[ $rtl == PASS && ${replay[gates]} == PASS ]] && rm -f "$trace"
+    rows+=("ime_key_unit $name $seed $rtl ${replay[gates]} $(grep -o \
+      'unknown: [0-9]* mismatches: [0-9]*' "$out/${name}_${seed}_gates.log" || echo 'no summary')")
+  done < <(list_runs key_store ku_ 0)
+else
+  status=1
+fi
+
+# TOP WITH UNIT GATES
+# The top bench runs with the gates of the small units in place of their RTL and the rest of the
+# top as RTL. Each test must pass and print the same lines as the all-RTL run, once with the flops
+# of the RTL run's random start and once with another. The RTL run also records the ports of the
+# four units, and Icarus replays them on the gates from X.
+top_units="ime_regulator ime_csr ime_ds_port ime_key_unit"
+top_tests=${GLS_TOP_TESTS:-err_log key_reprogram_traffic thru_read rmw_storm}
 
 # Verilator build of the top bench, as make test builds it
 top_build() {

@@ -27,12 +27,12 @@ bound: abc bmc3
 ~bound: smtbmc bitwuzla
 
 [script]
-grant: read_slang -D FORMAL -D SYNTHESIS -D CHECK_GRANT --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-drop: read_slang -D FORMAL -D SYNTHESIS -D CHECK_DROP --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-order: read_slang -D FORMAL -D SYNTHESIS -D CHECK_ORDER --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-held: read_slang -D FORMAL -D SYNTHESIS -D CHECK_HELD --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-bound: read_slang -D FORMAL -D SYNTHESIS -D CHECK_BOUND --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-internal: read_slang -D FORMAL -D SYNTHESIS --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+grant: read_slang -D FORMAL -D SYNTHESIS -D CHECK_GRANT --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+drop: read_slang -D FORMAL -D SYNTHESIS -D CHECK_DROP --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+order: read_slang -D FORMAL -D SYNTHESIS -D CHECK_ORDER --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+held: read_slang -D FORMAL -D SYNTHESIS -D CHECK_HELD --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+bound: read_slang -D FORMAL -D SYNTHESIS -D CHECK_BOUND --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+internal: read_slang -D FORMAL -D SYNTHESIS --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
 prep -top ime_hazard_cam_proof
 bound: chformal -assert -remove c:* c:*wait_bound %d
 # bitwuzla is far slower on the tag states as an array, so they are mapped to flip-flops. Every
@@ -50,5 +50,6 @@ rtl/ime_hazard_cam_tags.sv
 rtl/ime_hazard_cam_wake.sv
 rtl/ime_hazard_cam.sv
 formal/cam/ime_hazard_cam_check.sv
+dv/bench/hazard_cam/hazard_cam_bind.sv
 formal/cam/ime_hazard_cam_inv.sv
 formal/cam/ime_hazard_cam_proof.sv

@@ -6,10 +6,6 @@ module ime_hazard_cam_proof #(
     parameter int LINE_BITS = 2,
     parameter int NUM_CPL = 4,
     parameter int NUM_FAIL = 2,
-    parameter int COMPLETE_WITHIN = 2,
-    parameter int WAIT_BASE = 4,
-    parameter int WAIT_PER_OP = 4,
-    parameter int FAIL_DROP = 2,
     localparam int NUM_TAGS = NUM_READ_TAGS + NUM_WRITE_TAGS + NUM_RMW_TAGS,
     localparam int TAG_W = $clog2(NUM_TAGS),
     localparam int NUM_ENTRIES = NUM_TAGS + 2,
@@ -75,47 +71,12 @@ module ime_hazard_cam_proof #(
       .o_drop_tag(drop_tag)
   );
 
-  ime_hazard_cam_check #(
-      .NUM_TAGS(NUM_TAGS),
-      .NUM_READ_TAGS(NUM_READ_TAGS),
-      .TAG_W(TAG_W),
-      .LINE_BITS(LINE_BITS),
-      .NUM_CPL(NUM_CPL),
-      .NUM_FAIL(NUM_FAIL),
-      .NUM_ENTRIES(NUM_ENTRIES),
-      .COMPLETE_WITHIN(COMPLETE_WITHIN),
-      .WAIT_BASE(WAIT_BASE),
-      .WAIT_PER_OP(WAIT_PER_OP),
-      .FAIL_DROP(FAIL_DROP)
-  ) u_check (
-      .i_clk(i_clk),
-      .i_rst_n(rst_n),
-      .i_wr_lk_valid(i_wr_lk_valid),
-      .i_wr_lk_tag(i_wr_lk_tag),
-      .i_wr_lk_line(i_wr_lk_line),
-      .i_rd_lk_valid(i_rd_lk_valid),
-      .i_rd_lk_tag(i_rd_lk_tag),
-      .i_rd_lk_line(i_rd_lk_line),
-      .i_cpl_valid(i_cpl_valid),
-      .i_cpl_tag(i_cpl_tag),
-      .i_fail_valid(i_fail_valid),
-      .i_fail_tag(i_fail_tag),
-      .i_grant_valid(grant_valid),
-      .i_grant_tag(grant_tag),
-      .i_drop_valid(drop_valid),
-      .i_drop_tag(drop_tag),
-      .i_tag_wait(u_cam.tag_wait),
-      .i_tag_live(u_cam.tag_live),
-      .i_tag_entry(u_cam.tag_entry),
-      .i_valid(u_cam.valid),
-      .i_writing(u_cam.writing),
-      .i_reads(u_cam.reads),
-      .o_live(live),
-      .o_granted(granted),
-      .o_failed(failed),
-      .o_settled(settled),
-      .o_due(due)
-  );
+  // The line-order checker is bound into the CAM, as in the testbench
+  assign live = u_cam.u_check.o_live;
+  assign granted = u_cam.u_check.o_granted;
+  assign failed = u_cam.u_check.o_failed;
+  assign settled = u_cam.u_check.o_settled;
+  assign due = u_cam.u_check.o_due;
 
   ime_hazard_cam_inv #(
       .NUM_TAGS(NUM_TAGS),
@@ -176,10 +137,10 @@ module ime_hazard_cam_proof #(
       .i_live(live),
       .i_granted(granted),
       .i_failed(failed),
-      .i_failed_old(u_check.failed_old_r),
-      .i_since(u_check.since_r),
-      .i_tag_line(u_check.line_r),
-      .i_older(u_check.older_r)
+      .i_failed_old(u_cam.u_check.failed_old_r),
+      .i_since(u_cam.u_check.since_r),
+      .i_tag_line(u_cam.u_check.line_r),
+      .i_older(u_cam.u_check.older_r)
   );
 
   // ---------------------------------------------------------------------------

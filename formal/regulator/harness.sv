@@ -80,45 +80,4 @@ module regulator_formal
       .i_rmw_rel_cnt (i_rmw_rel_cnt)
   );
 
-  bind ime_regulator regulator_checker #(
-      .WINDOW   (WINDOW),
-      .TOKEN_MAX(TOKEN_MAX)
-  ) u_checker (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
-      .i_rd_valid    (i_rd_valid),
-      .i_wr_valid    (i_wr_valid),
-      .i_wr_line     (i_wr_line),
-      .i_rd_grant    (o_rd_grant),
-      .i_wr_grant    (o_wr_grant),
-      .i_rd_rel      (i_rd_rel),
-      .i_wr_rel_cnt  (i_wr_rel_cnt),
-      .i_rmw_rel_cnt (i_rmw_rel_cnt),
-      .i_no_cap      (no_cap),
-      .i_cap_change  (cap_change),
-      .i_tokens      (tokens_r),
-      .i_depth       (depth),
-      .i_rd_eligible (rd_eligible),
-      .i_wr_eligible (wr_eligible),
-      .i_weight      (weight),
-      .i_rd_turn     (rd_turn_r),
-      .i_rd_credit   (rd_credit_r),
-      .i_wr_turn     (wr_turn_r),
-      .i_wr_credit   (wr_credit_r),
-      .i_held        (held_r),
-      .i_prod        (prod_r),
-      .i_rd_tag_ok   (rd_tag_ok_r),
-      .i_rd_quota_ok (rd_quota_ok_r),
-      .i_wr_tag_ok   (wr_tag_ok_r),
-      .i_rmw_tag_ok  (rmw_tag_ok_r),
-      .i_wr_quota_ok (wr_quota_ok_r),
-      .i_rmw_quota_ok(rmw_quota_ok_r),
-      .i_frac        (frac_r),
-      .i_rate        (rate_r),
-      .i_full        (full_r),
-      .i_token_ge1   (token_ge1_r),
-      .i_token_ge2   (token_ge2_r)
-  );
-
 endmodule

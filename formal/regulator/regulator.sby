@@ -14,7 +14,7 @@ arbiter: abc pdr
 quota: smtbmc yices
 
 [script]
-read_slang -D FORMAL rtl/ime_pkg.sv rtl/ime_regulator.sv dv/bench/regulator/regulator_checker.sv formal/regulator/harness.sv --top regulator_formal
+read_slang -D FORMAL rtl/ime_pkg.sv rtl/ime_regulator.sv dv/bench/regulator/regulator_checker.sv dv/bench/regulator/regulator_bind.sv formal/regulator/harness.sv --top regulator_formal
 prep -top regulator_formal
 bucket: chformal -assert -remove c:*p_read_quota c:*p_read_reserve c:*p_write_quota c:*p_pool_size c:*h_* c:*p_credit_range c:*p_read_wait c:*p_write_wait
 bucket: cutpoint w:u_regulator.*_quota_ok_r w:u_regulator.*_tag_ok_r
@@ -27,4 +27,5 @@ quota: cutpoint w:u_regulator.token_ge*_r
 rtl/ime_pkg.sv rtl/ime_pkg.sv
 rtl/ime_regulator.sv rtl/ime_regulator.sv
 dv/bench/regulator/regulator_checker.sv dv/bench/regulator/regulator_checker.sv
+dv/bench/regulator/regulator_bind.sv dv/bench/regulator/regulator_bind.sv
 formal/regulator/harness.sv formal/regulator/harness.sv

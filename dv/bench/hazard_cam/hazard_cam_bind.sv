@@ -1,4 +1,4 @@
-// Line-order checker bound into every hazard CAM of the testbench.
+// Line-order checker bound into every hazard CAM, by the unit testbench and the proof harness.
 bind ime_hazard_cam ime_hazard_cam_check #(
     .NUM_TAGS(NUM_TAGS),
     .NUM_READ_TAGS(NUM_READ_TAGS),
@@ -7,9 +7,16 @@ bind ime_hazard_cam ime_hazard_cam_check #(
     .NUM_CPL(NUM_CPL),
     .NUM_FAIL(NUM_FAIL),
     .NUM_ENTRIES(NUM_ENTRIES),
+`ifdef FORMAL
+    // The proof runs at a few tags with short completion and wait bounds
+    .COMPLETE_WITHIN(2),
+    .WAIT_BASE(4),
+    .WAIT_PER_OP(4),
+`else
     .COMPLETE_WITHIN(8),
     .WAIT_BASE(8),
     .WAIT_PER_OP(8),
+`endif
     .FAIL_DROP(2)
 ) u_check (
     .i_clk(i_clk),
