@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Proves a mutant row equivalent to the design with Yosys equivalence passes.
-# Usage: dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]   (BUILD_DIR and EQUIV_PARAMS, such as
-# "-G NUM_ENTRIES=8", may be set)
+# Proves a mutant row equivalent to the design with eqy.
+# Usage: dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]   (BUILD_DIR, EQUIV_PARAMS such as
+# "-G NUM_ENTRIES=8", EQUIV_DEPTH and EQUIV_JOBS may be set)
 set -u
 cd "$(dirname "$0")/../.."
 id=$1 top=$2
 shift 2
-dir=${BUILD_DIR:-build}/mutants/equiv_$id
+dir=$(realpath -m "${BUILD_DIR:-build}/mutants/equiv_$id")
 rm -rf "$dir"
 mkdir -p "$dir/gold" "$dir/gate"
 export TMPDIR=/tmp
@@ -18,28 +18,32 @@ cp -r rtl "$dir/gold/"
 cp -r rtl "$dir/gate/"
 OLD=$old NEW=$new perl -0pi -e 's/^\Q$ENV{OLD}\E$/$ENV{NEW}/m or die "line gone\n"' "$dir/gate/$file" || exit 1
 
-# Boxed modules are the same in gold and gate, so they are read as black boxes.
+# Boxed modules are the same on both sides, so they are read as black boxes.
 boxes=""
 for box in "$@"; do boxes="$boxes --blackboxed-module $box"; done
 {
   for side in gold gate; do
+    echo "[$side]"
     echo "read_slang -DSYNTHESIS --top $top ${EQUIV_PARAMS:-} $boxes $(sed "s|^|$dir/$side/|" rtl/ime.f | tr '\n' ' ')"
     echo "prep -top $top"
-    echo "flatten"
-    echo "rename $top $side"
-    echo "design -stash $side"
+    echo
   done
-  echo "design -copy-from gold -as gold gold"
-  echo "design -copy-from gate -as gate gate"
-  echo "equiv_make gold gate equiv"
-  echo "hierarchy -top equiv"
-  echo "equiv_simple -seq 2"
-  echo "equiv_induct -seq 2"
-  echo "equiv_status -assert"
-} >"$dir/equiv.ys"
-if yosys -q -l "$dir/equiv.log" "$dir/equiv.ys" >/dev/null 2>&1; then
-  echo "$id EQUIVALENT"
+  echo "[strategy sat]"
+  echo "use sat"
+  echo "depth ${EQUIV_DEPTH:-5}"
+} >"$dir/equiv.eqy"
+
+# Every partition must be proved. A failed, unknown or unfinished partition is no pass.
+start=$SECONDS
+(cd "$dir" && eqy -f -j "${EQUIV_JOBS:-2}" -d run equiv.eqy >eqy.log 2>&1)
+status=$?
+took=$((SECONDS - start))
+total=$(wc -l <"$dir/run/summary_targets.list" 2>/dev/null || echo 0)
+passed=$(cd "$dir/run" 2>/dev/null && cat $(cat summary_targets.list) 2>/dev/null | grep -c '^PASS')
+if [[ $status -eq 0 && $total -gt 0 && $passed -eq $total ]] &&
+  grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+  echo "$id EQUIVALENT ($passed of $total partitions, ${took} s)"
 else
-  echo "$id NOT PROVEN (see $dir/equiv.log)"
+  echo "$id NOT PROVEN ($passed of $total partitions, status $status after ${took} s, see $dir/eqy.log)"
   exit 1
 fi

@@ -99,7 +99,8 @@ Not met, or met only in part:
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI aims at half an hour. It takes 19 min 27 s on six cores, but the previous release took 51 min 06 s on two cores.
-- The two equivalent mutants were proved with Yosys's `equiv_simple` and `equiv_induct` passes rather than eqy or mcy, and `m41` only with the CAM cut to 8 and 32 entries. One of the two waived mutants (`m24`) rests on reasoning with no proof.
+- The eqy run of `m37` at full size had not finished when this was written (9,438 of 10,005 partitions proved, none failed), so `m37` rests on its earlier Yosys `equiv_induct` proof.
+- `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 242. The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
 
@@ -136,6 +137,22 @@ A full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) t
 | 42 | 21 | 38 | 2 (`m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
 
 The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
+
+`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. The three candidate rows gave the results below.
+
+| Row | Top | Size | Partitions | Result | Wall time |
+|---|---|---|---|---|---|
+| `m37` | `ime_key_store`, RAM wrapper as a black box | full | 10,005 | not finished: 9,438 proved and none failed | over 2 h |
+| `m41` | `ime_hazard_cam_array` | 8 entries | 399 | equivalent | 1 min 54 s |
+| `m41` | `ime_hazard_cam_array` | 32 entries | 1,575 | equivalent | 15 min 28 s |
+| `m41` | `ime_hazard_cam_array` | 64 entries | 3,143 | not finished: 1,573 proved and none failed when it was stopped | 21 min |
+| `m24` | `ime_resp_order` | 8 entries, 2-bit IDs | 94 | not equivalent: `head_nxt` fails in the base case | 59 s |
+
+The runs shared a loaded machine, so the times are long. The full CAM array (242 entries) was not run, because the partition count grows with the entries (about 49 per entry) and the 32-entry run already took a quarter of an hour. `m24` sets the head bit of a released entry instead of clearing it, and `o_head` shows that bit, so the unit is not equivalent as a netlist. The mutant stays waived, and its waiver rests on the protocol (the head bit of a free entry is never read and is written again at allocation), which eqy cannot take as an assumption.
+
+Grouping the partitions by net (`merge` in eqy's `[partition]` section) would cut the number of yosys runs, but eqy's partitioner crashed with a segmentation fault on the key store when asked to, so `equiv.sh` keeps one partition per bit.
+
+Rows `m01` and `m35` were moved with the AES round bodies into `ime_aes_enc_round` and the new text of `ime_aes_enc_pipe`. `m01` now takes the lower half of the key window for the last XTS-256 round key, where it took an out-of-range stage before. Neither row was run again after the move.
 
 ### Formal
 
@@ -212,7 +229,9 @@ The key store, with its 16 RAM macros placed 16 um inside a fixed 280 um die, re
 
 ### Gate-level simulation
 
-`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench records the key unit's ports on the RTL in Verilator and the gates replay them in Icarus, with every known output bit compared.
+`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench runs on the RTL in Verilator and records the key unit's ports, and Icarus replays them on the key unit twice, once as the RTL written out by Yosys and once as gates, with every known output bit compared. The replay must cover every recorded cycle.
+
+There is one capture and replay mechanism. `pnr/gls.sh` generates both modules from the port list of a unit's netlist: a capture module bound into the unit in the Verilator build, which writes its inputs and outputs in every cycle under `+CAPTURE`, and an Icarus bench that drives the recorded inputs into the unit and checks its outputs. The key unit part and the top part below use the same pair.
 
 The whole top is too large to simulate at gate level here, so the top bench runs in Verilator with the gates of `ime_regulator`, `ime_csr`, `ime_ds_port` and `ime_key_unit` in place of their RTL and the rest of the top as RTL. The netlists are built at the default parameters, and the run stops if `ime_top` ever overrides one of them. Each test must pass and print the same lines as on the all-RTL top, both with the flops started from the same random values as the RTL run (`+verilator+seed+1`) and from others (`+verilator+seed+2`).
 
@@ -227,11 +246,11 @@ As a deliberate test fault, the reset was taken out of the `o_irq` flop in a cop
 | Unit | Runs | Result |
 |---|---|---|
 | `ime_regulator` | 11 tests, seed 1, routed netlist | all pass, same output as the RTL, every control known after reset |
-| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed | no mismatch, every control known after reset |
+| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed on the RTL and on the gates | no mismatch, every control known after reset |
 | `ime_top` with four unit netlists | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, seed 1, two flop starts each | all pass, same output as the RTL |
 | the four units in the top, replayed | 135,935 cycles per unit | every control known after the first reset edge, no mismatch |
 
-The regulator ran on its routed netlist of the layout above, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+The regulator ran on its routed netlist of the layout above, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. The key unit row comes from a later run of that part alone (`GLS_PARTS=key_unit make gls`), made after the key unit moved to the generated capture and replay. It took 23 min 31 s on the shared machine. The regulator and top parts were not repeated after that change. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
 ## Known issues
 
