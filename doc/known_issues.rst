@@ -38,4 +38,5 @@ Weaknesses found by probes and by reasoning
 - The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. The eqy run of ``m37`` at full size, with the RAM wrapper as a black box, had not finished when this was written (9,438 of its 10,005 partitions proved, none failed). Its proof rests on the earlier run of Yosys's ``equiv_simple`` and ``equiv_induct`` passes. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full 242 entries was not run, because at one partition per bit it needs about 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist: eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs), because the released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
+- The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests with the new check had not finished building on the RTL when this was written. The same tests passed on the RTL with the older check.
 - The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.
