@@ -43,8 +43,3 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
-
-# Detailed route keeps growing in memory as its workers finish. Fixed allocator thresholds
-# return the freed worker grids to the system.
-export MALLOC_ARENA_MAX = 2
-export MALLOC_MMAP_THRESHOLD_ = 131072

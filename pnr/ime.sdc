@@ -1,5 +1,12 @@
 # CLOCK
-create_clock -name clk -period 2353 [get_ports i_clk]
+# The AES round bodies have no clock of their own, so they are timed against a virtual clock
+# with the same port delays, taken from the ideal clock.
+set clock_port [get_ports -quiet i_clk]
+if {[llength $clock_port]} {
+  create_clock -name clk -period 2353 $clock_port
+} else {
+  create_clock -name clk -period 2353
+}
 
 # PORT TIMING
 # Every port meets a flop of a neighbouring unit on the same clock tree, so the port delays are
@@ -17,10 +24,17 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 
 # The minimum input delay is the fastest clock-to-Q of an ASAP7 flop at the fast corner
 # (about 34 ps). The minimum output delay of 0 takes the receiving flop with no logic ahead of it.
-set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -max 706 -clock clk -reference_pin [get_pins $reference_pin] $data_inputs
-set_input_delay -min 30 -clock clk -reference_pin [get_pins $reference_pin] $data_inputs
-set_output_delay -max 706 -clock clk -reference_pin [get_pins $reference_pin] [all_outputs]
-set_output_delay -min 0 -clock clk -reference_pin [get_pins $reference_pin] [all_outputs]
+set data_inputs [all_inputs]
+if {[llength $clock_port]} {
+  set data_inputs [delete_from_list $data_inputs $clock_port]
+}
+set reference {}
+if {$reference_pin ne ""} {
+  set reference [list -reference_pin [get_pins $reference_pin]]
+}
+set_input_delay -max 706 -clock clk {*}$reference $data_inputs
+set_input_delay -min 30 -clock clk {*}$reference $data_inputs
+set_output_delay -max 706 -clock clk {*}$reference [all_outputs]
+set_output_delay -min 0 -clock clk {*}$reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]

@@ -1,1 +1,4 @@
-set_false_path -from [get_ports i_rst_n]
+set reset_port [get_ports -quiet i_rst_n]
+if {[llength $reset_port]} {
+  set_false_path -from $reset_port
+}

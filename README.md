@@ -85,7 +85,7 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +1.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 2 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +69.8 ps) and by the linked top (+127.9 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key store and the key unit reached global route only, and the larger units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key unit, the key store, the CAM at 32 tags and one encrypt and one inverse AES round reached global route, or placement for the rounds, only, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | the gates of the regulator, the CSR block, the downstream port and the key unit pass four top tests inside the RTL top, and leave reset from X with every control output known. The whole top netlist is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 96.9% of lines and 94.7% of branches in every unit, with one unreachable arm excluded. Two cover points missed in the full run are hit by a test added after it | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
@@ -95,7 +95,7 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 
 Not met, or met only in part:
 
-- Layout is finished for three units. The key store and the key unit reached global route with positive setup and hold slack but did not finish detailed route, and the units over 40,000 cells and the whole top are not laid out, neither whole nor at reduced sizes. Their timing rests on `make synth`.
+- Layout is finished for three units. The key unit, the key store and the hazard CAM at 32 tags reached global route with positive setup and hold slack but did not finish detailed route, which ran out of memory on the shared machine or was not started. The AES rounds did not finish either. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI aims at half an hour. It takes 19 min 27 s on six cores, but the previous release took 51 min 06 s on two cores.
@@ -208,7 +208,21 @@ Three units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with 
 | `ime_ds_port` | 14,238 | 5,851 | 33.1% | +456.3 | 0 | +22.6 | 0 | 66,912 | 66 min, 5.5 GB |
 | `ime_csr` | 12,433 | 3,704 | 41.0% | +192.2 | 0 | +35.9 | 0 | 67,075 | 44 min, 4.8 GB |
 
-The key store, with its 16 RAM macros placed 16 um inside a fixed 280 um die, reached global route with 48,630 instances at 41% utilisation, +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC. Its detailed route was killed for memory at 18.7 GB. The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.9%), +527.2 ps of setup slack and +3.8 ps of hold slack, and did not finish detailed route in either of two runs, both made before the port delays were taken from a flop's clock. Both units are in the known issues with every attempt. The other units are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,380), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
+Five more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
+
+| Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
+|---|---|---|---|---|---|---|---|
+| `ime_key_unit` | whole | 9,703 | 7,028 | 16.5% | +459.7 | +54.4 | 30% of the first detailed route pass, 774 violations |
+| `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
+| `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | pin access of detailed route |
+| `ime_aes_enc_round` | one round | 38,793 | 10,655 | 37.4% | -396.3 | +88.1 | resizing after placement (slacks at global placement) |
+| `ime_aes_dec_round` | one round | 36,072 | 10,783 | 35.4% | -164.6 | +75.0 | clock tree step (slacks at detailed placement) |
+
+The key unit has about 985 ports on 1,100 um2 of cells, so its die is set by hand to 90 um and its pins are spread over every edge, 0.45 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Global route has no overflow, and 91% of the pin slots are taken. Detailed route grows in memory as its first pass sweeps the die. It held 2.0 GB at a tenth of the pass and 4.2 GB at three tenths on the 7,028 um2 core, and 3.5 GB and 6.3 GB at one and two tenths on a 15,325 um2 core tried first. Every run of it was killed for memory: at 7.3 GB on the larger die, in global placement on a 100 um die, and at 3.2 GB and 4.4 GB on the 90 um die, each time when the shared machine had less than 250 MB left. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, which the shared machine did not have free at any time.
+
+The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its 240 tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, so the SDC times them against a virtual clock of the same period with the same port delays. That leaves 941 ps from port to port, whereas in its pipe a round or half round sits between flops and has most of the 2,353 ps period. Their negative slacks come from this budget and do not show a miss in the pipes, which met the clock in `make synth`. Both runs were stopped for lack of time before global route.
+
+The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,380), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
 
 ### Gate-level simulation
 
