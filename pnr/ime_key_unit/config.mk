@@ -2,7 +2,7 @@ export DESIGN_NAME = ime_key_unit
 
 # About 985 ports on about 1,100 um2 of cells, so the die is sized for the pins. The pins are
 # kept 0.45 um apart on M4 at the sides and on M5 and M7 at the top and bottom, which leaves
-# about 1,200 slots, so they cover every edge instead of crowding next to the cells. M6 is
+# about 1,080 slots, so they cover every edge instead of crowding next to the cells. M6 is
 # left free because the power straps end on it at the sides. A larger die ran out of memory
 # in detailed route, whose memory grows with the die area.
 export CORE_UTILIZATION =
