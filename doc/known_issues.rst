@@ -35,7 +35,7 @@ Weaknesses found by probes and by reasoning
 - The read reserve bins of the top bench count the read lines a port holds from its AR handshakes. ``read_reserve`` reaches them only with lines that still wait in the intake, because at weights 15:1 the share is exactly 120 and the lines sent to the controller never pass it.
 - ``key_late_admission`` has not yet been seen to fail on a planted fault. The fault ``epoch_at_admission`` of ``dv/mutants/rmw_faults/`` takes the key epoch at a line's admission instead of at its handshake, but its run did not finish in time, because the faulted top bench was still compiling on the shared machine. The test passes on the RTL (seeds 1 to 3). Its checks rest on the reference model, whose self-test fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
-- The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. The eqy run of ``m37`` at full size, with the RAM wrapper as a black box, had not finished when this was written (9,438 of its 10,005 partitions proved, none failed). Its proof rests on the earlier run of Yosys's ``equiv_simple`` and ``equiv_induct`` passes. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full 242 entries was not run, because at one partition per bit it needs about 12,000 partitions and the 32-entry run took a quarter of an hour.
+- The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full 242 entries was not run, because at one partition per bit it needs about 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist: eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs), because the released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
 - The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests with the new check had not finished building on the RTL when this was written. The same tests passed on the RTL with the older check.

@@ -99,7 +99,6 @@ Not met, or met only in part:
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI aims at half an hour. It takes 19 min 27 s on six cores, but the previous release took 51 min 06 s on two cores.
-- The eqy run of `m37` at full size had not finished when this was written (9,438 of 10,005 partitions proved, none failed), so `m37` rests on its earlier Yosys `equiv_induct` proof.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 242. The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -142,7 +141,7 @@ The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv`
 
 | Row | Top | Size | Partitions | Result | Wall time |
 |---|---|---|---|---|---|
-| `m37` | `ime_key_store`, RAM wrapper as a black box | full | 10,005 | not finished: 9,438 proved and none failed | over 2 h |
+| `m37` | `ime_key_store`, RAM wrapper as a black box | full | 10,003 | equivalent | 2 h 24 min (28 min of CPU) |
 | `m41` | `ime_hazard_cam_array` | 8 entries | 399 | equivalent | 1 min 54 s |
 | `m41` | `ime_hazard_cam_array` | 32 entries | 1,575 | equivalent | 15 min 28 s |
 | `m41` | `ime_hazard_cam_array` | 64 entries | 3,143 | not finished: 1,573 proved and none failed when it was stopped | 21 min |
