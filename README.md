@@ -91,14 +91,14 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 42 rows, 21 in control: 38 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour | 19 min 27 s on six cores for this release, and 51 min 06 s on two cores for the previous one | `.ci/run` |
+| CI time | about half an hour | not measured since coverage and formal joined CI. Before that, 19 min 27 s on six cores for this release, and 51 min 06 s on two cores for the previous one | `.ci/run` |
 
 Not met, or met only in part:
 
 - Layout is finished for three units. The key store and the key unit reached global route with positive setup and hold slack but did not finish detailed route, and the units over 40,000 cells and the whole top are not laid out, neither whole nor at reduced sizes. Their timing rests on `make synth`.
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI aims at half an hour. It takes 19 min 27 s on six cores, but the previous release took 51 min 06 s on two cores.
+- CI aims at half an hour. With coverage and formal in CI its time is not measured, because the two-core run did not finish on the loaded machine (see Simulation). Without them it took 19 min 27 s on six cores, and the previous release took 51 min 06 s on two cores.
 - The two equivalent mutants were proved with Yosys's `equiv_simple` and `equiv_induct` passes rather than eqy or mcy, and `m41` only with the CAM cut to 8 and 32 entries. One of the two waived mutants (`m24`) rests on reasoning with no proof.
 
 ## Measured results
@@ -125,7 +125,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
-A full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. The two-core run has not been repeated on this release.
+Before coverage and formal joined CI, a full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. With coverage and formal in CI, a two-core run on a clean clone with an empty HOME was started on a machine shared with other long jobs, at a load average near 30 on eight cores and often under 2 GB of free memory. After 70 minutes it was still building the coverage benches, with two CAM proofs passed (407 and 381 CPU seconds), so its time is not known. `.ci/run` now also prints the CPU minutes of the run, which do not depend on the load.
 
 ### Mutants
 
@@ -139,7 +139,7 @@ The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv`
 
 ### Formal
 
-`make formal` runs every SymbiYosys task of `formal/*/*.sby` and every planted fault of `formal/*/faults.tsv`. Each property also has a concurrent SVA twin that the CAM and regulator testbenches check at full size in CI. The inductive invariants of the CAM proof have no twin.
+`make formal` runs every SymbiYosys task of `formal/*/*.sby` and every planted fault of `formal/*/faults.tsv`. A fault row gives the text it replaces, its proof task, the one property that must fail, the engine and the depth of a bounded search (or `-` for a proof). The fault runs on a copy of the sources with only that property kept, and it counts as killed only when that property fails. A proof counts only when it is proved, and a bounded task when it holds to its stated depth. Every solver may take 900 s of CPU time (`FORMAL_TIMEOUT`), and a run that is stopped or ends undecided is a failure. Each property also has a concurrent SVA twin that the CAM and regulator testbenches check at full size in CI. The inductive invariants of the CAM proof have no twin.
 
 | Unit | Sizes | Properties | Result | Planted faults |
 |---|---|---|---|---|
@@ -147,7 +147,7 @@ The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv`
 | `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved (1-induction, bitwuzla), 1,270 s CPU | 6, all fail their property |
 | `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`), so it runs outside CI. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
+The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`) on the release, and CI now runs it beside the tests. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
 
 ### Coverage
 
