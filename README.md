@@ -151,7 +151,7 @@ The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minu
 
 ### Coverage
 
-`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL of this release every unit reaches at least 96.9% of lines and 94.7% of branches, and 32 of the 34 units reach 100% of both.
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL of this release every unit reaches at least 96.9% of lines and 94.7% of branches, and 32 of the 34 units reach 100% of both.
 
 | Unit | Lines | Branches |
 |---|---|---|
