@@ -10,7 +10,7 @@ Missed targets
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.
-- The time of ``.ci/run`` with coverage and formal in it is not measured. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and had not finished when this list was written. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
+- The time of ``.ci/run`` with coverage and formal in it is not measured. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
 
 Not built or not run
 --------------------

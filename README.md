@@ -125,7 +125,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
-Before coverage and formal joined CI, a full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. With coverage and formal in CI, a two-core run on a clean clone with an empty HOME was started on a machine shared with other long jobs, at a load average near 30 on eight cores and often under 2 GB of free memory. After 70 minutes it was still building the coverage benches, with two CAM proofs passed (407 and 381 CPU seconds), so its time is not known. `.ci/run` now also prints the CPU minutes of the run, which do not depend on the load.
+Before coverage and formal joined CI, a full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. With coverage and formal in CI, a two-core run on a clean clone with an empty HOME was started on a machine shared with other long jobs, at a load average near 30 on eight cores and often under 2 GB of free memory. It was stopped from outside after 78 minutes, while it was still building the coverage benches, with lint and elab passed and four CAM tasks passed (grant in 407, drop in 381 and order in 436 CPU seconds, bound to depth 10), so its time is not known. `.ci/run` now also prints the CPU minutes of the run, which do not depend on the load.
 
 ### Mutants
 
