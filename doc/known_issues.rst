@@ -14,6 +14,8 @@ Missed targets
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.
 - The time of ``.ci/run`` with coverage and formal in it is not measured. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
 
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,125 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
+
 Not built or not run
 --------------------
 
