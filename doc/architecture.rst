@@ -65,7 +65,7 @@ Downstream port              ime_ds_port                      AXI master, AR and
 CSR block                    ime_csr                          registers, error log FIFO, interrupts, per-port counters
 ============================ ================================ =====================================================================
 
-Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, ``ime_fifo``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
+Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the AES round stages (``ime_aes_enc_round`` in every encrypt pipe ``ime_aes_enc_pipe`` of the tweak engine and the write lanes, ``ime_aes_dec_round`` in ``ime_read_pipe``), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, ``ime_fifo``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
 
 Tags
 ----
@@ -425,7 +425,7 @@ An eligible port is admitted within 16 cycles                   arbiter        a
 Read quota, read reserve of 8, write and RMW quotas, pool sizes quota          k-induction, depth 4
 =============================================================== ============== =====================
 
-The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``formal/regulator/faults.sh`` applies each fault to a copy of the sources and expects its property to fail. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
+The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``make formal`` applies each fault to a copy of the sources and expects its property to fail. A bucket or arbiter fault runs under abc pdr, which finds a counterexample of any length, and a quota fault as a bounded search of 24 cycles, because abc pdr is slow on the quota products. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
 
 Flow control
 ------------
@@ -545,7 +545,7 @@ The harness ``ime_hazard_cam_proof`` drives the CAM's inputs freely under the tr
 - no tag appears twice among the completions and failures of one cycle,
 - for the wait bound only, every granted op completes or fails within 2 cycles of its grant.
 
-The checker ``ime_hazard_cam_check`` keeps shadow state per tag (admitted, granted, failed, line, admission order against every other tag) and asserts the properties below. Every property has a one-expression form for Yosys and concurrent twins. The checker is bound into every CAM of the CAM testbench, so all hazard_cam tests check the twins at full size.
+The checker ``ime_hazard_cam_check`` keeps shadow state per tag (admitted, granted, failed, line, admission order against every other tag) and asserts the properties below. Every property has a one-expression form for Yosys and concurrent twins. The checker is bound into every CAM by one bind file, which both the CAM testbench and the harness read, so all hazard_cam tests check the twins at full size. Under ``FORMAL`` the bind gives the checker the harness's completion and wait bounds.
 
 =========== ==========================================================================================
 Property    Statement
@@ -591,9 +591,9 @@ bound       bounded, depth 10, abc bmc3         12.8     ``keep_failed_granted``
 internal    proved, 1-induction, bitwuzla       199.9    none
 =========== =================================== ======== ============================ ========================
 
-A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``formal/cam/faults.sh`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
+A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``make formal`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
 
-The CAM's part of ``make formal`` (``FORMAL_ONLY=cam FORMAL_JOBS=1``), faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target, with the regulator's proofs and all 17 planted faults, took 1,755 CPU seconds and 21 minutes with ``FORMAL_JOBS=2``. That is over the five CPU minutes allowed for CI, so ``make formal`` runs outside it. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+The CAM's part of ``make formal`` with one run at a time, faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target, with the regulator's proofs and all 17 planted faults, took 1,755 CPU seconds and 21 minutes with ``FORMAL_JOBS=2``. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
 

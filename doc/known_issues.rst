@@ -6,11 +6,15 @@ This list holds every feature not built yet, every missed or unmeasured target, 
 Missed targets
 --------------
 
-- The key store and the key unit are not laid out to the end (``make pnr``). The key store had three runs. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. The key unit had two runs, before the SDC change. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped.
-- The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). Their timing rests on ``make synth``.
+- The key store and the key unit are not laid out to the end (``make pnr``). The key store had three runs. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, which the shared machine never had free. The key unit had two runs before the SDC change. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped. The third has a die sized for its pins. On a 130 um die it was killed for memory at 7.3 GB after a fifth of the first detailed route pass, and a run on a 100 um die was killed in global placement when the machine ran out of memory. On a 90 um die (7,028 um2 of core, 16.5% utilisation) it reached global route with 9,703 instances, +459.7 ps of setup slack and +54.4 ps of hold slack, and its detailed route was killed for memory twice, at 3.2 GB and at 4.4 GB, the second time at three tenths of the first pass with 774 violations. Each kill came when the shared machine had less than 250 MB left.
+- The hazard CAM is laid out only at 32 tags and did not finish. It reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack, and its detailed route was stopped in pin access to leave the memory to the key unit.
+- The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. Both runs were stopped before global route, the encrypt round in the resizing after placement (38,793 cells, -396.3 ps of setup slack at global placement) and the inverse round in the clock tree step (36,072 cells, -164.6 ps at detailed placement). The SDC times these clockless modules against a virtual clock with the port delays of a unit, which leaves 941 ps from port to port instead of most of the period, so their negative slacks are no miss of the pipes.
+- The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.
-- ``make coverage`` takes about an hour with two jobs and ``make formal`` over half an hour of CPU time, so both run outside CI.
+- The time of ``.ci/run`` with coverage and formal in it is not measured. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
+
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,125 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
 --------------------
@@ -23,6 +27,10 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
+- Coverage makes the top bench far more costly to build. Its verilation took 621 CPU seconds against 155 without coverage, and it gives 227 MB of C++ against 125 MB. The testbench code is instrumented as well, although the report counts only ``rtl/`` and the covergroups.
+- The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
+- The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.
+
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.
 - A read-modify-write holds its context from admission to the controller's B, about 190 cycles with a 60-cycle controller. With 16 contexts a pure RMW stream runs at about 0.09 line per cycle (``rmw_occupancy``). The requirements set no RMW rate.
 - ``port_cap`` sees admission only through the port line counters, which it reads every 2 cycles. Its window bounds therefore blur by a few lines (3,493 to 3,495 at CAP 3,500), and an overshoot of one line would not be caught there. The regulator testbench checks every sliding window exactly.
@@ -33,7 +41,10 @@ Weaknesses found by probes and by reasoning
 - ``rmw_k2_ue_waiting`` catches its planted fault through the CAM's wait-list assertion, not through its own data checks. With assertions off the fault has not been tried.
 - The spare refill arm of ``ime_hazard_cam_spare`` that would refill both candidates with fewer than two free entries is excluded from ``make coverage`` as unreachable. The reason is an argument over the entry count (242 entries for 240 tags, and an entry is freed before its tag can allocate again). ``make formal`` proves at the reduced size that both candidates are held in every cycle after reset, which implies it there, but the full size rests on the argument.
 - The read reserve bins of the top bench count the read lines a port holds from its AR handshakes. ``read_reserve`` reaches them only with lines that still wait in the intake, because at weights 15:1 the share is exactly 120 and the lines sent to the controller never pass it.
-- ``key_late_admission`` has not been run against a planted fault in the RTL. Its checks rest on the reference model, whose self-test now fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
+- ``key_late_admission`` has not yet been seen to fail on a planted fault. The fault ``epoch_at_admission`` of ``dv/mutants/rmw_faults/`` takes the key epoch at a line's admission instead of at its handshake, but its run did not finish in time, because the faulted top bench was still compiling on the shared machine. The test passes on the RTL (seeds 1 to 3). Its checks rest on the reference model, whose self-test fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
-- The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. ``m37`` was proved so with Yosys's ``equiv_simple`` and ``equiv_induct`` passes (``dv/mutants/equiv.sh``) with the RAM wrapper as a black box. ``m41`` was proved the same way with the CAM array cut to 8 and to 32 entries, and the run at the full 242 entries had not finished after 40 minutes.
-- Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index, and ``m24`` is equivalent by reasoning (the head bit of a free entry is never read and is overwritten at allocation). No eqy proof was run for ``m24``.
+- The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full 242 entries was not run, because at one partition per bit it needs about 12,000 partitions and the 32-entry run took a quarter of an hour.
+- Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist: eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs), because the released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
+- eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
+- The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests with the new check had not finished building on the RTL when this was written. The same tests passed on the RTL with the older check.
+- The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.

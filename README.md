@@ -59,15 +59,15 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make test` | builds every bench and runs every test list in `dv/tests/` |
 | `make test TEST=name SEED=n` | runs one test with one seed |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
-| `make formal` | SymbiYosys runs on the hazard CAM and the share regulator, and their planted faults (outside CI) |
-| `make coverage` | every bench built with line and covergroup coverage, every test list run, merged and reported per RTL unit (outside CI) |
+| `make coverage` | builds every bench once with line and covergroup coverage, runs every test list on those builds, merges the data and reports it per RTL unit (`TEST=name SEED=n` runs one test) |
+| `make formal` | SymbiYosys runs every proof of the hazard CAM and the share regulator, and every planted fault |
 | `make synth` | synthesizes each unit to ASAP7, links the unit netlists under the top and times each unit and the top with OpenSTA at the slow corner (outside CI) |
 | `make synth UNITS="name ... top"` | runs only the named rows of `syn/units.txt`, and `top` re-times the top from the unit netlists already built |
 | `make pnr` | lays out the small units with the OpenROAD flow and prints their figures (outside CI, `PNR_UNITS=...` picks units) |
 | `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog, and top tests with four units' gates in the top (outside CI) |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
-The CI command is `.ci/run`, which installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`) and runs `make lint`, `make elab`, `make test` and `make mutants`. The Verilator C++ builds go through ccache, so a mutant recompiles only the module it changes. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
+The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, and the design review `doc/design_review.rst`.
 
@@ -85,21 +85,21 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +1.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 2 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +69.8 ps) and by the linked top (+127.9 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key store and the key unit reached global route only, and the larger units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key unit, the key store, the CAM at 32 tags and one encrypt and one inverse AES round reached global route, or placement for the rounds, only, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | the gates of the regulator, the CSR block, the downstream port and the key unit pass four top tests inside the RTL top, and leave reset from X with every control output known. The whole top netlist is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 96.9% of lines and 94.7% of branches in every unit, with one unreachable arm excluded. Two cover points missed in the full run are hit by a test added after it | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 42 rows, 21 in control: 38 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour | 19 min 27 s on six cores for this release, and 51 min 06 s on two cores for the previous one | `.ci/run` |
+| CI time | about half an hour | not measured since coverage and formal joined CI. Before that, 19 min 27 s on six cores for this release, and 51 min 06 s on two cores for the previous one | `.ci/run` |
 
 Not met, or met only in part:
 
-- Layout is finished for three units. The key store and the key unit reached global route with positive setup and hold slack but did not finish detailed route, and the units over 40,000 cells and the whole top are not laid out, neither whole nor at reduced sizes. Their timing rests on `make synth`.
+- Layout is finished for three units. The key unit, the key store and the hazard CAM at 32 tags reached global route with positive setup and hold slack but did not finish detailed route, which ran out of memory on the shared machine or was not started. The AES rounds did not finish either. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI aims at half an hour. It takes 19 min 27 s on six cores, but the previous release took 51 min 06 s on two cores.
-- The two equivalent mutants were proved with Yosys's `equiv_simple` and `equiv_induct` passes rather than eqy or mcy, and `m41` only with the CAM cut to 8 and 32 entries. One of the two waived mutants (`m24`) rests on reasoning with no proof.
+- CI aims at half an hour. With coverage and formal in CI its time is not measured, because the two-core run did not finish on the loaded machine (see Simulation). Without them it took 19 min 27 s on six cores, and the previous release took 51 min 06 s on two cores.
+- `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 242. The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
 
@@ -125,7 +125,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
-A full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. The two-core run has not been repeated on this release.
+Before coverage and formal joined CI, a full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. With coverage and formal in CI, a two-core run on a clean clone with an empty HOME was started on a machine shared with other long jobs, at a load average near 30 on eight cores and often under 2 GB of free memory. It was stopped from outside after 78 minutes, while it was still building the coverage benches, with lint and elab passed and four CAM tasks passed (grant in 407, drop in 381 and order in 436 CPU seconds, bound to depth 10), so its time is not known. `.ci/run` now also prints the CPU minutes of the run, which do not depend on the load.
 
 ### Mutants
 
@@ -137,9 +137,25 @@ A full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) t
 
 The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
 
+`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. The three candidate rows gave the results below.
+
+| Row | Top | Size | Partitions | Result | Wall time |
+|---|---|---|---|---|---|
+| `m37` | `ime_key_store`, RAM wrapper as a black box | full | 10,003 | equivalent | 2 h 24 min (28 min of CPU) |
+| `m41` | `ime_hazard_cam_array` | 8 entries | 399 | equivalent | 1 min 54 s |
+| `m41` | `ime_hazard_cam_array` | 32 entries | 1,575 | equivalent | 15 min 28 s |
+| `m41` | `ime_hazard_cam_array` | 64 entries | 3,143 | not finished: 1,573 proved and none failed when it was stopped | 21 min |
+| `m24` | `ime_resp_order` | 8 entries, 2-bit IDs | 94 | not equivalent: `head_nxt` fails in the base case | 59 s |
+
+The runs shared a loaded machine, so the times are long. The full CAM array (242 entries) was not run, because the partition count grows with the entries (about 49 per entry) and the 32-entry run already took a quarter of an hour. `m24` sets the head bit of a released entry instead of clearing it, and `o_head` shows that bit, so the unit is not equivalent as a netlist. The mutant stays waived, and its waiver rests on the protocol (the head bit of a free entry is never read and is written again at allocation), which eqy cannot take as an assumption.
+
+Grouping the partitions by net (`merge` in eqy's `[partition]` section) would cut the number of yosys runs, but eqy's partitioner crashed with a segmentation fault on the key store when asked to, so `equiv.sh` keeps one partition per bit.
+
+Rows `m01` and `m35` were moved with the AES round bodies into `ime_aes_enc_round` and the new text of `ime_aes_enc_pipe`. `m01` now takes the lower half of the key window for the last XTS-256 round key, where it took an out-of-range stage before. Neither row was run again after the move.
+
 ### Formal
 
-`make formal` runs every SymbiYosys task of `formal/*/*.sby` and every planted fault of `formal/*/faults.tsv`. Each property also has a concurrent SVA twin that the CAM and regulator testbenches check at full size in CI. The inductive invariants of the CAM proof have no twin.
+`make formal` runs every SymbiYosys task of `formal/*/*.sby` and every planted fault of `formal/*/faults.tsv`. A fault row gives the text it replaces, its proof task, the one property that must fail, the engine and the depth of a bounded search (or `-` for a proof). The fault runs on a copy of the sources with only that property kept, and it counts as killed only when that property fails. A proof counts only when it is proved, and a bounded task when it holds to its stated depth. Every solver may take 900 s of CPU time (`FORMAL_TIMEOUT`), and a run that is stopped or ends undecided is a failure. Each property also has a concurrent SVA twin that the CAM and regulator testbenches check at full size in CI. The inductive invariants of the CAM proof have no twin.
 
 | Unit | Sizes | Properties | Result | Planted faults |
 |---|---|---|---|---|
@@ -147,11 +163,11 @@ The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv`
 | `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved (1-induction, bitwuzla), 1,270 s CPU | 6, all fail their property |
 | `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`), so it runs outside CI. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
+The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`) on the release, and CI now runs it beside the tests. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
 
 ### Coverage
 
-`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL of this release every unit reaches at least 96.9% of lines and 94.7% of branches, and 32 of the 34 units reach 100% of both.
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL of this release every unit reaches at least 96.9% of lines and 94.7% of branches, and 32 of the 34 units reach 100% of both.
 
 | Unit | Lines | Branches |
 |---|---|---|
@@ -208,11 +224,27 @@ Three units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with 
 | `ime_ds_port` | 14,238 | 5,851 | 33.1% | +456.3 | 0 | +22.6 | 0 | 66,912 | 66 min, 5.5 GB |
 | `ime_csr` | 12,433 | 3,704 | 41.0% | +192.2 | 0 | +35.9 | 0 | 67,075 | 44 min, 4.8 GB |
 
-The key store, with its 16 RAM macros placed 16 um inside a fixed 280 um die, reached global route with 48,630 instances at 41% utilisation, +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC. Its detailed route was killed for memory at 18.7 GB. The key unit reached global route with 9,584 instances on 4,315 um2 of core (26.9%), +527.2 ps of setup slack and +3.8 ps of hold slack, and did not finish detailed route in either of two runs, both made before the port delays were taken from a flop's clock. Both units are in the known issues with every attempt. The other units are beyond the layout budget of this machine, which routes about 30,000 cells an hour, so their timing rests on `make synth`: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,380), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
+Five more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
+
+| Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
+|---|---|---|---|---|---|---|---|
+| `ime_key_unit` | whole | 9,703 | 7,028 | 16.5% | +459.7 | +54.4 | 30% of the first detailed route pass, 774 violations |
+| `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
+| `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | pin access of detailed route |
+| `ime_aes_enc_round` | one round | 38,793 | 10,655 | 37.4% | -396.3 | +88.1 | resizing after placement (slacks at global placement) |
+| `ime_aes_dec_round` | one round | 36,072 | 10,783 | 35.4% | -164.6 | +75.0 | clock tree step (slacks at detailed placement) |
+
+The key unit has about 985 ports on 1,100 um2 of cells, so its die is set by hand to 90 um and its pins are spread over every edge, 0.45 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Global route has no overflow, and 91% of the pin slots are taken. Detailed route grows in memory as its first pass sweeps the die. It held 2.0 GB at a tenth of the pass and 4.2 GB at three tenths on the 7,028 um2 core, and 3.5 GB and 6.3 GB at one and two tenths on a 15,325 um2 core tried first. Every run of it was killed for memory: at 7.3 GB on the larger die, in global placement on a 100 um die, and at 3.2 GB and 4.4 GB on the 90 um die, each time when the shared machine had less than 250 MB left. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, which the shared machine did not have free at any time.
+
+The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its 240 tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, so the SDC times them against a virtual clock of the same period with the same port delays. That leaves 941 ps from port to port, whereas in its pipe a round or half round sits between flops and has most of the 2,353 ps period. Their negative slacks come from this budget and do not show a miss in the pipes, which met the clock in `make synth`. Both runs were stopped for lack of time before global route.
+
+The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,380), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
 
 ### Gate-level simulation
 
-`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench records the key unit's ports on the RTL in Verilator and the gates replay them in Icarus, with every known output bit compared.
+`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench runs on the RTL in Verilator and records the key unit's ports, and Icarus replays them on the key unit twice, once as the RTL written out by Yosys and once as gates, with every known output bit compared. The replay must cover every recorded cycle.
+
+There is one capture and replay mechanism. `pnr/gls.sh` generates both modules from the port list of a unit's netlist: a capture module bound into the unit in the Verilator build, which writes its inputs and outputs in every cycle under `+CAPTURE`, and an Icarus bench that drives the recorded inputs into the unit and checks its outputs. The key unit part and the top part below use the same pair.
 
 The whole top is too large to simulate at gate level here, so the top bench runs in Verilator with the gates of `ime_regulator`, `ime_csr`, `ime_ds_port` and `ime_key_unit` in place of their RTL and the rest of the top as RTL. The netlists are built at the default parameters, and the run stops if `ime_top` ever overrides one of them. Each test must pass and print the same lines as on the all-RTL top, both with the flops started from the same random values as the RTL run (`+verilator+seed+1`) and from others (`+verilator+seed+2`).
 
@@ -227,11 +259,11 @@ As a deliberate test fault, the reset was taken out of the `o_irq` flop in a cop
 | Unit | Runs | Result |
 |---|---|---|
 | `ime_regulator` | 11 tests, seed 1, routed netlist | all pass, same output as the RTL, every control known after reset |
-| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed | no mismatch, every control known after reset |
+| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed on the RTL and on the gates | no mismatch, every control known after reset |
 | `ime_top` with four unit netlists | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, seed 1, two flop starts each | all pass, same output as the RTL |
 | the four units in the top, replayed | 135,935 cycles per unit | every control known after the first reset edge, no mismatch |
 
-The regulator ran on its routed netlist of the layout above, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+The regulator ran on its routed netlist of the layout above, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. The key unit row comes from a later run of that part alone (`GLS_PARTS=key_unit make gls`), made after the key unit moved to the generated capture and replay. It took 23 min 31 s on the shared machine. The regulator and top parts were not repeated after that change. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
 ## Known issues
 
