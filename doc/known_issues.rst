@@ -12,7 +12,7 @@ Missed targets
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.
-- The time of ``.ci/run`` with coverage and formal in it is not measured. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
+- The time of ``.ci/run`` with coverage and formal in it is measured only on eight cores, 35 min 52 s and 186 CPU minutes, which is over the half hour that CI aims at. On two cores it cannot take less than 93 minutes, near the limit of 100. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
 
 - The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,125 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
@@ -41,7 +41,7 @@ Weaknesses found by probes and by reasoning
 - ``rmw_k2_ue_waiting`` catches its planted fault through the CAM's wait-list assertion, not through its own data checks. With assertions off the fault has not been tried.
 - The spare refill arm of ``ime_hazard_cam_spare`` that would refill both candidates with fewer than two free entries is excluded from ``make coverage`` as unreachable. The reason is an argument over the entry count (242 entries for 240 tags, and an entry is freed before its tag can allocate again). ``make formal`` proves at the reduced size that both candidates are held in every cycle after reset, which implies it there, but the full size rests on the argument.
 - The read reserve bins of the top bench count the read lines a port holds from its AR handshakes. ``read_reserve`` reaches them only with lines that still wait in the intake, because at weights 15:1 the share is exactly 120 and the lines sent to the controller never pass it.
-- ``key_late_admission`` has not yet been seen to fail on a planted fault. The fault ``epoch_at_admission`` of ``dv/mutants/rmw_faults/`` takes the key epoch at a line's admission instead of at its handshake, but its run did not finish in time, because the faulted top bench was still compiling on the shared machine. The test passes on the RTL (seeds 1 to 3). Its checks rest on the reference model, whose self-test fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
+- ``key_late_admission`` catches the planted fault ``epoch_at_admission`` of ``dv/mutants/rmw_faults/`` (the key epoch taken at a line's admission instead of at its handshake) only through an RTL assertion. On seed 1 the key store's epoch count underflows at cycle 2,411, and ``a_no_underflow`` stops the run before the test's own data checks see the wrong key. The test passes on the RTL (seeds 1 to 3). The planted-fault table of ``dv/mutants/rmw_faults/`` is run by hand and not by a make target. Its checks rest on the reference model, whose self-test fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full 242 entries was not run, because at one partition per bit it needs about 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist: eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs), because the released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.

@@ -91,14 +91,14 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 42 rows, 21 in control: 38 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour | not measured since coverage and formal joined CI. Before that, 19 min 27 s on six cores for this release, and 51 min 06 s on two cores for the previous one | `.ci/run` |
+| CI time | about half an hour, and under 100 minutes on two cores | 35 min 52 s on eight cores (186 CPU minutes), with other jobs on the machine for its first quarter hour. Not measured on two cores | `.ci/run` |
 
 Not met, or met only in part:
 
 - Layout is finished for three units. The key unit, the key store and the hazard CAM at 32 tags reached global route with positive setup and hold slack but did not finish detailed route, which ran out of memory on the shared machine or was not started. The AES rounds did not finish either. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI aims at half an hour. With coverage and formal in CI its time is not measured, because the two-core run did not finish on the loaded machine (see Simulation). Without them it took 19 min 27 s on six cores, and the previous release took 51 min 06 s on two cores.
+- CI aims at half an hour. With coverage and formal in CI it took 35 min 52 s on eight cores. Its time on two cores is not measured, because the two-core run did not finish on the loaded machine (see Simulation). At 186 CPU minutes it cannot take less than 93 minutes there, against the 100 that the two-core limit allows.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 242. The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -126,6 +126,8 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
 Before coverage and formal joined CI, a full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. With coverage and formal in CI, a two-core run on a clean clone with an empty HOME was started on a machine shared with other long jobs, at a load average near 30 on eight cores and often under 2 GB of free memory. It was stopped from outside after 78 minutes, while it was still building the coverage benches, with lint and elab passed and four CAM tasks passed (grant in 407, drop in 381 and order in 436 CPU seconds, bound to depth 10), so its time is not known. `.ci/run` now also prints the CPU minutes of the run, which do not depend on the load.
+
+The full `.ci/run` of this release, with coverage and formal, ran on a clean clone with an empty HOME on eight cores and passed every check: 388 passed, 0 failed (282 test runs on the coverage builds, 36 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, 42 mutant rows, lint and elab). It took 35 min 52 s and 186 CPU minutes. Other jobs shared the machine for its first quarter hour.
 
 ### Mutants
 
