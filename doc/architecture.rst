@@ -701,8 +701,7 @@ The MAC of a write line is formed in ``ime_mac_gen``, a unit beside the write la
 
 ``ime_mac_core`` takes one line per cycle, never stalls and returns the MAC exactly ``MAC_LATENCY`` (13) cycles after the line. Its inputs must come from flops or a RAM output, because the first stage already holds a full multiply.
 
-========= ========================================================================================
-
+========= ===============================================================================================
 Stage     Work
 ========= ===============================================================================================
 1         C0.H and C2.H (``ime_ghash_mul``), H^2, H^4 and L.H xor B xor Km (``ime_ghash_map``)
@@ -764,7 +763,7 @@ Unit                Cells   WNS (ps)  Worst path
 =================== ======= ========= ================================================================
 
 The write lanes grew from 317,249 cells, mostly by the 34-slot output buffer. The linked top run with the MAC unit has not been made yet.
-=======
+
 Read side
 ~~~~~~~~~
 

@@ -1,7 +1,7 @@
 Guiro-IME design review
 =======================
 
-Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
+Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
 
 Where a test is named, it is a top-level test unless a testbench is given. A Murphi run is part of ``make model``.
 
@@ -104,3 +104,28 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - high
      - A failed RMW keeps its tag and its place in the list, as a failed write does, and is completed in the CAM when woken.
      - ``rmw_order.m``, ``rmw_k2_ue_waiting`` (fails on the CAM's wait-list assertion with the fault planted in a copy of the RTL)
+   * - 19
+     - The read-side MAC result was stored per read tag. Read tag 3 (XTS-256, integrity on, one ciphertext bit flipped) and the fetch of RMW tag 3 (XTS-128, good MAC) reach the lanes two cycles apart. The fetch's pass overwrites the read's fail and the tampered read returns OKAY. In the other order a good RMW fails and its bytes are lost.
+     - high
+     - The result is stored by fetch mark and tag (144 positions) and counts only when the integrity flag latched at the handshake is set.
+     - ``mac_tag_alias`` (seeds 1 and 2), testbench ``read_lanes`` test ``read_lanes_mac_alias``
+   * - 20
+     - The write output buffer had 20 credits, held from the launch decision to the output handshake. An integrity line holds its credit 14 cycles longer, so an all-integrity XTS-256 stream runs at 20/33 = 0.61 line per cycle, and about 0.83 at half integrity.
+     - high
+     - The output buffer and its credits grow to CREDITS lines, and the buffer is at least as deep as the credits.
+     - ``mac_thru_write_all``, ``mac_thru_write_half``, testbench ``write_lanes`` tests ``wl_mac_throughput_256`` and ``wl_mac_backpressure``
+   * - 21
+     - The GHASH in Horner form puts two GF(2^128) multiplies in series in one stage (about 1 ns each at the slow corner) and needs five multipliers.
+     - high
+     - Power form (C0.H xor C1).H^4 xor (C2.H xor C3).H^2 xor L.H. One multiply per stage over three stages, four multipliers, and the squarings and L.H are XOR networks.
+     - ``make synth`` of ``ime_mac_gen`` and ``ime_mac_check``, testbench ``mac`` against the C model
+   * - 22
+     - Integrity writes take about 39 and 47 cycles against the requirements' 26 and 34, and the longer write loop makes 96 write tags too few for the subchannel's rate.
+     - medium
+     - No design can form a MAC over ciphertext that does not exist yet, so integrity writes are listed as missing the write latency target. The write tracker grows to 128 tags, and the interface says why.
+     - ``mac_latency_idle``, ``mac_thru_write_all``, known issues
+   * - 23
+     - H and Km came from k2 alone. A reprogram that keeps k2 and changes k1 keeps every old MAC valid, so a line written under the old key decrypts to garbage under the new one and returns OKAY.
+     - low
+     - H = AES(k2, D_H) and Km = AES(k1, D_M), so a change of either key changes every MAC.
+     - ``mac_reprogram_traffic``, testbench ``key_store`` test ``ku_integrity``

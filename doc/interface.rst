@@ -178,7 +178,7 @@ IRQ_STATUS        0x008  W1C    0
 IRQ_ENABLE        0x00C  RW     0
 KEY_CMD           0x010  WO     reads 0
 KEY_STS           0x014  RO     0
-KEY_INFO          0x018  RW     0
+KEY_INFO          0x018  RW     KID 0, VALID 1 (key ID 0)
 KEY_DATA0..15     0x040  WO     reads 0, word i at 0x040 + 4i
 PORT0_ALLOW       0x080  RW     KID_LO 0, KID_HI 511
 PORT0_SHARE       0x084  RW     WEIGHT 1, CAP 4096

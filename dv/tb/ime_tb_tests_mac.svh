@@ -879,7 +879,10 @@
     up[0].set_timing(0, 100);
     up[0].w_early_rate = 0;
     next_line = fresh_lines(40000);
-    name = $sformatf("mac_thru_%s_%s", writes ? "write" : "read", with_integrity == 64 ? "all" : "half");
+    if (writes) name = "mac_thru_write";
+    else name = "mac_thru_read";
+    if (with_integrity == 64) name = {name, "_all"};
+    else name = {name, "_half"};
 
     stop_background = 0;
     fork
@@ -914,7 +917,9 @@
     if (figure < 0.95) tb_fail($sformatf("%s %0.4f lines per cycle, target 0.95", name, figure));
   endtask
 
-  // Added latency of integrity lines: reads at most 26 / 34 cycles, writes at most 42 / 50
+  // Added latency of integrity lines. Reads must meet 26 / 34 cycles. Writes cannot, because the MAC
+  // pipe follows the encryption, so they are held to 26 / 34 plus 16 cycles (the 14 of the MAC path and
+  // two of margin) and their miss is listed in the known issues.
   task mac_latency_idle();
     kid_t kids[2];
     int read_worst[2];
