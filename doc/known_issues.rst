@@ -6,6 +6,8 @@ This list holds every feature not built yet, every missed or unmeasured target, 
 Missed targets
 --------------
 
+- Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states 42 and 50 for them. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
+- The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
 - The key store and the key unit are not laid out to the end (``make pnr``). The key store had three runs. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, which the shared machine never had free. The key unit had two runs before the SDC change. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped. The third has a die sized for its pins. On a 130 um die it was killed for memory at 7.3 GB after a fifth of the first detailed route pass, and a run on a 100 um die was killed in global placement when the machine ran out of memory. On a 90 um die (7,028 um2 of core, 16.5% utilisation) it reached global route with 9,703 instances, +459.7 ps of setup slack and +54.4 ps of hold slack, and its detailed route was killed for memory twice, at 3.2 GB and at 4.4 GB, the second time at three tenths of the first pass with 774 violations. Each kill came when the shared machine had less than 250 MB left.
 - The hazard CAM is laid out only at 32 tags and did not finish. It reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack, and its detailed route was stopped in pin access to leave the memory to the key unit.
 - The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. Both runs were stopped before global route, the encrypt round in the resizing after placement (38,793 cells, -396.3 ps of setup slack at global placement) and the inverse round in the clock tree step (36,072 cells, -164.6 ps at detailed placement). The SDC times these clockless modules against a virtual clock with the port delays of a unit, which leaves 941 ps from port to port instead of most of the period, so their negative slacks are no miss of the pipes.
@@ -19,7 +21,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- The items that the requirements leave to later work are not built: a per-line integrity MAC, a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
+- The items that the requirements leave to later work, other than the integrity MAC, are not built: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
 - ``make gls`` runs the key unit on its ``make synth`` netlist, because the key unit has no routed netlist.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
@@ -27,6 +29,9 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
+- The integrity MAC cannot detect the replay of an older line with its MAC at the same address under the same key, because the engine keeps no per-line state. ``mac_tamper`` shows such a read return the older line with OKAY, as the interface states.
+- The MAC is 32 bits, so a forged line passes with probability 2^-32. Nothing limits how often a failed check may be retried, and a failure is only logged and counted.
+- A line never written under an integrity key fails its check when read under it, so firmware must write every line of a page before its first read (``mac_never_written``).
 - Coverage makes the top bench far more costly to build. Its verilation took 621 CPU seconds against 155 without coverage, and it gives 227 MB of C++ against 125 MB. The testbench code is instrumented as well, although the report counts only ``rtl/`` and the covergroups.
 - The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
 - The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.

@@ -918,8 +918,8 @@
   endtask
 
   // Added latency of integrity lines. Reads must meet 26 / 34 cycles. Writes cannot, because the MAC
-  // pipe follows the encryption, so they are held to 26 / 34 plus 16 cycles (the 14 of the MAC path and
-  // two of margin) and their miss is listed in the known issues.
+  // is formed over the finished ciphertext, so they are held to the 42 / 50 of the interface and their
+  // miss of 26 / 34 is listed in the known issues.
   task mac_latency_idle();
     kid_t kids[2];
     int read_worst[2];

@@ -15,22 +15,23 @@ Guiro-IME is a multi-key inline memory encryption engine for one DDR5-6400 subch
             |                     |                      |
       +-----v------+      +-------v-------+      +-------v-------+
       |  tracker + |      | tweak engine  |      |   key store   |<-- key unit <-- entropy
-      | hazard CAM |      | 2 AES pipes   |<-----| 4 SECDED banks|
+      | hazard CAM |      | 2 AES pipes   |<-----| 6 SECDED banks|    (k1, k2, H, Km)
       +-----+------+      +---+-------+---+      +---+-------+---+
             |                 |       |              |       |
-            |          +------v--+  +-v-----------+  |       |
-            |          |  read   |  |   write     |<-+       |
-            |          |  lanes  |<-+---lanes     |          |
-            |          | 4 x inv |  |  4 x enc    |          |
-            |          +--+-^----+  +--^---+------+          |
-            |             |  \        |   |                 |
-            |             |  +v-------+-+ |                 |
-            |             |  | RMW      | |                 |
-            |             |  | engine   | |                 |
-            |             |  +----------+ |                 |
-            |             |                |                 |
-      +-----v---------------+--------------v-----+           |
-      |        downstream port (AXI4 master)     |      APB4 CSR block
+            |  +-------+  +---v-----+ +-v---------+  |   +-------+
+            |  |  MAC  |<-+  read   | |   write   |<-+   |  MAC  |
+            |  | check |->|  lanes  | |   lanes   |<---->|  gen  |
+            |  +-------+  | 4 x inv | |  4 x enc  |      +-------+
+            |             +--+-^----+ +--^---+----+
+            |                |  \        |   |
+            |                |  +v-------+-+ |
+            |                |  | RMW      | |
+            |                |  | engine   | |
+            |                |  +----------+ |
+            |                |               |
+      +-----v----------------+---------------v---+
+      |  downstream port (AXI4 master)           |      APB4 CSR block
+      |  MAC on WUSER, checked from RUSER        |
       +-------------------+----------------------+
                           v
                subchannel controller
@@ -45,10 +46,11 @@ The list below says what the current RTL does. Features not built yet are in the
 - One AXI4 master with ID remap, accepting R and B out of order.
 - AES-XTS-128 and AES-XTS-256 on every line with 512 key IDs, and key ID 0 as bypass. The tweak is the line index.
 - Four encrypt lanes and four inverse lanes, each with an on-the-fly key schedule, and two tweak pipes, at one line per cycle.
-- Tracker with 128 read, 96 write and 16 RMW tags, and a line-hazard CAM that keeps operations on one line in order.
+- Tracker with 128 read, 128 write and 16 RMW tags, and a line-hazard CAM that keeps operations on one line in order. The requirements give 96 write tags. The integrity MAC holds a write's tag about 14 cycles longer, at which 96 tags would carry only about 0.86 line per cycle, so the write tracker has 128.
 - Share regulator with weighted deficit round-robin, a per-port cap that holds over any 4,096-cycle window, tracker quotas and a read reserve.
-- Key store with four SECDED-protected banks, scrub after reset, and key updates that take effect between two requests while other key IDs keep flowing.
-- Key commands (program, random from the entropy port, zeroize) over APB4, an error log FIFO, interrupts, ECC and per-port counters, and a C register header (`sw/ime_regs.h`) with the firmware sequences.
+- Key store with six SECDED-protected banks (four of key words, and R-MAC and W-MAC with the MAC keys H and Km), scrub after reset, and key updates that take effect between two requests while other key IDs keep flowing.
+- Per-line integrity MAC for key IDs programmed with KEY_CMD.INTEGRITY. A 32-bit MAC over the ciphertext, bound to the line's address and key ID (GHASH under H, then AES-128 under Km), is written beside each line on the controller's WUSER and checked from RUSER on every read and read-modify-write fetch. A failed check returns SLVERR with zero data, or fails the read-modify-write without a write, and is logged with cause MAC and counted per port. Integrity reads keep their latency, and integrity writes take 14 cycles longer.
+- Key commands (program, random from the entropy port, zeroize, with or without integrity) over APB4, KEY_INFO with a key ID's valid, mode and integrity flags, an error log FIFO, interrupts, ECC and per-port counters, and a C register header (`sw/ime_regs.h`) with the firmware sequences.
 
 ## Using it
 
