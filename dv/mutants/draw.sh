@@ -6,6 +6,7 @@ seed=${1:-1}
 control_rows=${2:-15}
 data_rows=${3:-$control_rows}
 only=${DRAW_UNITS:-}
+since=${DRAW_SINCE:-}
 
 # RTL FILE, UNIT BENCH, TEST AND SEED
 units="
@@ -43,10 +44,15 @@ ime_tag_queue     tracker       trk_mixed             1
 ime_tweak_engine  tweak_engine  tweak_mix             1
 ime_aes_enc_pipe  tweak_engine  tweak_mix             1
 ime_aes_enc_round tweak_engine  tweak_mix             1
-ime_write_lanes   write_lanes   wl_errors_stalls      9
+ime_write_lanes   write_lanes   wl_mac_reset          29
 ime_fifo          write_lanes   wl_errors_stalls      9
 ime_rmw_engine    rmw_engine    rmw_engine_merge      1
 ime_rr_candidate  rmw_engine    rmw_engine_merge      1
+ime_mac_core      mac           mac_random            2
+ime_ghash_mul     mac           mac_random            2
+ime_ghash_map     mac           mac_random            2
+ime_mac_gen       write_lanes   wl_mac_reset          29
+ime_mac_check     read_lanes    read_lanes_mac        1
 "
 
 random_source() {
@@ -64,6 +70,19 @@ candidates=$(echo "$units" | awk -v only=" $only " 'NF && (only == "  " || index
   awk -F'\t' 'NR == FNR { if ($1 ~ /^m[0-9]+$/) taken[$2 FS $3] = 1; next } !(($1 FS $2) in taken)' \
     <(cat "$table" 2>/dev/null) -)
 
+# DRAW_SINCE keeps only the lines added or changed since that revision, such as the lines of a
+# feature merged into units that were drawn before.
+if [[ -n "$since" ]]; then
+  changed=$(cut -f1 <<<"$candidates" | sort -u | while read -r file; do
+    git diff -U0 "$since" -- "$file" | awk -v file="$file" '/^@@/ {
+      split(substr($3, 2), span, ",")
+      count = (2 in span) ? span[2] : 1
+      for (i = 0; i < count; i++) print file "\t" span[1] + i
+    }'
+  done)
+  candidates=$(awk -F'\t' 'NR == FNR { keep[$1 FS $2] = 1; next } ($1 FS $2) in keep' <(echo "$changed") <(echo "$candidates"))
+fi
+
 # DRAW
 draw_class() {
   grep -P "\t$1\t" <<<"$candidates" | shuf -n "$2" --random-source=<(random_source "$1")
@@ -79,7 +98,7 @@ if [[ ! -f "$table" ]]; then
 id	file	line	class	operator	old	new	bench	test	seed	waiver
 EOF
 fi
-echo "# draw $seed" >>"$table"
+echo "# draw $seed, made by${only:+ DRAW_UNITS=\"$only\"}${since:+ DRAW_SINCE=$since} draw.sh $seed $control_rows $data_rows" >>"$table"
 next_id=$(grep -oP '^(# removed )?m\K\d+' "$table" | sort -n | tail -n 1)
 next_id=$((10#${next_id:-0} + 1))
 while IFS=$'\t' read -r file line class ops; do
