@@ -60,8 +60,9 @@ sub mutate_code {
 
 sub split_comment {
   my ($text) = @_;
-  my ($code, $comment) = split m{(?=//)}, $text, 2;
-  return ($code // "", $comment // "");
+  # A split at offset 0 leaves no empty field, so a comment in column 0 would pass for code
+  my ($code, $comment) = $text =~ m{^((?:(?!//).)*)(.*)$};
+  return ($code, $comment);
 }
 
 my $mode = shift @ARGV // "";
