@@ -712,6 +712,7 @@ module tb_read_lanes;
       expect_eq(512'(rk1d_kid), 512'(rec.kid), "lookup kid");
       expect_eq(512'(rk1d_epoch), 512'(rec.epoch), "lookup epoch");
       expect_eq(512'(rmac_req), 512'(rec.integrity), "R-MAC request");
+      expect_eq(512'(u_dut.u_line_ram.i_rd_en), 512'(!r_fetch && rec.integrity), "line RAM read");
       if (rec.integrity) begin
         expect_eq(512'(rmac_kid), 512'(rec.kid), "R-MAC lookup kid");
         expect_eq(512'(rmac_epoch), 512'(rec.epoch), "R-MAC lookup epoch");
@@ -724,6 +725,8 @@ module tb_read_lanes;
       lookup_now.rmac_ue = rec.rmac_ue;
     end else if (rmac_req !== 1'b0) begin
       fail("R-MAC request without an R beat");
+    end else if (u_dut.u_line_ram.i_rd_en !== 1'b0) begin
+      fail("line RAM read without an R beat");
     end
 
     // Fetched plaintext, to the engine stand-in only
