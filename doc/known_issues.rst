@@ -13,6 +13,7 @@ Missed targets
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.
 - The time of ``.ci/run`` with coverage and formal in it is measured only on eight cores, 35 min 52 s and 186 CPU minutes, which is over the half hour that CI aims at. On two cores it cannot take less than 93 minutes, near the limit of 100. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
+- The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. The time of ``.ci/run`` with these rows is not measured.
 
 - The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,125 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
@@ -45,6 +46,7 @@ Weaknesses found by probes and by reasoning
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full 242 entries was not run, because at one partition per bit it needs about 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist: eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs), because the released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
+- The mutant ``m62`` (the W-MAC key table also read for lines without integrity and in idle cycles) is caught only by RTL assertions, first ``a_tag_in_range`` of ``ime_mac_gen`` at cycle 11. With ``+verilator+noassert`` its test ``wl_mac_reset`` passes on seed 29, because the write lanes bench does not check ``o_mac_read_valid`` against its own record of the lines.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
 - The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests with the new check had not finished building on the RTL when this was written. The same tests passed on the RTL with the older check.
 - The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.

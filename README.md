@@ -131,11 +131,14 @@ The full `.ci/run` of this release, with coverage and formal, ran on a clean clo
 
 ### Mutants
 
-`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 42 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 21 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. The last run gave the figures below.
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 53 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 27 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run. The last full run gave the figures of draws 1 to 4, and the rows of draw 5 were run one at a time.
 
 | Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
 |---|---|---|---|---|---|
-| 42 | 21 | 38 | 2 (`m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
+| 42 (draws 1 to 4) | 21 | 38 | 2 (`m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
+| 11 (draw 5) | 6 | 11 | 0 | 0 | 0 |
+
+`m60` also reads the read lanes' line RAM for read beats without integrity and in idle cycles. No read lanes test saw it until the bench checked the RAM's read enable against its own record of each tag.
 
 The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
 
