@@ -157,6 +157,8 @@ module tb_write_lanes;
   logic                   mac_read_valid;
   wr_tag_t                mac_read_tag;
   logic                   mac_in_valid;
+  logic                   mac_read_valid_q;
+  wr_tag_t                mac_read_tag_q;
   line_data_t             mac_in_text;
   kid_t                   mac_in_kid;
   line_idx_t              mac_in_line;
@@ -527,6 +529,15 @@ module tb_write_lanes;
       fail("MAC unit output missing");
     end
     if (mac_in_valid) mac_due.push_back('{due: now + MAC_LATENCY, slot: mac_in_slot});
+
+    // The key table is read for exactly the integrity line that enters the MAC unit next cycle
+    if (mac_in_valid != mac_read_valid_q) fail("key table read and MAC unit entry out of step");
+    if (mac_read_valid && !(ops.exists(int'(mac_read_tag)) && ops[int'(mac_read_tag)].integrity))
+      fail($sformatf("key table read for tag %0d, which is no integrity line in flight", mac_read_tag));
+    if (mac_in_valid && !(ops.exists(int'(mac_read_tag_q)) && mac_in_kid == ops[int'(mac_read_tag_q)].kid))
+      fail($sformatf("line into the MAC unit is not tag %0d of the key table read", mac_read_tag_q));
+    mac_read_valid_q = mac_read_valid;
+    mac_read_tag_q   = mac_read_tag;
     if (mac_out_valid && u_dut.exit_plain) both_ready_count++;
 
     // Credits: lines between the W-K1 lookup and the output handshake or the drop
@@ -675,6 +686,7 @@ module tb_write_lanes;
     mac_lookups.delete();
     k1_ue_queue.delete();
     mac_due.delete();
+    mac_read_valid_q = 1'b0;
     in_flight = 0;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wk2_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
@@ -754,6 +766,7 @@ module tb_write_lanes;
     in_flight = 0;
     in_flight_max = 0;
     rst_n = 1'b0;
+    mac_read_valid_q = 1'b0;
     adm_valid = 1'b0;
     go_valid = '0;
     bank_stall = 1'b0;

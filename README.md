@@ -203,18 +203,20 @@ The full run took 61 minutes with two jobs. It ran 272 tests on the RTL of this 
 
 | Unit | Cells | Area (um2) | Worst setup slack (ps) |
 |---|---|---|---|
-| `ime_intake` (coherent) | 97,115 | 14,165 | +185.9 |
-| `ime_intake` (I/O) | 97,866 | 14,215 | +69.8 |
-| `ime_regulator` | 4,743 | 555 | +258.7 |
-| `ime_tracker` with the hazard CAM | 270,380 | 36,707 | +233.6 |
-| `ime_key_store` (16 RAM macros) | 42,210 | 30,397 | +294.5 |
-| `ime_key_unit` | 6,872 | 913 | +729.9 |
-| `ime_tweak_engine` | 141,780 | 20,157 | +272.8 |
-| `ime_write_lanes` (10 register files) | 317,249 | 47,728 | +571.6 |
-| `ime_read_lanes` (11 register files) | 305,097 | 48,673 | +316.8 |
-| `ime_rmw_engine` | 66,721 | 9,928 | +1152.2 |
-| `ime_ds_port` | 11,199 | 1,693 | +578.3 |
-| `ime_csr` | 11,279 | 1,408 | +390.0 |
+| `ime_intake` (coherent) | 97,629 | 14,196 | +179.1 |
+| `ime_intake` (I/O) | 97,943 | 14,224 | +61.0 |
+| `ime_regulator` | 4,795 | 556 | +271.4 |
+| `ime_tracker` with the hazard CAM | 329,572 | 44,488 | +249.0 |
+| `ime_key_store` (24 RAM macros) | 65,466 | 45,780 | +292.5 |
+| `ime_key_unit` | 12,501 | 1,641 | +743.6 |
+| `ime_tweak_engine` | 142,349 | 20,232 | +253.6 |
+| `ime_write_lanes` (10 register files) | 350,143 | 53,209 | +480.6 |
+| `ime_mac_gen` (1 register file) | 189,782 | 26,300 | +908.6 |
+| `ime_read_lanes` (12 register files) | 306,433 | 49,138 | +249.3 |
+| `ime_mac_check` | 192,793 | 24,723 | +899.0 |
+| `ime_rmw_engine` | 67,736 | 10,033 | +1171.2 |
+| `ime_ds_port` | 11,872 | 1,799 | +615.4 |
+| `ime_csr` | 12,014 | 1,471 | +372.5 |
 | `ime_top`, all units linked, one run | about 1,372,000 | | +127.9 |
 
 Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+127.9 ps) runs from the read lanes' completion tag into the coherent intake's R order queue, and it is also the worst path of the whole engine. `doc/architecture.rst` lists every unit output that reaches another unit through logic, with its slack in the top run. The linked top took 4.7 GB and 14 minutes in OpenSTA.
