@@ -110,6 +110,65 @@ uint32_t ime_mac_line(const uint8_t h[IME_AES_BLOCK_BYTES], const ime_aes_schedu
   return (uint32_t)tag[0] | (uint32_t)tag[1] << 8 | (uint32_t)tag[2] << 16 | (uint32_t)tag[3] << 24;
 }
 
+/* GCM TAGS */
+
+/* H = AES_K(0^128) and the tag mask AES_K(J0), J0 = IV || 0^31 || 1 */
+static int gcm_blocks(const uint8_t *key, int nk, const uint8_t iv[12], uint8_t h[IME_AES_BLOCK_BYTES],
+                      uint8_t mask[IME_AES_BLOCK_BYTES]) {
+  ime_aes_schedule_t schedule;
+  uint8_t j0[IME_AES_BLOCK_BYTES] = {0};
+
+  if (ime_aes_expand(&schedule, key, nk)) return -1;
+  ime_aes_encrypt(&schedule, j0, h);
+  memcpy(j0, iv, 12);
+  j0[15] = 1;
+  ime_aes_encrypt(&schedule, j0, mask);
+  memset(&schedule, 0, sizeof(schedule));
+  return 0;
+}
+
+static void put_bit_count(uint8_t *out, int bytes) {
+  uint64_t bits = 8 * (uint64_t)bytes;
+
+  for (int b = 0; b < 8; b++) out[b] = (uint8_t)(bits >> (56 - 8 * b));
+}
+
+int ime_gcm_tag(const uint8_t *key, int nk, const uint8_t iv[12], const uint8_t *aad, int aad_bytes,
+                const uint8_t *cipher, int cipher_bytes, uint8_t tag[IME_AES_BLOCK_BYTES]) {
+  uint8_t blocks[2 * IME_GCM_MAX_BYTES + IME_AES_BLOCK_BYTES] = {0};
+  uint8_t h[IME_AES_BLOCK_BYTES];
+  uint8_t mask[IME_AES_BLOCK_BYTES];
+  int aad_padded = (aad_bytes + IME_AES_BLOCK_BYTES - 1) / IME_AES_BLOCK_BYTES * IME_AES_BLOCK_BYTES;
+  int cipher_padded = (cipher_bytes + IME_AES_BLOCK_BYTES - 1) / IME_AES_BLOCK_BYTES * IME_AES_BLOCK_BYTES;
+  int end = aad_padded + cipher_padded;
+
+  memset(tag, 0, IME_AES_BLOCK_BYTES);
+  if (aad_bytes < 0 || aad_bytes > IME_GCM_MAX_BYTES || cipher_bytes < 0 || cipher_bytes > IME_GCM_MAX_BYTES)
+    return -1;
+  if (gcm_blocks(key, nk, iv, h, mask)) return -1;
+
+  /* A || 0^v || C || 0^u || [len(A)]64 || [len(C)]64 */
+  if (aad_bytes) memcpy(blocks, aad, (size_t)aad_bytes);
+  if (cipher_bytes) memcpy(blocks + aad_padded, cipher, (size_t)cipher_bytes);
+  put_bit_count(blocks + end, aad_bytes);
+  put_bit_count(blocks + end + 8, cipher_bytes);
+  ime_ghash(h, blocks, end / IME_AES_BLOCK_BYTES + 1, tag);
+  for (int b = 0; b < IME_AES_BLOCK_BYTES; b++) tag[b] ^= mask[b];
+  return 0;
+}
+
+int ime_gcm_line_tag(const uint8_t *key, int nk, const uint8_t iv[12], const uint8_t line[IME_LINE_BYTES],
+                     uint8_t tag[IME_AES_BLOCK_BYTES]) {
+  uint8_t h[IME_AES_BLOCK_BYTES];
+  uint8_t mask[IME_AES_BLOCK_BYTES];
+
+  memset(tag, 0, IME_AES_BLOCK_BYTES);
+  if (gcm_blocks(key, nk, iv, h, mask)) return -1;
+  ime_mac_hash(h, line, tag);
+  for (int b = 0; b < IME_AES_BLOCK_BYTES; b++) tag[b] ^= mask[b];
+  return 0;
+}
+
 /* OPENSSL CROSS-CHECK */
 
 int ime_ossl_gcm_tag(const uint8_t *key, int nk, const uint8_t iv[12], const uint8_t *aad, int aad_bytes,

@@ -41,6 +41,16 @@ uint32_t ime_mac_line(const uint8_t h[IME_AES_BLOCK_BYTES], const ime_aes_schedu
 int ime_ossl_gcm_tag(const uint8_t *key, int nk, const uint8_t iv[12], const uint8_t *aad, int aad_bytes,
                      uint8_t tag[IME_AES_BLOCK_BYTES]);
 
+/* GCM tag (section 7.1) of ciphertext c with additional data a under a 96-bit IV, from this model's
+   AES and GHASH; returns 0, or -1 for a bad Nk or more than IME_GCM_MAX_BYTES of a or c */
+#define IME_GCM_MAX_BYTES 256
+int ime_gcm_tag(const uint8_t *key, int nk, const uint8_t iv[12], const uint8_t *aad, int aad_bytes,
+                const uint8_t *cipher, int cipher_bytes, uint8_t tag[IME_AES_BLOCK_BYTES]);
+
+/* The same tag with the line as additional data and no ciphertext, its GHASH from ime_mac_hash */
+int ime_gcm_line_tag(const uint8_t *key, int nk, const uint8_t iv[12], const uint8_t line[IME_LINE_BYTES],
+                     uint8_t tag[IME_AES_BLOCK_BYTES]);
+
 #ifdef __cplusplus
 }
 #endif

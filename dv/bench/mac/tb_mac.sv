@@ -1,19 +1,12 @@
-// Unit testbench of the line MAC pipe against a GHASH and MAC written in C from the standards.
+// Unit testbench of the line MAC pipe against the C model's MAC.
 module tb_mac;
 
   import ime_pkg::*;
+  import ime_dpi_pkg::*;
 
   localparam int SIDE_W = 16;
   localparam int OPENSSL_LINES = 300;
 
-  import "DPI-C" function void bench_mac_line(
-    input bit [127:0] h,
-    input bit [127:0] km,
-    input bit [511:0] line,
-    input int kid,
-    input longint unsigned line_index,
-    output bit [31:0] mac
-  );
   import "DPI-C" function int bench_gcm_known_answers();
   import "DPI-C" function int bench_gcm_openssl_line(
     input bit [127:0] key,
@@ -161,7 +154,7 @@ module tb_mac;
     in_bind  <= random_block();
     in_side  <= SIDE_W'($urandom());
     if (send) begin
-      bench_mac_line(line.h, line.km, line.text, int'(line.kid), 64'(line.line), mac);
+      mac = MAC_W'(dpi_mac_line(line.h, line.km, 64'(line.line), int'(line.kid), line.text));
       expected.push_back('{due: now + 1 + MAC_LATENCY, mac: mac, side: sequence_number});
       in_line <= line.text;
       in_h    <= line.h;

@@ -1,3 +1,3 @@
 dv/model/ime_dpi_pkg.sv
-dv/bench/read_lanes/tb_mac_ref.c
+dv/bench/read_lanes/read_lanes_dpi.c
 dv/bench/read_lanes/tb_read_lanes.sv

@@ -4,15 +4,7 @@ module tb_read_lanes;
   import ime_pkg::*;
   import ime_dpi_pkg::*;
 
-  // Line MAC and GHASH cross-check of the bench's own C reference
-  import "DPI-C" function void tb_line_mac(
-    input bit [127:0] h,
-    input bit [127:0] km,
-    input bit [511:0] line,
-    input longint unsigned line_index,
-    input int kid,
-    output bit [31:0] mac
-  );
+  // Line GHASH of the C model against OpenSSL
   import "DPI-C" function int tb_ghash_check(
     input int seed,
     input int trials
@@ -420,7 +412,7 @@ module tb_read_lanes;
       dpi_xts_tweaks(kid_k2[kid], nk_of(kid_cipher[kid]), 64'(rec.line), tweaks);
       rec.t0 = tweaks[127:0];
     end
-    tb_line_mac(kid_h[kid], kid_km[kid], rec.cipher, 64'(rec.line), kid, rec.mac);
+    rec.mac = MAC_W'(dpi_mac_line(kid_h[kid], kid_km[kid], 64'(rec.line), kid, rec.cipher));
     return rec;
   endfunction
 
@@ -994,7 +986,7 @@ module tb_read_lanes;
     begin
       int bad;
       bad = tb_ghash_check(seed, 20);
-      if (bad != 0) fail($sformatf("bench GHASH disagrees with OpenSSL AES-GCM (%0d)", bad));
+      if (bad != 0) fail($sformatf("model GHASH disagrees with OpenSSL AES-GCM (%0d)", bad));
     end
 
     idle_inputs();

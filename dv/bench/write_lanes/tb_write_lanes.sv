@@ -4,15 +4,6 @@ module tb_write_lanes;
   import ime_pkg::*;
   import ime_dpi_pkg::*;
 
-  import "DPI-C" function void bench_mac_line(
-    input bit [127:0] h,
-    input bit [127:0] km,
-    input bit [511:0] line,
-    input int kid,
-    input longint unsigned line_index,
-    output bit [31:0] mac
-  );
-
   localparam int KEY_SLOTS = 24;
   localparam int DRAIN_LIMIT = 4000;
   localparam int GO_DELAY = 2;
@@ -399,8 +390,8 @@ module tb_write_lanes;
     end
     op.mac = '0;
     if (op.integrity) begin
-      bench_mac_line(slot_mac_key[slot].h, slot_mac_key[slot].km, op.cipher_text, int'(op.kid),
-                     64'(op.line), op.mac);
+      op.mac = MAC_W'(dpi_mac_line(slot_mac_key[slot].h, slot_mac_key[slot].km, 64'(op.line),
+                                   int'(op.kid), op.cipher_text));
     end
     op.k2_ue = percent() < k2_ue_pct;
     op.admitted = now + 1;

@@ -1,3 +1,2 @@
 dv/model/ime_dpi_pkg.sv
 dv/bench/write_lanes/tb_write_lanes.sv
-dv/bench/mac/mac_dpi.c
