@@ -764,7 +764,6 @@ Unit                Cells   WNS (ps)  Worst path
 =================== ======= ========= ================================================================
 
 The write lanes grew from 317,249 cells, mostly by the 34-slot output buffer. The linked top run with the MAC unit has not been made yet.
-=======
 Read side
 ~~~~~~~~~
 
@@ -827,7 +826,7 @@ The side band through the MAC pipe carries the fetch mark, tag, early outcome, f
 Verification
 ^^^^^^^^^^^^
 
-The read lanes testbench runs the lanes and the check together against a key store stand-in. Expected MACs come from the testbench's own C: GHASH as written in NIST SP 800-38D, section 6.4, and the AES of the C model. At start the testbench checks its GHASH against OpenSSL's AES-128-GCM (the tag of an empty plaintext with the line as additional data). Every line is checked for its exit cycle, error flag, data, fetch cause, log entry and MAC failure pulse.
+The read lanes testbench runs the lanes and the check together against a key store stand-in. Expected MACs come from the C model, the same GHASH and MAC functions that the model's own tests check against OpenSSL. At start the testbench also checks the model's line GHASH against OpenSSL's AES-128-GCM on 20 random keys and lines (the tag of an empty plaintext with the line as additional data). Every line is checked for its exit cycle, error flag, data, fetch cause, log entry and MAC failure pulse.
 
 ===================== ====================================================================================
 Test                  Adds for the MAC
