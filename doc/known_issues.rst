@@ -29,6 +29,7 @@ Weaknesses found by probes and by reasoning
 
 - Coverage makes the top bench far more costly to build. Its verilation took 621 CPU seconds against 155 without coverage, and it gives 227 MB of C++ against 125 MB. The testbench code is instrumented as well, although the report counts only ``rtl/`` and the covergroups.
 - The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
+- A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so ``make coverage`` lists it as not measured and does not fail on it. This holds for the GHASH multiplier, the GHASH maps and their package. Their bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways.
 - The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.
 
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.

@@ -170,6 +170,11 @@ def main():
         passed, failed = passed + (not below), failed + below
         print(f"{os.path.basename(unit):<28} {lines_hit:>5}/{lines_total:<5} {line_pct:5.1f}% {stats['hit']:>5}/"
               f"{stats['total']:<5} {branch_pct:5.1f}% {stats['waived']:>6}{'  BELOW TARGET' if below else ''}")
+    # Continuous assignments and elaboration-time functions carry no line or branch point
+    unmeasured = [os.path.basename(unit) for unit in (line.strip() for line in open("rtl/ime.f"))
+                  if unit.endswith(".sv") and unit not in units]
+    if unmeasured:
+        print("no line or branch point in these runs, so not measured: " + ", ".join(unmeasured))
     with open(f"{build}/uncovered.txt", "w") as out:
         out.writelines(point + "\n" for point in missed)
     print(f"uncovered points, one a line: {build}/uncovered.txt")

@@ -179,6 +179,8 @@ The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minu
 
 Three code exclusions are waived: the pairwise line check of the CAM array, which feeds one assertion and is built only at the sizes of the formal proofs, the default arm of the key unit's full state case, and the arm of the CAM's spare logic that would refill both candidates with fewer than two free entries, which cannot be reached (known issues).
 
+Verilator counts no line or branch in a continuous assignment or in a function that runs only at elaboration, so a unit built only of these has no figure. `make coverage` lists such units as not measured. Among the MAC units these are `ime_ghash_mul`, `ime_ghash_map` and `ime_ghash_pkg`. A wrong row in their tables changes the MAC of nearly every random line, and the mac, write lanes and read lanes benches compare with the C model on every line. A toggle coverage build of the mac bench (`--coverage-toggle`, not part of `make coverage`) shows that its seven runs toggle every bit of every signal of both modules both ways.
+
 The top bench samples six covergroups from what it sees at the ports. The figures are bins hit of all bins, with the bins that cannot be reached by design counted apart.
 
 | Covergroup | Hit | Unreachable | Gaps |
