@@ -348,6 +348,34 @@ module tb_csr;
       rd(REG_PORT1_MAC_FAIL, 0);
     end
 
+    // Lost entries saturate OVERFLOW at 255 and still count per port
+    begin
+      err_entry_t mac_entry;
+      err_entry_t flood[4];
+      mac_entry = entry(5, 1'b1, 1'b0, ERR_MAC);
+      flood[0] = entry(40, 1'b0, 1'b1, ERR_DS_WR);
+      flood[1] = entry(41, 1'b1, 1'b0, ERR_DS_RD);
+      flood[2] = entry(42, 1'b0, 1'b0, ERR_KEY_UE);
+      flood[3] = entry(43, 1'b1, 1'b1, ERR_MAC);
+      wr(REG_IRQ_STATUS, 32'h1F);
+      rd(REG_IRQ_STATUS, 0);
+
+      // 15 of the first 264 entries fill the log and 249 are lost, so 3 becomes 252
+      repeat (66) push(4'b1111, flood[0], flood[1], flood[2], flood[3]);
+      err_valid <= '0;
+      rd(REG_ERR_STATUS, (252 << 8) | 16);
+      rd(REG_IRQ_STATUS, 32'h11);
+      push(4'b1111, flood[0], flood[1], flood[2], flood[3]);
+      err_valid <= '0;
+      rd(REG_ERR_STATUS, (255 << 8) | 16);
+      repeat (3) push(4'b1111, flood[0], flood[1], flood[2], flood[3]);
+      err_valid <= '0;
+      rd(REG_ERR_STATUS, (255 << 8) | 16);
+      check_head(mac_entry);
+      rd(REG_PORT0_ERR_LINES, 11 + 2 * 70);
+      rd(REG_PORT1_ERR_LINES, 11 + 2 * 70);
+    end
+
     $display("TEST PASSED");
     $finish;
   end
