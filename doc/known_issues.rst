@@ -52,7 +52,7 @@ Weaknesses found by probes and by reasoning
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutants ``m37`` and ``m41`` survive their tests because they are equivalent. ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full 242 entries was not run, because at one partition per bit it needs about 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist: eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs), because the released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
-- The mutant ``m62`` (the W-MAC key table also read for lines without integrity and in idle cycles) is caught only by RTL assertions, first ``a_tag_in_range`` of ``ime_mac_gen`` at cycle 11. With ``+verilator+noassert`` its test ``wl_mac_reset`` passes on seed 29, because the write lanes bench does not check ``o_mac_read_valid`` against its own record of the lines.
+- The mutant ``m62`` (the W-MAC key table also read for lines without integrity and in idle cycles) was first caught only by RTL assertions. The write lanes bench now checks that the key table is read for exactly the integrity line that enters the MAC unit next, and with ``+verilator+noassert`` ``wl_mac_reset`` seed 29 fails on the mutant at cycle 1 through that check.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
 - The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests with the new check had not finished building on the RTL when this was written. The same tests passed on the RTL with the older check.
 - The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.
