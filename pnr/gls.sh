@@ -60,14 +60,14 @@ declare -A payload=(
   [ime_regulator]="o_rd_adm_line=o_rd_adm_valid o_wr_adm_line=o_wr_adm_valid
     o_wr_adm_data=o_wr_adm_valid o_wr_adm_mask=o_wr_adm_valid"
   [ime_csr]="o_prdata=i_psel&i_penable&~i_pwrite o_kd_idx=o_kd_we o_kd_wdata=o_kd_we
-    o_cmd_op=o_cmd_we o_cmd_xts256=o_cmd_we o_cmd_kid=o_cmd_we"
+    o_cmd_op=o_cmd_we o_cmd_xts256=o_cmd_we o_cmd_integrity=o_cmd_we o_cmd_kid=o_cmd_we"
   [ime_ds_port]="o_m_awid=o_m_awvalid o_m_awaddr=o_m_awvalid o_m_awlen=o_m_awvalid
     o_m_awsize=o_m_awvalid o_m_awburst=o_m_awvalid o_m_wdata=o_m_wvalid o_m_wstrb=o_m_wvalid
-    o_m_wlast=o_m_wvalid o_m_arid=o_m_arvalid o_m_araddr=o_m_arvalid o_m_arlen=o_m_arvalid
-    o_m_arsize=o_m_arvalid o_m_arburst=o_m_arvalid o_r_id=o_r_valid o_r_data=o_r_valid
-    o_r_err=o_r_valid o_b_id=o_b_valid o_b_err=o_b_valid o_err=o_err_valid"
-  [ime_key_unit]="o_sw_kid=o_sw_req o_sw_valid=o_sw_req o_sw_xts256=o_sw_req o_sw_k1=o_sw_req
-    o_sw_k2=o_sw_req o_sw_k1d=o_sw_req"
+    o_m_wlast=o_m_wvalid o_m_wuser=o_m_wvalid o_m_arid=o_m_arvalid o_m_araddr=o_m_arvalid
+    o_m_arlen=o_m_arvalid o_m_arsize=o_m_arvalid o_m_arburst=o_m_arvalid o_r_id=o_r_valid o_r_data=o_r_valid
+    o_r_mac=o_r_valid o_r_err=o_r_valid o_b_id=o_b_valid o_b_err=o_b_valid o_err=o_err_valid"
+  [ime_key_unit]="o_sw_kid=o_sw_req o_sw_valid=o_sw_req o_sw_xts256=o_sw_req
+    o_sw_integrity=o_sw_req o_sw_k1=o_sw_req o_sw_k2=o_sw_req o_sw_k1d=o_sw_req o_sw_mac=o_sw_req"
 )
 
 # Port list of a unit netlist, one "direction width name" a line
