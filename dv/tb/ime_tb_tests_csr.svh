@@ -145,6 +145,15 @@
 
   // ECC
 
+  // The MAC banks are read only for key IDs with integrity, so their targets get it.
+  function bit mac_bank(int bank);
+    return bank == BANK_RMAC || bank == BANK_WMAC;
+  endfunction
+
+  function bit read_side_bank(int bank);
+    return bank == BANK_RK2 || bank == BANK_RK1D || bank == BANK_RMAC;
+  endfunction
+
   task flip(int bank, kid_t kid, int code_word, int bit_index);
     sb.key_flip(bank, kid, code_word * SECDED_CODE_W + bit_index);
   endtask
@@ -186,6 +195,9 @@
     line_idx_t first[NUM_BANKS];
     line_data_t plain[$];
     line_data_t saved[NUM_BANKS][$];
+    kid_t unchecked[NUM_BANKS];  // without integrity, for the MAC banks only
+    line_idx_t unchecked_first[NUM_BANKS];
+    line_data_t unchecked_saved[NUM_BANKS][$];
     line_idx_t lines[$];
     bit [31:0] corrected;
     int read_ops;
@@ -195,10 +207,17 @@
     program_pool(6);
     foreach (targets[b]) begin
       targets[b] = unused_kid();
-      program_key(targets[b], b % 2 ? CIPH_XTS128 : CIPH_XTS256);
+      mac_key(targets[b], b % 2 ? CIPH_XTS128 : CIPH_XTS256, mac_bank(b));
       first[b] = page_lines(16);
       write_batch(first[b], 16, targets[b], plain);
       saved[b] = plain;
+      if (mac_bank(b)) begin
+        unchecked[b] = unused_kid();
+        mac_key(unchecked[b], b % 2 ? CIPH_XTS256 : CIPH_XTS128, 0);
+        unchecked_first[b] = page_lines(16);
+        write_batch(unchecked_first[b], 16, unchecked[b], plain);
+        unchecked_saved[b] = plain;
+      end
     end
     clear_counters();
     line_set(page_lines(64), 64, lines);
@@ -213,10 +232,19 @@
       expect_irq(0, $sformatf("bank %0d before the flip", b));
       fw.read_ok(REG_ECC_CE_COUNT, corrected);
 
+      // a key ID without integrity never reads its MAC banks, so their flips are not counted
+      if (mac_bank(b)) begin
+        flip(b, unchecked[b], $urandom_range(BANK_WORDS - 1), $urandom_range(SECDED_CODE_W - 1));
+        plain = unchecked_saved[b];
+        kid_accesses(unchecked[b], unchecked_first[b], plain, 6, 4, read_ops, write_ops);
+        expect_register(REG_ECC_CE_COUNT, corrected, $sformatf("bank %0d flip of a key ID without integrity", b));
+        expect_register(REG_IRQ_STATUS, 0, $sformatf("bank %0d flip of a key ID without integrity", b));
+      end
+
       flip(b, targets[b], $urandom_range(BANK_WORDS - 1), $urandom_range(SECDED_CODE_W - 1));
       plain = saved[b];
       kid_accesses(targets[b], first[b], plain, 6, 4, read_ops, write_ops);
-      expected = (b == BANK_RK2 || b == BANK_RK1D) ? read_ops : write_ops;
+      expected = read_side_bank(b) ? read_ops : write_ops;
       tb_info($sformatf("bank %0d kid %0d: %0d read ops, %0d write ops over a single flip", b, targets[b],
                         read_ops, write_ops));
       expect_register(REG_ECC_CE_COUNT, corrected + expected, $sformatf("bank %0d single flip", b));
@@ -264,9 +292,9 @@
       int word;
       int low;
       bit read_side;
-      read_side = bank == BANK_RK2 || bank == BANK_RK1D;
+      read_side = read_side_bank(bank);
       if (bank != 0) begin
-        program_key(kid, bank % 2 ? CIPH_XTS128 : CIPH_XTS256);
+        mac_key(kid, bank % 2 ? CIPH_XTS128 : CIPH_XTS256, mac_bank(bank));
         switch_reads++;
       end
       write_batch(first, 8, kid, plain);
@@ -333,10 +361,10 @@
       expect_irq(0, $sformatf("bank %0d after ECC_UE was cleared", bank));
     end
 
-    // the program reads the four old words once, then the key ID works again
+    // the program reads the six old words once, then the key ID works again
     fw.read_ok(REG_ECC_UE_COUNT, uncorrectable);
     program_key(kid, CIPH_XTS128);
-    expect_register(REG_ECC_UE_COUNT, uncorrectable + 1, "program over a double flip in W-K1");
+    expect_register(REG_ECC_UE_COUNT, uncorrectable + 1, "program over a double flip in W-MAC");
     write_batch(first, 8, kid, plain);
     check_batch(first, plain, kid);
     expect_register(REG_ECC_UE_COUNT, uncorrectable + 1, "after the repair");

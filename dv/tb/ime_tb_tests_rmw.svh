@@ -446,6 +446,8 @@
   // UNCORRECTABLE KEY WORDS
 
   // Kid 19 always holds the key of kid 17, so lines can be checked through a clean copy of the key.
+  // Kid 17 has integrity while a MAC bank is flipped, and kid 19 never has, so it reads those lines
+  // without a MAC check.
   task rmw_ue();
     line_idx_t lines[$];
     line_idx_t first;
@@ -477,13 +479,13 @@
       mode = (bank % 2) ? CIPH_XTS128 : CIPH_XTS256;
       k1 = random_key(mode);
       k2 = random_key(mode);
-      install_key(17, mode, k1, k2);
+      mac_key(17, mode, mac_bank(bank), k1, k2);
       install_key(19, mode, k1, k2);
       first = page_lines(16);
       write_batch(first, 12, 17, plain);
       merge_fails = bank != BANK_RK2;
-      write_fails = bank == BANK_WK2 || bank == BANK_WK1;
-      read_fails = bank == BANK_RK2 || bank == BANK_RK1D;
+      write_fails = !read_side_bank(bank);
+      read_fails = read_side_bank(bank);
       flip_key_bit(bank, 17, bank % 2, 3);
       flip_key_bit(bank, 17, bank % 2, 60);
       model_key_fault_bank(17, bank);
