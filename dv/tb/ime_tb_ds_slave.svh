@@ -98,6 +98,10 @@ class ime_ds_slave;
         w_early_data.size() == 0 && !r_valid && !b_valid;
   endfunction
 
+  function bit idle_writes();
+    return b_jobs.size() == 0 && aw_waiting.size() == 0 && w_early_data.size() == 0 && !b_valid;
+  endfunction
+
   function void forbid_line(line_idx_t line);
     forbidden[line] = 1;
   endfunction

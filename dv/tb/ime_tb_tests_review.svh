@@ -1352,6 +1352,23 @@
     model_ds_stray(1);
   endtask
 
+  // Holds new AWs on both ports until no write is outstanding, so that no write tag is in use.
+  int held_aw_gap[NUM_PORTS];
+
+  task hold_writes(bit hold);
+    if (!hold) begin
+      foreach (up[p]) up[p].aw_gap = held_aw_gap[p];
+      return;
+    end
+    foreach (up[p]) begin
+      held_aw_gap[p] = up[p].aw_gap;
+      up[p].aw_gap = 100;
+    end
+    while (up[0].aw_valid || up[1].aw_valid || up[0].writes_out.size() != 0 || up[1].writes_out.size() != 0 ||
+           !ds.idle_writes())
+      @(posedge env.ctrl.clk);
+  endtask
+
   task expect_strays(int reads, int writes);
     ime_err_record seen;
     bit [31:0] status;
@@ -1396,16 +1413,25 @@
     random_traffic(400, 2'b11, lines, 50, 1);
     env.wait_idle();
 
-    // Write tags 96 to 127 are never allocated, so these B IDs are stray even under traffic.
+    // Every write tag can be allocated under traffic, so a write B goes in only after new AWs are
+    // held and every write has had its B. Kind 3 is stray at any time.
     fork
       random_traffic(600, 2'b11, lines, 50, 1);
       for (int n = 0; n < 3; n++) begin
         env.wait_cycles($urandom_range(200, 50));
-        inject_stray_b({DS_KIND_WRITE, 7'($urandom_range(127, WR_TAGS))}, AXI_RESP_OKAY);
+        inject_stray_b({2'd3, 7'($urandom)}, AXI_RESP_OKAY);
+        env.wait_cycles($urandom_range(100, 20));
+        hold_writes(1);
+        if (up[0].outstanding() + up[1].outstanding() == 0)
+          tb_fail("bench error: the traffic ended before a stray write B");
+        tb_info($sformatf("stray write B with %0d reads in flight and %0d writes held", up[0].reads_out.size() +
+                          up[1].reads_out.size(), up[0].aw_queue.size() + up[1].aw_queue.size()));
+        inject_stray_b({DS_KIND_WRITE, 7'($urandom)}, AXI_RESP_OKAY);
+        hold_writes(0);
       end
     join
     env.wait_idle();
-    expect_strays(0, 3);
+    expect_strays(0, 6);
 
     // unused kinds and an RMW tag, with no RMW engine
     inject_stray_r({DS_KIND_RMW, 7'($urandom_range(127, RMW_TAGS))}, AXI_RESP_OKAY);
