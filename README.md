@@ -116,14 +116,18 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 | Read and write throughput, both ports at 1:1 | at least 0.95 line/cycle | 1.000 and 1.000 | `thru_read_both`, `thru_write_both` |
 | Added read latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 24 / 24 / 32 | `latency_idle` |
 | Added write latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 25 / 25 / 33 | `latency_idle` |
-| Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.51% and 0.15% | `fair_share` |
-| Median coherent read latency (AR to last R), I/O port idle and running pure RMW, coherent reads at 0.5 line/cycle | rise of at most 25% | 99 and 100 cycles, +1.0% | `rmw_share_latency` |
+| Read throughput, one port, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_read_all`, `mac_thru_read_half` |
+| Write throughput, one port, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_write_all`, `mac_thru_write_half` |
+| Added read latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32 | `mac_latency_idle` |
+| Added write latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles (missed), and the interface's 42 / 50 | 39 / 47 | `mac_latency_idle` |
+| Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.44% and 0.10% | `fair_share` |
+| Median coherent read latency (AR to last R), I/O port idle and running pure RMW, coherent reads at 0.5 line/cycle | rise of at most 25% | 101 and 101 cycles, +0.0% | `rmw_share_latency` |
 | The same with coherent reads at 0.9 line/cycle | rise of at most 25% | 101 and 104 cycles, +3.0% | `rmw_share_latency` |
-| Longest stall of another key ID during a key command, seeds 1 and 2 | at most 4 cycles | 2 and 2 | `key_isolation` |
-| Port 0 lines per 4,096-cycle window, both ports saturated, seeds 1 to 3: CAP 3,500 weight 3, then CAP 2,000 weight 1 written in mid-traffic, then CAP 8 | at most CAP, at least CAP - 16 | 3,493 to 3,495, 1,997 to 1,998, 8 | `port_cap` |
-| The same with CAP 0 and with CAP 4,096 (no cap, share at weight 3) | 0, and within 5% of the share | 0, and 0.08% to 0.21% off | `port_cap` |
+| Longest stall of another key ID during a key command, seeds 1 and 2 | at most 4 cycles | 3 and 3 | `key_isolation` |
+| Port 0 lines per 4,096-cycle window, both ports saturated, seeds 1 to 3: CAP 3,500 weight 3, then CAP 2,000 weight 1 written in mid-traffic, then CAP 8 | at most CAP, at least CAP - 16 | 3,492 to 3,495, 1,997 to 1,998, 8 | `port_cap` |
+| The same with CAP 0 and with CAP 4,096 (no cap, share at weight 3) | 0, and within 5% of the share | 0, and 0.00% off | `port_cap` |
 | Coherent read rate while the I/O master stalls RREADY at 3:1 | (design review) at least 0.9 line/cycle | 0.94 | `rready_stall_share` |
-| RMWs in flight under a pure RMW stream, and its line rate | 16 contexts | 16, 0.086 line/cycle | `rmw_occupancy` |
+| RMWs in flight under a pure RMW stream, and its line rate | 16 contexts | 16, 0.084 line/cycle | `rmw_occupancy` |
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
