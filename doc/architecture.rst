@@ -292,15 +292,15 @@ Paths between units
 =================================== =============
 Top run (``make synth``)            Result
 =================================== =============
-Worst setup slack                   +127.9 ps
+Worst setup slack                   +96.5 ps
 Total negative slack                0
 Failing endpoints                   0
-Worst slack between two units       +127.9 ps
+Worst slack between two units       +96.5 ps
 =================================== =============
 
-The worst path of the whole engine is also the worst path between two units. The run took 814 s and 4.7 GB in OpenSTA.
+The worst path of the whole engine is also the worst path between two units. The run took 1,120 s and 6.2 GB in OpenSTA.
 
-The worst path between two units (+127.9 ps) starts at a cipher mark register of the read lanes, leaves them as the completion tag after six cells (618 ps) and ends at the count of the R order queue in the coherent intake after 31 more cells (1,587 ps). The next ones form the loop of the RDB read request and grant between an intake and the read lanes (+152.5 ps). The W-K1 lookup request now leaves the write lanes from flops, so the tweak engine's early tag ends inside the write lanes and no longer reaches the key store in the same cycle.
+The worst path between two units (+96.5 ps) is the loop of the RDB read request and grant. It starts at the R order queue's read pointer in the I/O intake, leaves it as the RDB request after 25 cells (1,156 ps), crosses the read lanes' grant in 3 cells and ends at the count of the coherent intake's R order queue after 23 more (981 ps). The completion tag of the read lanes into the R order queues, the worst path of release 1.0, is no longer among the worst. The W-K1 lookup request leaves the write lanes from flops, so the tweak engine's early tag ends inside the write lanes and does not reach the key store in the same cycle.
 
 The table lists every unit output that reaches another unit and is not driven straight from a flop or a RAM macro. A buffer or an inverter after the flop is not counted as logic. The top run derives the list from the linked netlists (``syn/cross.tcl``) and writes it to ``signals.txt`` in its build folder. For each unit output that reaches an input of another unit, directly or through the top's gates, the driver is followed back through buffers and inverters. The slack of a bus is the least slack on the first gates it drives in the receiving units, which only paths through the bus reach, and the worst path through that gate gives the cells and delay spent in each unit on the way.
 
@@ -309,97 +309,114 @@ The table lists every unit output that reaches another unit and is not driven st
 - *wired from i_x* means that the output is the unit's input with no gate between them.
 - In the path column each unit on the worst path shows its cells and picoseconds, and *port 706* is the input delay of a top port.
 
-================================= ========================================================== ========================== =================================================================== ==========
-Signal (bits)                     To                                                         Driver                     Worst path (cells/ps per unit)                                      Slack (ps)
-================================= ========================================================== ========================== =================================================================== ==========
-``read_lanes.o_done_tag`` (7)     intake0, intake1                                           logic after a flop         read_lanes 6/618 > intake0 31/1587                                  127.9
-``intake1.o_rdb_req``             read_lanes                                                 logic after a flop         intake1 24/1102 > read_lanes 4/139 > intake1 20/940                 152.5
-``read_lanes.o_rdb_gnt`` (2)      intake0, intake1                                           logic from intake1         intake1 24/1102 > read_lanes 4/139 > intake1 20/940                 152.5
-``intake0.o_rdb_req``             read_lanes                                                 logic after a flop         intake0 23/1105 > read_lanes 3/111 > intake1 21/950                 167.6
-``intake1.o_wr_open`` (3)         key_store                                                  logic from ``i_s1_awsize`` port 706 > intake1 19/862 > key_store 12/475                        300.7
-``intake1.o_rd_open`` (3)         key_store                                                  logic from ``i_s1_arsize`` port 706 > intake1 18/760 > key_store 14/569                        309.1
-``intake1.o_aw_kid`` (9)          key_store                                                  wired from ``i_awuser``    port 706 > key_store 14/630 > intake1 5/188 > key_store 12/475      344.2
-``key_store.o_flag_valid`` (4)    intake0, intake1                                           logic from ``i_s1_awuser`` port 706 > key_store 14/630 > intake1 5/188 > key_store 12/475      344.2
-``intake0.o_ar_kid`` (9)          key_store                                                  wired from ``i_aruser``    port 706 > key_store 15/605 > intake0 2/83 > key_store 13/576       374.0
-``intake0.o_rd_open``             key_store                                                  logic from ``i_s0_aruser`` port 706 > key_store 15/605 > intake0 2/83 > key_store 13/576       374.0
-``intake1.o_ar_kid`` (9)          key_store                                                  wired from ``i_aruser``    port 706 > key_store 13/570 > intake1 3/116 > key_store 14/568      384.6
-``intake0.o_aw_kid`` (9)          key_store                                                  wired from ``i_awuser``    port 706 > key_store 14/567 > intake0 2/103 > key_store 14/581      386.7
-``intake0.o_wr_open``             key_store                                                  logic from ``i_s0_awuser`` port 706 > key_store 14/567 > intake0 2/103 > key_store 14/581      386.7
-``csr.o_cmd_kid`` (9)             key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                               563.1
-``key_unit.o_cmd_allowed``        csr                                                        logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 5/171                               563.1
-``intake0.o_wr_line`` (57)        regulator                                                  logic after a flop         intake0 6/308 > regulator 10/467 > tracker 4/495 > rmw_engine 8/499 564.7
-``regulator.o_wr_adm_line`` (60)  read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake0         intake0 6/308 > regulator 10/467 > tracker 4/495 > rmw_engine 8/499 564.7
-``tracker.o_wr_adm_tag`` (7)      read_lanes, rmw_engine, tweak_engine, write_lanes          logic from intake0         intake0 6/308 > regulator 10/467 > tracker 4/495 > rmw_engine 8/499 564.7
-``csr.o_cmd_op`` (2)              key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/181 > csr 5/175                               585.4
-``intake1.o_wr_line`` (59)        regulator                                                  logic after a flop         intake1 7/330 > regulator 7/367 > tracker 4/472 > rmw_engine 8/499  666.4
-``csr.o_cmd_we``                  key_unit                                                   logic from ``i_pwdata``    port 706 > key_unit 4/207 > csr 2/92 > key_unit 14/571              769.8
-``intake1.o_wr_valid``            regulator                                                  logic after a flop         intake1 2/128 > regulator 10/448 > tracker 4/472 > rmw_engine 8/499 786.9
-``tracker.o_wr_rel_cnt`` (4)      regulator                                                  logic after a flop         tracker 15/654 > regulator 22/875                                   803.2
-``tracker.o_rmw_rel_cnt`` (4)     regulator                                                  logic after a flop         tracker 15/683 > regulator 22/832                                   817.8
-``regulator.o_wr_grant`` (2)      csr, intake0, intake1                                      logic from intake0         intake0 6/308 > regulator 8/386 > csr 16/812                        828.7
-``intake0.o_wr_valid``            regulator                                                  logic after a flop         intake0 2/133 > regulator 8/391 > tracker 4/472 > rmw_engine 8/499  838.3
-``regulator.o_wr_adm_valid``      read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake1         intake1 7/345 > regulator 5/173 > tracker 23/928                    898.2
-``read_lanes.o_rk1d_epoch``       key_store                                                  logic from ds_port         ds_port 1/137 > read_lanes 12/506 > key_store 17/801                899.3
-``read_lanes.o_rk1d_req``         key_store                                                  wired from ``i_r_valid``   ds_port 13/564 > top 1/49 > key_store 18/810                        908.8
-``key_store.o_flag_xts256`` (4)   intake0, intake1                                           logic from ``i_s0_aruser`` port 706 > key_store 14/625 > intake0 4/94                          909.0
-``ds_port.o_ar_ready``            tracker                                                    logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 16/549                           950.9
-``ds_port.o_w_ready``             write_lanes                                                logic from ``i_m_wready``  port 706 > ds_port 4/153 > write_lanes 12/513                       962.3
-``regulator.o_rd_grant`` (2)      csr, intake0, intake1                                      logic from csr             csr 1/102 > regulator 8/372 > intake1 23/889                        969.8
-``csr.o_kd_we``                   key_unit                                                   logic from ``i_paddr``     port 706 > csr 4/236 > key_unit 9/396                               996.5
-``read_lanes.o_done_valid``       intake0, intake1                                           logic after a flop         read_lanes 6/404 > intake1 19/876                                   1050.8
-``tracker.o_fetch_take``          rmw_engine                                                 logic from ``i_m_arready`` port 706 > ds_port 3/128 > tracker 5/155 > rmw_engine 8/289         1067.0
-``key_unit.o_sts`` (5)            csr                                                        logic after a flop         key_unit 3/149 > csr 5/261                                          1236.5
-``read_lanes.o_rk1d_close``       key_store                                                  wired from ``i_r_fetch``   ds_port 1/105 > top 2/48 > read_lanes 2/110 > key_store 18/814      1254.4
-``csr.o_kd_idx`` (4)              key_unit                                                   wired from ``i_paddr``     port 706 > key_unit 9/371                                           1256.6
-``tweak_engine.o_rt_start``       tracker                                                    logic from key_store       key_store 1/101 > tweak_engine 2/48 > tracker 23/916                1268.9
-``key_unit.o_sw_k2`` (256)        key_store                                                  logic after a flop         key_unit 11/599 > key_store 9/427                                   1276.8
-``intake0.o_rdb_tag`` (7)         read_lanes                                                 logic after a flop         intake0 19/844 > read_lanes 3/162                                   1296.7
-``key_unit.o_kd_allowed``         csr                                                        logic after a flop         key_unit 4/208 > csr 4/136                                          1302.8
-``tweak_engine.o_wk2_kid`` (9)    key_store                                                  wired from ``i_wr_kid``    intake0 6/312 > regulator 10/495 > key_store 3/190                  1306.4
-``tweak_engine.o_wk2_req``        key_store                                                  wired from ``i_wr_valid``  intake0 6/308 > regulator 10/464 > top 2/106 > key_store 3/111      1314.0
-``tweak_engine.o_wk2_epoch``      key_store                                                  wired from ``i_wr_epoch``  intake0 6/312 > regulator 10/488 > key_store 6/178                  1353.1
-``regulator.o_wr_adm_data`` (512) rmw_engine, write_lanes                                    logic from intake0         intake0 6/312 > regulator 11/538 > rmw_engine 4/120                 1363.6
-``key_unit.o_sw_k1`` (256)        key_store                                                  logic after a flop         key_unit 10/550 > key_store 8/358                                   1395.5
-``regulator.o_wr_adm_mask`` (64)  rmw_engine                                                 logic from intake0         intake0 6/312 > regulator 11/522 > rmw_engine 3/86                  1414.3
-``read_lanes.o_rk1d_kid`` (9)     key_store                                                  logic from ds_port         ds_port 1/137 > read_lanes 11/523 > key_store 6/222                 1451.4
-``csr.o_kd_wdata`` (32)           key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 4/156                                           1471.8
-``ds_port.o_r_valid``             read_lanes, tracker                                        logic after a flop         ds_port 12/577 > top 1/45 > read_lanes 1/44 > rmw_engine 6/191      1477.4
-``read_lanes.o_t0_req``           rmw_engine                                                 logic from ds_port         ds_port 12/577 > top 1/45 > read_lanes 1/44 > rmw_engine 6/191      1477.4
-``intake1.o_rdb_tag`` (7)         read_lanes                                                 logic after a flop         intake1 15/655 > read_lanes 2/169                                   1479.5
-``regulator.o_wr_adm_port``       tracker                                                    logic from intake0         intake0 6/308 > regulator 8/386 > tracker 4/157                     1482.9
-``key_unit.o_sw_k1d`` (256)       key_store                                                  logic after a flop         key_unit 8/393 > key_store 9/413                                    1496.8
-``read_lanes.o_fetch_cause`` (2)  rmw_engine                                                 logic after a flop         read_lanes 10/800 > rmw_engine 1/0                                  1534.4
-``csr.o_cmd_xts256``              key_unit                                                   wired from ``i_pwdata``    port 706 > key_unit 3/90                                            1539.0
-``regulator.o_rd_adm_line`` (50)  read_lanes, tracker, tweak_engine                          logic from csr             csr 1/103 > regulator 10/389 > tracker 7/296                        1555.9
-``regulator.o_rd_adm_valid``      read_lanes, tracker, tweak_engine                          logic from csr             csr 1/102 > regulator 5/267 > tracker 10/410                        1564.9
-``tweak_engine.o_rk2_kid`` (9)    key_store                                                  wired from ``i_rd_kid``    csr 1/102 > regulator 10/410 > key_store 7/234                      1588.5
-``ds_port.o_err_valid``           csr                                                        logic after a flop         ds_port 4/220 > csr 12/528                                          1596.9
-``tweak_engine.o_rk2_epoch``      key_store                                                  wired from ``i_rd_epoch``  csr 1/102 > regulator 10/420 > key_store 7/203                      1609.5
-``tweak_engine.o_rk2_req``        key_store                                                  wired from ``i_rd_valid``  csr 1/102 > regulator 10/409 > top 2/57 > key_store 3/125           1609.8
-``read_lanes.o_done_err``         intake0, intake1                                           logic after a flop         read_lanes 8/439 > intake1 7/276                                    1629.6
-``write_lanes.o_out_data`` (512)  ds_port                                                    logic after a flop         write_lanes 13/578 > ds_port 5/120                                  1646.1
-``key_unit.o_sw_req``             key_store                                                  logic after a flop         key_unit 7/342 > key_store 10/344                                   1647.5
-``read_lanes.o_fetch_tag`` (4)    rmw_engine                                                 logic after a flop         read_lanes 6/618 > rmw_engine 1/0                                   1648.3
-``write_lanes.o_rmw_read_en``     rmw_engine                                                 logic after a flop         write_lanes 5/439 > rmw_engine 6/218                                1676.3
-``read_lanes.o_t0_tag`` (4)       rmw_engine                                                 wired from ``i_r_tag``     ds_port 1/137 > rmw_engine 12/496                                   1701.3
-``regulator.o_rd_adm_port``       read_lanes, tracker                                        logic from csr             csr 1/102 > regulator 8/372 > tracker 4/155                         1704.4
-``read_lanes.o_done_data`` (512)  intake0, intake1                                           logic after a flop         read_lanes 8/474 > intake1 4/140                                    1730.5
-``write_lanes.o_out_tag`` (7)     ds_port                                                    logic after a flop         write_lanes 11/528 > ds_port 4/75                                   1730.8
-``write_lanes.o_out_line`` (34)   ds_port                                                    logic after a flop         write_lanes 13/559 > ds_port 2/35                                   1750.1
-``intake0.o_wr_data`` (512)       regulator                                                  logic after a flop         intake0 6/311 > regulator 2/80 > rmw_engine 4/120                   1822.9
-``write_lanes.o_out_valid``       ds_port                                                    logic after a flop         write_lanes 4/238 > ds_port 7/271                                   1824.3
-``read_lanes.o_fetch_data`` (512) rmw_engine                                                 logic after a flop         read_lanes 8/471 > rmw_engine 1/0                                   1842.9
-``key_unit.o_sw_valid``           key_store                                                  logic after a flop         key_unit 4/234 > key_store 7/267                                    1844.3
-``rmw_engine.o_fetch_line`` (34)  tracker                                                    logic after a flop         rmw_engine 9/394 > tracker 4/101                                    1850.2
-``intake1.o_wr_data`` (512)       regulator                                                  logic after a flop         intake1 6/301 > regulator 1/59 > rmw_engine 4/131                   1852.9
-``read_lanes.o_fetch_err``        rmw_engine                                                 logic after a flop         read_lanes 8/439 > rmw_engine 1/0                                   1882.8
-``ds_port.o_b_valid``             tracker                                                    logic after a flop         ds_port 2/133 > tracker 8/327                                       1883.7
-``read_lanes.o_rdb_data`` (512)   intake0, intake1                                           logic after a flop         read_lanes 6/319 > intake0 4/124                                    1902.1
-``intake1.o_wr_mask`` (64)        regulator                                                  logic after a flop         intake1 6/298 > regulator 1/41 > rmw_engine 3/86                    1909.4
-``intake0.o_wr_mask`` (64)        regulator                                                  logic after a flop         intake0 5/262 > regulator 2/64 > rmw_engine 3/86                    1922.0
-``read_lanes.o_fetch_valid``      rmw_engine                                                 logic after a flop         read_lanes 6/291 > rmw_engine 2/32                                  2011.4
-``ds_port.o_err``                 csr                                                        logic after a flop         ds_port 3/151 > csr 3/93                                            2089.4
-================================= ========================================================== ========================== =================================================================== ==========
+================================== ========================================================== ============================ =================================================================== ==========
+Signal (bits)                      To                                                         Driver                       Worst path (cells/ps per unit)                                      Slack (ps)
+================================== ========================================================== ============================ =================================================================== ==========
+``intake1.o_rdb_req``              read_lanes                                                 logic after a flop           intake1 25/1156 > read_lanes 3/100 > intake0 23/981                 96.5
+``read_lanes.o_rdb_gnt`` (2)       intake0, intake1                                           logic from intake1           intake1 25/1156 > read_lanes 3/100 > intake0 23/981                 96.5
+``intake0.o_rdb_req``              read_lanes                                                 logic after a flop           intake0 24/1119 > read_lanes 3/129 > intake1 21/982                 103.8
+``intake1.o_rd_open`` (3)          key_store                                                  logic from ``i_s1_arsize``   port 706 > intake1 19/798 > key_store 13/588                        241.6
+``intake1.o_wr_open`` (3)          key_store                                                  logic from ``i_s1_awsize``   port 706 > intake1 20/863 > key_store 12/490                        275.8
+``intake1.o_ar_kid`` (9)           key_store                                                  wired from ``i_aruser``      port 706 > key_store 13/572 > intake1 6/153 > key_store 13/584      318.5
+``key_store.o_flag_valid`` (4)     intake0, intake1                                           logic from ``i_s1_aruser``   port 706 > key_store 13/572 > intake1 6/153 > key_store 13/584      318.5
+``intake1.o_aw_kid`` (9)           key_store                                                  wired from ``i_awuser``      port 706 > key_store 14/635 > intake1 5/162 > key_store 11/494      336.2
+``intake0.o_aw_kid`` (9)           key_store                                                  wired from ``i_awuser``      port 706 > key_store 14/560 > intake0 4/125 > key_store 13/597      345.9
+``intake0.o_wr_open``              key_store                                                  logic from ``i_s0_awuser``   port 706 > key_store 14/560 > intake0 4/125 > key_store 13/597      345.9
+``intake0.o_ar_kid`` (9)           key_store                                                  wired from ``i_aruser``      port 706 > key_store 13/592 > intake0 4/98 > key_store 13/584       353.1
+``intake0.o_rd_open``              key_store                                                  logic from ``i_s0_aruser``   port 706 > key_store 13/592 > intake0 4/98 > key_store 13/584       353.1
+``read_lanes.o_done_tag`` (7)      intake0, intake1                                           logic after a flop           read_lanes 6/438 > intake0 30/1532                                  363.9
+``intake0.o_wr_line`` (58)         regulator                                                  logic after a flop           intake0 6/314 > regulator 11/474 > tracker 4/528 > rmw_engine 8/523 494.3
+``regulator.o_wr_adm_line`` (61)   read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake0           intake0 6/314 > regulator 11/474 > tracker 4/528 > rmw_engine 8/523 494.3
+``tracker.o_wr_adm_tag`` (7)       read_lanes, rmw_engine, tweak_engine, write_lanes          logic from intake0           intake0 6/314 > regulator 11/474 > tracker 4/528 > rmw_engine 8/523 494.3
+``csr.o_cmd_kid`` (9)              key_unit                                                   wired from ``i_pwdata``      port 706 > key_unit 4/210 > csr 5/198 > top 1/0                     533.1
+``key_unit.o_cmd_allowed``         csr                                                        logic from ``i_pwdata``      port 706 > key_unit 4/210 > csr 5/198 > top 1/0                     533.1
+``csr.o_cmd_op`` (2)               key_unit                                                   wired from ``i_pwdata``      port 706 > key_unit 3/178 > csr 5/193 > top 1/0                     570.0
+``intake1.o_wr_line`` (60)         regulator                                                  logic after a flop           intake1 6/310 > regulator 8/394 > tracker 4/510 > rmw_engine 8/543  574.9
+``intake1.o_wr_valid``             regulator                                                  logic after a flop           intake1 2/130 > regulator 12/455 > tracker 4/510 > rmw_engine 8/543 694.2
+``intake0.o_wr_valid``             regulator                                                  logic after a flop           intake0 2/135 > regulator 11/416 > tracker 4/510 > rmw_engine 8/543 728.6
+``csr.o_cmd_we``                   key_unit                                                   logic from ``i_pwdata``      port 706 > key_unit 4/210 > csr 2/94 > key_unit 14/603              732.8
+``read_lanes.o_rk1d_epoch``        key_store                                                  logic from ds_port           ds_port 1/138 > read_lanes 13/564 > key_store 18/860                772.3
+``key_store.o_info_xts256``        csr                                                        logic from csr               csr 1/102 > key_store 14/608 > csr 3/161 > top 1/0                  775.6
+``tracker.o_wr_rel_cnt`` (4)       regulator                                                  logic after a flop           tracker 16/699 > regulator 21/844                                   789.8
+``key_store.o_info_integrity``     csr                                                        logic from csr               csr 1/102 > key_store 14/617 > csr 3/127 > top 1/0                  801.0
+``regulator.o_wr_grant`` (2)       csr, intake0, intake1                                      logic from intake0           intake0 6/314 > regulator 9/377 > csr 17/841                        803.4
+``tracker.o_rmw_rel_cnt`` (4)      regulator                                                  logic after a flop           tracker 16/644 > regulator 22/864                                   824.9
+``key_store.o_info_valid``         csr                                                        logic from csr               csr 1/102 > key_store 15/579 > csr 3/141 > top 1/0                  825.3
+``read_lanes.o_rk1d_req``          key_store                                                  wired from ``i_r_valid``     ds_port 13/560 > top 1/45 > key_store 18/853                        875.5
+``key_store.o_flag_xts256`` (4)    intake0, intake1                                           logic from ``i_s1_awuser``   port 706 > key_store 14/637 > intake1 5/102                         889.3
+``regulator.o_rd_grant`` (2)       csr, intake0, intake1                                      logic from csr               csr 1/103 > regulator 8/376 > intake1 25/933                        931.8
+``ds_port.o_ar_ready``             tracker                                                    logic from ``i_m_arready``   port 706 > ds_port 3/127 > tracker 16/572                           940.2
+``key_store.o_flag_integrity`` (4) intake0, intake1                                           logic from ``i_s1_awuser``   port 706 > key_store 15/622 > intake1 3/63                          953.8
+``regulator.o_wr_adm_valid``       read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake1           intake1 6/310 > regulator 5/226 > tracker 20/782                    1015.4
+``ds_port.o_w_ready``              write_lanes                                                logic from ``i_m_wready``    port 706 > ds_port 4/168 > write_lanes 12/421                       1039.3
+``csr.o_kd_we``                    key_unit                                                   logic from ``i_paddr``       port 706 > csr 4/199 > key_unit 9/381                               1048.4
+``intake0.o_rdb_tag`` (7)          read_lanes                                                 logic after a flop           intake0 24/1051 > read_lanes 3/191                                  1061.6
+``read_lanes.o_done_valid``        intake0, intake1                                           logic after a flop           read_lanes 7/421 > intake0 18/848                                   1065.7
+``tracker.o_fetch_take``           rmw_engine                                                 logic from ``i_m_arready``   port 706 > ds_port 3/127 > tracker 3/107 > rmw_engine 8/294         1111.4
+``tracker.o_wr_adm_tag``           tweak_engine, write_lanes                                  wired from ``i_wr_adm_line`` intake0 6/314 > regulator 11/474 > write_lanes 11/416               1130.7
+``key_unit.o_sw_k2`` (256)         key_store                                                  logic after a flop           key_unit 13/752 > key_store 9/414                                   1137.0
+``key_unit.o_sts`` (5)             csr                                                        logic from key_store         key_store 1/119 > key_unit 2/49 > csr 7/315 > top 1/0               1162.9
+``key_unit.o_sw_k1`` (256)         key_store                                                  logic after a flop           key_unit 13/777 > key_store 8/362                                   1164.6
+``tweak_engine.o_rt_start``        tracker                                                    logic after a flop           tweak_engine 2/128 > tracker 23/998                                 1207.6
+``read_lanes.o_rk1d_close``        key_store                                                  wired from ``i_r_fetch``     ds_port 1/104 > top 2/56 > read_lanes 2/93 > key_store 18/857       1223.9
+``intake1.o_rdb_tag`` (7)          read_lanes                                                 logic after a flop           intake1 20/905 > read_lanes 2/168                                   1230.0
+``key_unit.o_kd_allowed``          csr                                                        logic after a flop           key_unit 5/244 > csr 4/161 > top 1/0                                1241.5
+``csr.o_kd_idx`` (4)               key_unit                                                   wired from ``i_paddr``       port 706 > key_unit 9/367                                           1260.6
+``tweak_engine.o_wk2_req``         key_store                                                  wired from ``i_wr_valid``    intake0 6/314 > regulator 11/473 > top 2/88 > key_store 3/115       1312.5
+``write_lanes.o_out_data`` (512)   ds_port                                                    logic after a flop           write_lanes 22/907 > ds_port 5/119                                  1318.7
+``write_lanes.o_out_mac`` (32)     ds_port                                                    logic after a flop           write_lanes 22/907 > ds_port 5/119                                  1318.7
+``tweak_engine.o_wk2_kid`` (9)     key_store                                                  wired from ``i_wr_kid``      intake0 6/314 > regulator 11/484 > key_store 6/209                  1326.8
+``tweak_engine.o_wk2_epoch``       key_store                                                  wired from ``i_wr_epoch``    intake0 6/314 > regulator 11/490 > key_store 5/155                  1376.3
+``write_lanes.o_out_tag`` (8)      ds_port                                                    logic after a flop           write_lanes 22/885 > ds_port 3/59                                   1389.5
+``read_lanes.o_rk1d_kid`` (9)      key_store                                                  logic from ds_port           ds_port 1/119 > read_lanes 13/594 > key_store 3/193                 1396.1
+``read_lanes.o_rmac_kid`` (9)      key_store                                                  logic from ds_port           ds_port 1/119 > read_lanes 13/594 > key_store 3/193                 1396.1
+``write_lanes.o_out_line`` (34)    ds_port                                                    logic after a flop           write_lanes 22/905 > ds_port 2/34                                   1404.9
+``regulator.o_wr_adm_data`` (512)  rmw_engine, write_lanes                                    logic from intake0           intake0 6/314 > regulator 11/488 > rmw_engine 4/131                 1411.2
+``read_lanes.o_rmac_epoch``        key_store                                                  logic from ds_port           ds_port 1/138 > read_lanes 13/570 > key_store 6/196                 1439.1
+``regulator.o_wr_adm_mask`` (64)   rmw_engine                                                 logic from intake0           intake0 6/314 > regulator 11/476 > rmw_engine 3/86                  1468.2
+``key_unit.o_sw_mac`` (256)        key_store                                                  logic after a flop           key_unit 7/404 > key_store 9/430                                    1469.7
+``csr.o_kd_wdata`` (32)            key_unit                                                   wired from ``i_pwdata``      port 706 > key_unit 4/157                                           1471.4
+``regulator.o_wr_adm_port``        tracker                                                    logic from intake0           intake0 6/314 > regulator 9/377 > tracker 5/171                     1472.6
+``regulator.o_rd_adm_valid``       read_lanes, tracker, tweak_engine                          logic from csr               csr 1/103 > regulator 5/299 > tracker 10/460                        1483.3
+``key_unit.o_sw_k1d`` (256)        key_store                                                  logic after a flop           key_unit 7/404 > key_store 9/404                                    1495.8
+``ds_port.o_r_valid``              read_lanes, tracker                                        logic after a flop           ds_port 12/555 > top 1/42 > read_lanes 1/39 > rmw_engine 6/189      1508.0
+``read_lanes.o_t0_req``            rmw_engine                                                 logic from ds_port           ds_port 12/555 > top 1/42 > read_lanes 1/39 > rmw_engine 6/189      1508.0
+``read_lanes.o_rmac_req``          key_store                                                  logic from ds_port           ds_port 1/138 > read_lanes 12/528 > key_store 3/123                 1514.2
+``csr.o_cmd_xts256``               key_unit                                                   wired from ``i_pwdata``      port 706 > key_unit 3/91                                            1537.8
+``csr.o_cmd_integrity``            key_unit                                                   wired from ``i_pwdata``      port 706 > key_unit 3/84                                            1544.9
+``tweak_engine.o_rk2_kid`` (9)     key_store                                                  wired from ``i_rd_kid``      csr 1/103 > regulator 10/439 > key_store 7/247                      1545.2
+``read_lanes.o_query_tag`` (7)     mac_check                                                  logic after a flop           read_lanes 3/191 > mac_check 14/594                                 1557.8
+``regulator.o_rd_adm_line`` (51)   read_lanes, tracker, tweak_engine                          logic from csr               csr 1/102 > regulator 10/395 > tracker 7/287                        1558.5
+``tweak_engine.o_rk2_epoch``       key_store                                                  wired from ``i_rd_epoch``    csr 1/103 > regulator 10/429 > key_store 7/214                      1588.8
+``tweak_engine.o_rk2_req``         key_store                                                  wired from ``i_rd_valid``    csr 1/103 > regulator 10/418 > top 2/57 > key_store 3/127           1597.7
+``ds_port.o_err_valid``            csr                                                        logic after a flop           ds_port 4/185 > csr 13/495                                          1654.2
+``read_lanes.o_done_err``          intake0, intake1                                           logic after a flop           read_lanes 8/398 > intake1 7/281                                    1665.7
+``key_unit.o_sw_req``              key_store                                                  logic after a flop           key_unit 6/346 > key_store 9/307                                    1680.8
+``regulator.o_rd_adm_port``        read_lanes, tracker                                        logic from csr               csr 1/103 > regulator 8/376 > tracker 4/153                         1702.2
+``read_lanes.o_t0_tag`` (4)        rmw_engine                                                 wired from ``i_r_tag``       ds_port 1/138 > rmw_engine 11/470                                   1726.7
+``read_lanes.o_done_data`` (512)   intake0, intake1                                           logic after a flop           read_lanes 10/486 > intake1 4/131                                   1728.0
+``read_lanes.o_query_fetch``       mac_check                                                  logic after a flop           read_lanes 4/196 > mac_check 9/382                                  1765.3
+``key_unit.o_sw_valid``            key_store                                                  logic after a flop           key_unit 5/263 > key_store 8/317                                    1765.7
+``write_lanes.o_out_valid``        ds_port                                                    logic after a flop           write_lanes 4/243 > ds_port 8/310                                   1791.3
+``intake0.o_wr_data`` (512)        regulator                                                  logic after a flop           intake0 6/312 > regulator 2/80 > rmw_engine 4/120                   1821.2
+``ds_port.o_b_valid``              tracker                                                    logic after a flop           ds_port 2/130 > tracker 11/389                                      1825.7
+``rmw_engine.o_fetch_line`` (34)   tracker                                                    logic after a flop           rmw_engine 10/403 > tracker 4/103                                   1837.9
+``read_lanes.o_fetch_data`` (512)  rmw_engine                                                 logic after a flop           read_lanes 10/480 > rmw_engine 1/0                                  1843.2
+``intake1.o_wr_data`` (512)        regulator                                                  logic after a flop           intake1 6/309 > regulator 1/59 > rmw_engine 4/131                   1845.6
+``read_lanes.o_fetch_tag`` (4)     rmw_engine                                                 logic after a flop           read_lanes 6/440 > rmw_engine 1/0                                   1857.8
+``intake1.o_wr_mask`` (64)         regulator                                                  logic after a flop           intake1 6/305 > regulator 1/41 > rmw_engine 3/86                    1901.9
+``read_lanes.o_rdb_data`` (512)    intake0, intake1                                           logic after a flop           read_lanes 6/319 > intake1 4/124                                    1902.2
+``read_lanes.o_fetch_err``         rmw_engine                                                 logic after a flop           read_lanes 8/398 > rmw_engine 1/0                                   1919.8
+``intake0.o_wr_mask`` (64)         regulator                                                  logic after a flop           intake0 5/263 > regulator 2/64 > rmw_engine 3/86                    1921.7
+``read_lanes.o_beat_line`` (34)    mac_check                                                  logic after a flop           read_lanes 7/372 > mac_check 1/0                                    1961.6
+``write_lanes.o_rmw_read_en``      rmw_engine                                                 logic after a flop           write_lanes 2/132 > rmw_engine 7/233                                1969.5
+``write_lanes.o_mkey_we``          mac_gen                                                    logic after a flop           write_lanes 2/134 > mac_gen 2/163                                   2006.4
+``read_lanes.o_fetch_valid``       rmw_engine                                                 logic after a flop           read_lanes 6/280 > rmw_engine 2/27                                  2027.3
+``read_lanes.o_query_valid``       mac_check                                                  logic after a flop           read_lanes 4/195 > mac_check 3/98                                   2049.2
+``write_lanes.o_wmac_req``         key_store                                                  logic after a flop           write_lanes 2/128 > key_store 3/123                                 2052.4
+``ds_port.o_err``                  csr                                                        logic after a flop           ds_port 3/152 > csr 3/94                                            2088.2
+``read_lanes.o_fetch_cause`` (4)   rmw_engine                                                 wired from ``i_cause``       mac_check 1/103 > rmw_engine 1/0                                    2229.2
+================================== ========================================================== ============================ =================================================================== ==========
 
 Share regulator
 ---------------
@@ -762,7 +779,7 @@ Unit                Cells   WNS (ps)  Worst path
 ``ime_write_lanes`` 350,143 +480.6    ``i_rmw_ready`` into the round-robin state of the lane entry pick
 =================== ======= ========= ================================================================
 
-The write lanes grew from 317,249 cells, mostly by the 34-slot output buffer. The linked top run with the MAC unit has not been made yet.
+The write lanes grew from 317,249 cells, mostly by the 34-slot output buffer. In the linked top run (``make synth``) the MAC units meet the clock with the rest of the engine, and no path through them is among the worst.
 
 Read side
 ~~~~~~~~~

@@ -86,7 +86,7 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 | Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.51% and 0.15% off | `make test TEST=fair_share` |
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +1.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 2 | `make test TEST=key_isolation` |
-| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +69.8 ps) and by the linked top (+127.9 ps) | `make synth` |
+| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key unit, the key store, the CAM at 32 tags and one encrypt and one inverse AES round reached global route, or placement for the rounds, only, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | the gates of the regulator, the CSR block, the downstream port and the key unit pass four top tests inside the RTL top, and leave reset from X with every control output known. The whole top netlist is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 96.9% of lines and 94.7% of branches in every unit, with one unreachable arm excluded. Two cover points missed in the full run are hit by a test added after it | `make coverage` |
@@ -223,9 +223,9 @@ The full run took 61 minutes with two jobs. It ran 272 tests on the RTL of this 
 | `ime_rmw_engine` | 67,736 | 10,033 | +1171.2 |
 | `ime_ds_port` | 11,872 | 1,799 | +615.4 |
 | `ime_csr` | 12,014 | 1,471 | +372.5 |
-| `ime_top`, all units linked, one run | about 1,372,000 | | +127.9 |
+| `ime_top`, all units linked, one run | about 1,881,000 | | +96.5 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+127.9 ps) runs from the read lanes' completion tag into the coherent intake's R order queue, and it is also the worst path of the whole engine. `doc/architecture.rst` lists every unit output that reaches another unit through logic, with its slack in the top run. The linked top took 4.7 GB and 14 minutes in OpenSTA.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+96.5 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the count of the coherent intake's R order queue, and it is also the worst path of the whole engine. Every bus into or out of the MAC units has more than 1 ns of slack. `doc/architecture.rst` lists every unit output that reaches another unit through logic, with its slack in the top run. The linked top took 6.2 GB and 19 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before its last testbench and document changes, which touched no RTL file.
 
 ### Layout
 
