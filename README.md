@@ -231,25 +231,25 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Three units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner.
+Four units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The key unit row is from this release's RTL. @@LAYOUT13@@
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | `ime_regulator` | 9,170 | 5,901 | 14.9% | +120.6 | 0 | +47.0 | 0 | 73,958 | 51 min, 4.6 GB |
 | `ime_ds_port` | 14,238 | 5,851 | 33.1% | +456.3 | 0 | +22.6 | 0 | 66,912 | 66 min, 5.5 GB |
 | `ime_csr` | 12,433 | 3,704 | 41.0% | +192.2 | 0 | +35.9 | 0 | 67,075 | 44 min, 4.8 GB |
+| `ime_key_unit` | 18,522 | 8,803 | 24.8% | +559.6 | 0 | +53.6 | 0 | 138,483 | 93 min, 7.6 GB |
 
-Five more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
+@@UNFINISHED@@ more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
 | Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
 |---|---|---|---|---|---|---|---|
-| `ime_key_unit` | whole | 9,703 | 7,028 | 16.5% | +459.7 | +54.4 | 30% of the first detailed route pass, 774 violations |
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
 | `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | pin access of detailed route |
 | `ime_aes_enc_round` | one round | 38,793 | 10,655 | 37.4% | -396.3 | +88.1 | resizing after placement (slacks at global placement) |
 | `ime_aes_dec_round` | one round | 36,072 | 10,783 | 35.4% | -164.6 | +75.0 | clock tree step (slacks at detailed placement) |
 
-The key unit has about 985 ports on 1,100 um2 of cells, so its die is set by hand to 90 um and its pins are spread over every edge, 0.45 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Global route has no overflow, and 91% of the pin slots are taken. Detailed route grows in memory as its first pass sweeps the die. It held 2.0 GB at a tenth of the pass and 4.2 GB at three tenths on the 7,028 um2 core, and 3.5 GB and 6.3 GB at one and two tenths on a 15,325 um2 core tried first. Every run of it was killed for memory: at 7.3 GB on the larger die, in global placement on a 100 um die, and at 3.2 GB and 4.4 GB on the 90 um die, each time when the shared machine had less than 250 MB left. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, which the shared machine did not have free at any time.
+The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of this release, which the shared machine did not have free at any time.
 
 The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its 240 tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, so the SDC times them against a virtual clock of the same period with the same port delays. That leaves 941 ps from port to port, whereas in its pipe a round or half round sits between flops and has most of the 2,353 ps period. Their negative slacks come from this budget and do not show a miss in the pipes, which met the clock in `make synth`. Both runs were stopped for lack of time before global route.
 
@@ -274,11 +274,11 @@ As a deliberate test fault, the reset was taken out of the `o_irq` flop in a cop
 | Unit | Runs | Result |
 |---|---|---|
 | `ime_regulator` | 11 tests, seed 1, routed netlist | all pass, same output as the RTL, every control known after reset |
-| `ime_key_unit` | 5 tests, 11 seeds, 69,307 cycles replayed on the RTL and on the gates | no mismatch, every control known after reset |
+| `ime_key_unit` | 7 tests, 14 runs, on the routed netlist of this release | no mismatch, every control known after reset |
 | `ime_top` with four unit netlists | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, seed 1, two flop starts each | all pass, same output as the RTL |
 | the four units in the top, replayed | 135,935 cycles per unit | every control known after the first reset edge, no mismatch |
 
-The regulator ran on its routed netlist of the layout above, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. The top part took 51 minutes, 32 of them in the two Verilator builds, and the regulator and key unit parts took 21 minutes. The key unit row comes from a later run of that part alone (`GLS_PARTS=key_unit make gls`), made after the key unit moved to the generated capture and replay. It took 23 min 31 s on the shared machine. The regulator and top parts were not repeated after that change. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+The key unit row is from this release: `GLS_PARTS=key_unit make gls` ran its seven key store bench tests (with `ku_integrity` and `ku_derive_kat` for the MAC keys) on the routed netlist of the layout above in 7 min 49 s. The other rows are from release 1.0, whose regulator, CSR block and downstream port this release changed, and they were not repeated. There the regulator ran on its routed netlist, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. In release 1.0 the top part took 51 minutes, 32 of them in the two Verilator builds. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
 ## Known issues
 
