@@ -8,12 +8,12 @@ Missed targets
 
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states 42 and 50 for them. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
-- The key store and the key unit are not laid out to the end (``make pnr``). The key store had three runs. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, which the shared machine never had free. The key unit had two runs before the SDC change. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped. The third has a die sized for its pins. On a 130 um die it was killed for memory at 7.3 GB after a fifth of the first detailed route pass, and a run on a 100 um die was killed in global placement when the machine ran out of memory. On a 90 um die (7,028 um2 of core, 16.5% utilisation) it reached global route with 9,703 instances, +459.7 ps of setup slack and +54.4 ps of hold slack, and its detailed route was killed for memory twice, at 3.2 GB and at 4.4 GB, the second time at three tenths of the first pass with 774 violations. Each kill came when the shared machine had less than 250 MB left.
+- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of this release, which the shared machine never had free. Its configuration still places the 16 RAM macros of release 1.0, not the 24 of this release. The key unit is laid out on this release's RTL after four earlier attempts were killed for memory (see the README).
 - The hazard CAM is laid out only at 32 tags and did not finish. It reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack, and its detailed route was stopped in pin access to leave the memory to the key unit.
 - The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. Both runs were stopped before global route, the encrypt round in the resizing after placement (38,793 cells, -396.3 ps of setup slack at global placement) and the inverse round in the clock tree step (36,072 cells, -164.6 ps at detailed placement). The SDC times these clockless modules against a virtual clock with the port delays of a unit, which leaves 941 ps from port to port instead of most of the period, so their negative slacks are no miss of the pipes.
-- The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
+- The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
-- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.
+- The requirement that the synthesized netlist passes one top-level test is met only in part, and only on release 1.0's RTL. There ``make gls`` ran top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stayed RTL. This release changed all four units, and only the key unit part was repeated, on the routed key unit (its seven bench tests replayed, no mismatch). The top part and the regulator part were not run again. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - The time of ``.ci/run`` with coverage and formal in it is measured only on eight cores, 35 min 52 s and 186 CPU minutes, which is over the half hour that CI aims at. On two cores it cannot take less than 93 minutes, near the limit of 100. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
 - The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. The time of ``.ci/run`` with these rows is not measured.
 
@@ -23,7 +23,6 @@ Not built or not run
 --------------------
 
 - The items that the requirements leave to later work, other than the integrity MAC, are not built: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
-- ``make gls`` runs the key unit on its ``make synth`` netlist, because the key unit has no routed netlist.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
 
