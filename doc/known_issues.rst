@@ -8,7 +8,7 @@ Missed targets
 
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states 42 and 50 for them. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
-- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of this release, which the shared machine never had free. Its configuration still places the 16 RAM macros of release 1.0, not the 24 of this release. The key unit is laid out on this release's RTL after four earlier attempts were killed for memory (see the README).
+- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of this release, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out on this release's RTL after four earlier attempts were killed for memory (see the README).
 - The hazard CAM is laid out only at 32 tags and did not finish. It reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack, and its detailed route was stopped in pin access to leave the memory to the key unit.
 - The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. Both runs were stopped before global route, the encrypt round in the resizing after placement (38,793 cells, -396.3 ps of setup slack at global placement) and the inverse round in the clock tree step (36,072 cells, -164.6 ps at detailed placement). The SDC times these clockless modules against a virtual clock with the port delays of a unit, which leaves 941 ps from port to port instead of most of the period, so their negative slacks are no miss of the pipes.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
