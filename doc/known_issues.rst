@@ -17,7 +17,7 @@ Missed targets
 - The time of ``.ci/run`` with coverage and formal in it is measured only on eight cores, 35 min 52 s and 186 CPU minutes, which is over the half hour that CI aims at. On two cores it cannot take less than 93 minutes, near the limit of 100. A run on a clean clone, limited to two cores with ``taskset -c 0,1`` and with an empty HOME, was started on a machine shared with other long jobs (load average near 30 on eight cores, often under 2 GB of free memory) and was stopped from outside after 78 minutes, still building the coverage benches. Without coverage and formal, CI took 19 min 27 s on six cores and, for the previous release, 51 min 06 s on two cores.
 - The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. The time of ``.ci/run`` with these rows is not measured.
 
-- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,125 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,150 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
 --------------------
@@ -32,7 +32,7 @@ Weaknesses found by probes and by reasoning
 - The integrity MAC cannot detect the replay of an older line with its MAC at the same address under the same key, because the engine keeps no per-line state. ``mac_tamper`` shows such a read return the older line with OKAY, as the interface states.
 - The MAC is 32 bits, so a forged line passes with probability 2^-32. Nothing limits how often a failed check may be retried, and a failure is only logged and counted.
 - A line never written under an integrity key fails its check when read under it, so firmware must write every line of a page before its first read (``mac_never_written``).
-- Coverage makes the top bench far more costly to build. Its verilation took 621 CPU seconds against 155 without coverage, and it gives 227 MB of C++ against 125 MB. The testbench code is instrumented as well, although the report counts only ``rtl/`` and the covergroups.
+- Coverage makes the top bench far more costly to build. Its verilation took 621 CPU seconds against 155 without coverage, and it gives 227 MB of C++ against 125 MB. The testbench code is instrumented as well, although the report counts only ``rtl/`` and the covergroups. A Verilator control file with ``coverage_off`` for ``dv/`` was tried on the top and write lanes benches. It left every RTL point, covergroup bin and figure the same, but it cut the top bench's C++ by only 0.25% and gave no build or run time gain that stood out from the noise of the shared machine, so it was not kept.
 - The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
 - A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so ``make coverage`` lists it as not measured and does not fail on it. This holds for the GHASH multiplier, the GHASH maps and their package. Their bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways.
 - The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.
