@@ -231,7 +231,7 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Four units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The key unit row is from this release's RTL. @@LAYOUT13@@
+Four units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The key unit row is from this release's RTL. The other three rows are from release 1.0, and this release changed those units (the MAC registers, WUSER and RUSER, and the quotas of 128 write tags).
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
@@ -240,7 +240,7 @@ Four units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with t
 | `ime_csr` | 12,433 | 3,704 | 41.0% | +192.2 | 0 | +35.9 | 0 | 67,075 | 44 min, 4.8 GB |
 | `ime_key_unit` | 18,522 | 8,803 | 24.8% | +559.6 | 0 | +53.6 | 0 | 138,483 | 93 min, 7.6 GB |
 
-@@UNFINISHED@@ more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
+Four more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
 | Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
 |---|---|---|---|---|---|---|---|
