@@ -73,35 +73,38 @@ The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `mak
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, and the design review `doc/design_review.rst`.
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of Guiro-IME. Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in `doc/known_issues.rst`. The items that the requirements leave to later work are not in this release: a per-line integrity MAC, a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
+This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 1.0, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in `doc/known_issues.rst`. The items that the requirements leave to later work, other than the MAC, are not in this release: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
 | Read throughput, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 line/cycle over 20,000 cycles | 1.000 | `make test TEST=thru_read` |
 | Write throughput, same conditions | at least 0.95 line/cycle | 1.000 | `make test TEST=thru_write` |
-| Added read latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32 | `make test TEST=latency_idle` |
-| Added write latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 25 / 33 | `make test TEST=latency_idle` |
-| Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.51% and 0.15% off | `make test TEST=fair_share` |
-| Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +1.0% and +3.0% | `make test TEST=rmw_share_latency` |
-| Stall of other key IDs during a program or zeroize | at most 4 cycles | 2 | `make test TEST=key_isolation` |
+| Read and write throughput with all 64 key IDs on integrity, and with half of them | at least 0.95 line/cycle | 1.000 in all four | `make test TEST=mac_thru_read_all` (and `_half`, `mac_thru_write_all`, `_half`) |
+| Added read latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32, with and without integrity | `make test TEST=latency_idle`, `mac_latency_idle` |
+| Added write latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 25 / 33 without integrity, 39 / 47 with it (missed) | `make test TEST=latency_idle`, `mac_latency_idle` |
+| Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.44% and 0.10% off | `make test TEST=fair_share` |
+| Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +0.0% and +3.0% | `make test TEST=rmw_share_latency` |
+| Stall of other key IDs during a program or zeroize | at most 4 cycles | 3 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key unit, the key store, the CAM at 32 tags and one encrypt and one inverse AES round reached global route, or placement for the rounds, only, and the other units and the top are not laid out | `make pnr` |
-| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | the gates of the regulator, the CSR block, the downstream port and the key unit pass four top tests inside the RTL top, and leave reset from X with every control output known. The whole top netlist is not simulated | `make gls` |
-| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 96.9% of lines and 94.7% of branches in every unit, with one unreachable arm excluded. Two cover points missed in the full run are hit by a test added after it | `make coverage` |
-| Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
-| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 42 rows, 21 in control: 38 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit and one GHASH multiply of this release, and the regulator, the downstream port and the CSR block of release 1.0, are routed at full size and meet all of it. The key store, the CAM at 32 tags and one encrypt and one inverse AES round did not finish, and the other units and the top are not laid out | `make pnr` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met on release 1.0's RTL by the gates of the regulator, the CSR block, the downstream port and the key unit inside the RTL top. Not repeated on this release, whose MAC changed all four units | `make gls` |
+| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | @@COVERAGE@@ | `make coverage` |
+| Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
+| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 49 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour, and under 100 minutes on two cores | 35 min 52 s on eight cores (186 CPU minutes), with other jobs on the machine for its first quarter hour. Not measured on two cores | `.ci/run` |
+| CI time | about half an hour, and under 100 minutes on two cores | @@CI@@ | `.ci/run` |
 
 Not met, or met only in part:
 
-- Layout is finished for three units. The key unit, the key store and the hazard CAM at 32 tags reached global route with positive setup and hold slack but did not finish detailed route, which ran out of memory on the shared machine or was not started. The AES rounds did not finish either. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
-- The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
+- Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states 42 and 50 for them.
+- The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
+- Layout is finished for the key unit and one GHASH multiply on this release's RTL, and for the regulator, the downstream port and the CSR block on release 1.0's RTL, which this release changed. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- The gate-level runs of this release cover the routed key unit, whose seven bench tests replay with no mismatch and every output known after reset. The top tests with four units' gates in the RTL top passed on release 1.0 and were not repeated. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI aims at half an hour. With coverage and formal in CI it took 35 min 52 s on eight cores. Its time on two cores is not measured, because the two-core run did not finish on the loaded machine (see Simulation). At 186 CPU minutes it cannot take less than 93 minutes there, against the 100 that the two-core limit allows.
-- `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 242. The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
+@@CINOTMET@@
+- `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
 
@@ -158,7 +161,7 @@ The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv`
 | `m41` | `ime_hazard_cam_array` | 64 entries | 3,143 | not finished: 1,573 proved and none failed when it was stopped | 21 min |
 | `m24` | `ime_resp_order` | 8 entries, 2-bit IDs | 94 | not equivalent: `head_nxt` fails in the base case | 59 s |
 
-The runs shared a loaded machine, so the times are long. The full CAM array (242 entries) was not run, because the partition count grows with the entries (about 49 per entry) and the 32-entry run already took a quarter of an hour. `m24` sets the head bit of a released entry instead of clearing it, and `o_head` shows that bit, so the unit is not equivalent as a netlist. The mutant stays waived, and its waiver rests on the protocol (the head bit of a free entry is never read and is written again at allocation), which eqy cannot take as an assumption.
+The runs shared a loaded machine, so the times are long. The full CAM array (242 entries in release 1.0, 274 now) was not run, because the partition count grows with the entries (about 49 per entry) and the 32-entry run already took a quarter of an hour. `m24` sets the head bit of a released entry instead of clearing it, and `o_head` shows that bit, so the unit is not equivalent as a netlist. The mutant stays waived, and its waiver rests on the protocol (the head bit of a free entry is never read and is written again at allocation), which eqy cannot take as an assumption.
 
 Grouping the partitions by net (`merge` in eqy's `[partition]` section) would cut the number of yosys runs, but eqy's partitioner crashed with a segmentation fault on the key store when asked to, so `equiv.sh` keeps one partition per bit.
 
