@@ -8,7 +8,7 @@ Missed targets
 
 - The key store and the key unit are not laid out to the end (``make pnr``). The key store had three runs. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, which the shared machine never had free. The key unit had two runs before the SDC change. The first, at 40% utilisation, was killed for memory after 48 minutes of detailed route with 3,616 violations left. The second, at 25% utilisation, reached global route with +527 ps of setup slack and +3.8 ps of hold slack (each the worst over both corners) and was at 1,001 violations in detailed route when its run was stopped. The third has a die sized for its pins. On a 130 um die it was killed for memory at 7.3 GB after a fifth of the first detailed route pass, and a run on a 100 um die was killed in global placement when the machine ran out of memory. On a 90 um die (7,028 um2 of core, 16.5% utilisation) it reached global route with 9,703 instances, +459.7 ps of setup slack and +54.4 ps of hold slack, and its detailed route was killed for memory twice, at 3.2 GB and at 4.4 GB, the second time at three tenths of the first pass with 774 violations. Each kill came when the shared machine had less than 250 MB left.
 - The hazard CAM is laid out only at 32 tags and did not finish. It reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack, and its detailed route was stopped in pin access to leave the memory to the key unit.
-- The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. Both runs were stopped before global route, the encrypt round in the resizing after placement (38,793 cells, -396.3 ps of setup slack at global placement) and the inverse round in the clock tree step (36,072 cells, -164.6 ps at detailed placement). The SDC times these clockless modules against a virtual clock with the port delays of a unit, which leaves 941 ps from port to port instead of most of the period, so their negative slacks are no miss of the pipes.
+- The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. Both runs were stopped before global route, the encrypt round in the resizing after placement (38,793 cells, -396.3 ps of setup slack at global placement) and the inverse round in the clock tree step (36,072 cells, -164.6 ps at detailed placement). These runs timed the clockless modules against a virtual clock with the port delays of a unit, which left 941 ps from port to port instead of most of the period, so their negative slacks are no miss of the pipes. The SDC now gives a clockless leaf the clock-to-Q and setup of a slow-corner flop (2,209 ps from port to port), and the rounds have not been laid out again with it.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.37 million cells, is too large to simulate here. The CSR block ran on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their ``make synth`` netlists.

@@ -85,7 +85,7 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +1.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 2 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +69.8 ps) and by the linked top (+127.9 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port and the CSR block are routed at full size and meet all of it. The key unit, the key store, the CAM at 32 tags and one encrypt and one inverse AES round reached global route, or placement for the rounds, only, and the other units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the regulator, the downstream port, the CSR block and one GHASH multiply are routed at full size and meet all of it. The key unit, the key store, the CAM at 32 tags and one encrypt and one inverse AES round reached global route, or placement for the rounds, only, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | the gates of the regulator, the CSR block, the downstream port and the key unit pass four top tests inside the RTL top, and leave reset from X with every control output known. The whole top netlist is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 96.9% of lines and 94.7% of branches in every unit, with one unreachable arm excluded. Two cover points missed in the full run are hit by a test added after it | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
@@ -95,7 +95,7 @@ This is release 1.0 of Guiro-IME. Every feature in the list above is built, ever
 
 Not met, or met only in part:
 
-- Layout is finished for three units. The key unit, the key store and the hazard CAM at 32 tags reached global route with positive setup and hold slack but did not finish detailed route, which ran out of memory on the shared machine or was not started. The AES rounds did not finish either. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- Layout is finished for three units and one GHASH multiply. The key unit, the key store and the hazard CAM at 32 tags reached global route with positive setup and hold slack but did not finish detailed route, which ran out of memory on the shared machine or was not started. The AES rounds did not finish either. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level top test puts four units' gates (two routed, two synthesized) into the RTL top. The whole synthesized top, about 1.37 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI aims at half an hour. With coverage and formal in CI it took 35 min 52 s on eight cores. Its time on two cores is not measured, because the two-core run did not finish on the loaded machine (see Simulation). At 186 CPU minutes it cannot take less than 93 minutes there, against the 100 that the two-core limit allows.
@@ -218,13 +218,16 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Three units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner.
+Three units and one GHASH multiply are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | `ime_regulator` | 9,170 | 5,901 | 14.9% | +120.6 | 0 | +47.0 | 0 | 73,958 | 51 min, 4.6 GB |
 | `ime_ds_port` | 14,238 | 5,851 | 33.1% | +456.3 | 0 | +22.6 | 0 | 66,912 | 66 min, 5.5 GB |
 | `ime_csr` | 12,433 | 3,704 | 41.0% | +192.2 | 0 | +35.9 | 0 | 67,075 | 44 min, 4.8 GB |
+| `ime_ghash_mul` | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
+
+The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the MAC core, timed as described below for the AES rounds. Every operand bit fans out across the whole AND array, so its core is kept at 30% utilisation. Global route had no overflow. Its first detailed route was stopped in the second pass to keep the shared machine from running out of memory, and the flow was resumed from the global route result. The time is the sum of the flow steps of that one pass, without the stopped attempt. Detailed route took 65 minutes and five passes (3,656, 539, 269, 2 and 0 violations), and its memory grew to 5.4 GB over the first pass and peaked at 5.7 GB.
 
 Five more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
@@ -238,7 +241,7 @@ Five more layouts have a configuration and did not finish. Each is listed with t
 
 The key unit has about 985 ports on 1,100 um2 of cells, so its die is set by hand to 90 um and its pins are spread over every edge, 0.45 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Global route has no overflow, and 91% of the pin slots are taken. Detailed route grows in memory as its first pass sweeps the die. It held 2.0 GB at a tenth of the pass and 4.2 GB at three tenths on the 7,028 um2 core, and 3.5 GB and 6.3 GB at one and two tenths on a 15,325 um2 core tried first. Every run of it was killed for memory: at 7.3 GB on the larger die, in global placement on a 100 um die, and at 3.2 GB and 4.4 GB on the 90 um die, each time when the shared machine had less than 250 MB left. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, which the shared machine did not have free at any time.
 
-The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its 240 tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, so the SDC times them against a virtual clock of the same period with the same port delays. That leaves 941 ps from port to port, whereas in its pipe a round or half round sits between flops and has most of the 2,353 ps period. Their negative slacks come from this budget and do not show a miss in the pipes, which met the clock in `make synth`. Both runs were stopped for lack of time before global route.
+The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its 240 tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. Both round runs in the table were made before this change, with the 706 ps port delays of a unit and 941 ps from port to port, so their negative slacks come from that budget and do not show a miss in the pipes, which met the clock in `make synth`. Both were stopped for lack of time before global route.
 
 The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,380), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
 
