@@ -234,7 +234,7 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Four units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The key unit row is from this release's RTL. The other three rows are from release 1.0, and this release changed those units (the MAC registers, WUSER and RUSER, and the quotas of 128 write tags).
+Four units and one GHASH multiply are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The key unit and GHASH rows are from this release's RTL. The other three rows are from release 1.0, and this release changed those units (the MAC registers, WUSER and RUSER, and the quotas of 128 write tags).
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
@@ -242,6 +242,9 @@ Four units are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with t
 | `ime_ds_port` | 14,238 | 5,851 | 33.1% | +456.3 | 0 | +22.6 | 0 | 66,912 | 66 min, 5.5 GB |
 | `ime_csr` | 12,433 | 3,704 | 41.0% | +192.2 | 0 | +35.9 | 0 | 67,075 | 44 min, 4.8 GB |
 | `ime_key_unit` | 18,522 | 8,803 | 24.8% | +559.6 | 0 | +53.6 | 0 | 138,483 | 93 min, 7.6 GB |
+| `ime_ghash_mul` | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
+
+The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the MAC core, the multiply of one GHASH stage, timed as described below for the AES rounds. Every operand bit fans out across the whole AND array, so its core is kept at 30% utilisation. Global route had no overflow. Its first detailed route was stopped in the second pass to keep the shared machine from running out of memory, and the flow was resumed from the global route result. The time is the sum of the flow steps of that one pass, without the stopped attempt. Detailed route took 65 minutes and five passes (3,656, 539, 269, 2 and 0 violations), and its memory peaked at 5.7 GB.
 
 Four more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
@@ -249,14 +252,14 @@ Four more layouts have a configuration and did not finish. Each is listed with t
 |---|---|---|---|---|---|---|---|
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
 | `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | pin access of detailed route |
-| `ime_aes_enc_round` | one round | 38,793 | 10,655 | 37.4% | -396.3 | +88.1 | resizing after placement (slacks at global placement) |
-| `ime_aes_dec_round` | one round | 36,072 | 10,783 | 35.4% | -164.6 | +75.0 | clock tree step (slacks at detailed placement) |
+| `ime_aes_enc_round` | one round | 29,673 | 10,655 | 30.2% | +372.5 | +89.1 | pin access of global route (slacks after the clock tree) |
+| `ime_aes_dec_round` | one round | 36,072 | 10,783 | 35.4% | -164.6 | +75.0 | clock tree step (slacks at detailed placement), with the old port delays |
 
 The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of this release, which the shared machine did not have free at any time.
 
-The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its 240 tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, so the SDC times them against a virtual clock of the same period with the same port delays. That leaves 941 ps from port to port, whereas in its pipe a round or half round sits between flops and has most of the 2,353 ps period. Their negative slacks come from this budget and do not show a miss in the pipes, which met the clock in `make synth`. Both runs were stopped for lack of time before global route.
+The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it the encrypt round reached global route with +372.5 ps of setup slack and was stopped in pin access for lack of time. The inverse round row is from a run made before this change, with the 706 ps port delays of a unit and 941 ps from port to port, so its negative slack comes from that budget and does not show a miss in the pipe, which met the clock in `make synth`. The inverse round and the CAM were not run again for lack of time.
 
-The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (317,249 cells), the read lanes (305,097), the tracker with the CAM (270,380), the tweak engine (141,780), the two intakes (97,866 and 97,115), the RMW engine (66,721) and the whole top (about 1,372,000).
+The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (350,143 cells), the read lanes (306,433), the tracker with the CAM (329,572), the MAC check (192,793), the MAC generator (189,782), the tweak engine (142,349), the two intakes (97,943 and 97,629), the RMW engine (67,736), the key store (65,466) and the whole top (about 1,881,000).
 
 ### Gate-level simulation
 
