@@ -147,7 +147,7 @@ The full `.ci/run` of this release, with coverage and formal, ran on a clean clo
 | 42 (draws 1 to 4) | 21 | 38 | 2 (`m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
 | 11 (draw 5) | 6 | 11 | 0 | 0 | 0 |
 
-`m60` also reads the read lanes' line RAM for read beats without integrity and in idle cycles. No read lanes test saw it until the bench checked the RAM's read enable against its own record of each tag.
+`m60` also reads the read lanes' line RAM for read beats without integrity and in idle cycles. No read lanes test saw it until the bench checked the RAM's read enable against its own record of each tag. `m62` does the same to the write side's key table and was first caught only by RTL assertions. The write lanes bench now checks that the table is read for exactly the integrity line that enters the MAC unit next, and it catches `m62` with assertions off.
 
 The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
 
