@@ -181,30 +181,37 @@ The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minu
 
 ### Coverage
 
-`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. On the RTL of this release every unit reaches at least 96.9% of lines and 94.7% of branches, and 32 of the 34 units reach 100% of both.
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. In the CI run of this release every unit reaches at least 97.0% of lines and 94.7% of branches, and 36 of the 38 measured units reach 100% of both, the new MAC units among them.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| `ime_intake` | 125 of 129 (96.9%) | 71 of 75 (94.7%) |
-| `ime_csr` | 126 of 126 (100%) | 53 of 54 (98.1%) |
+| `ime_intake` | 130 of 134 (97.0%) | 71 of 75 (94.7%) |
+| `ime_csr` | 139 of 139 (100%) | 58 of 59 (98.3%) |
+| `ime_mac_check` | 46 of 46 (100%) | 29 of 29 (100%) |
+| `ime_mac_core` | 38 of 38 (100%) | 10 of 10 (100%) |
+| `ime_mac_gen` | 3 of 3 (100%) | 2 of 2 (100%) |
 | every other unit | 100% | 100% |
+
+The three lines of `ime_mac_gen` are its assertion code, because the rest of it is instances and assignments.
 
 Three code exclusions are waived: the pairwise line check of the CAM array, which feeds one assertion and is built only at the sizes of the formal proofs, the default arm of the key unit's full state case, and the arm of the CAM's spare logic that would refill both candidates with fewer than two free entries, which cannot be reached (known issues).
 
 Verilator counts no line or branch in a continuous assignment or in a function that runs only at elaboration, so a unit built only of these has no figure. `make coverage` lists such units as not measured. Among the MAC units these are `ime_ghash_mul`, `ime_ghash_map` and `ime_ghash_pkg`. A wrong row in their tables changes the MAC of nearly every random line, and the mac, write lanes and read lanes benches compare with the C model on every line. A toggle coverage build of the mac bench (`--coverage-toggle`, not part of `make coverage`) shows that its seven runs toggle every bit of every signal of both modules both ways.
 
-The top bench samples six covergroups from what it sees at the ports. The figures are bins hit of all bins, with the bins that cannot be reached by design counted apart.
+The top bench samples eight covergroups from what it sees at the ports. The figures are bins hit of all bins, with the bins that cannot be reached by design counted apart.
 
 | Covergroup | Hit | Unreachable | Gaps |
 |---|---|---|---|
-| op kind x cipher x port x outcome | 133 of 240 | 106 | 1 |
+| op kind x cipher x port x outcome | 135 of 240 | 105 | 0 |
 | line hazard pairs, one port and across ports | 17 of 18 | 1 | 0 |
 | key command x work in flight on its key ID | 12 of 12 | 0 | 0 |
-| AxSIZE x alignment x partial head and tail | 35 of 56 | 20 | 1 |
+| AxSIZE x alignment x partial head and tail | 36 of 56 | 20 | 0 |
 | error log empty, full, overflowed | 4 of 4 | 0 | 0 |
 | regulator states | 7 of 7 | 0 | 0 |
+| integrity line outcome (pass, MAC fail, controller error, key UE) x read, RMW fetch or write x port | 16 of 16 | 0 | 0 |
+| controller tamper kind (data bit, MAC bit, swap, replay, never written, other key ID, older key) | 7 of 7 | 0 | 0 |
 
-The full run took 61 minutes with two jobs. It ran 272 tests on the RTL of this release, before `trk_rmw_fetch_error`, `key_late_admission` and `bypass_error_and_short_beats` were added. The two gaps (a bypass line on the coherent port whose controller write fails, and whole lines in two-byte beats) were hit by random stimulus in earlier runs and not in this one. Both are hit by `bypass_error_and_short_beats`, which was added for them (`make coverage TEST=bypass_error_and_short_beats SEED=1`, run on that test alone).
+The figures are from the CI run of this release (`.ci/run`, every test list on the coverage builds).
 
 ### Synthesis
 
