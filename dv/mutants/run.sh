@@ -94,6 +94,7 @@ run_row() {
 }
 
 # ROWS
+# Rows on the lane and top benches start first, because their builds take longest.
 rm -f "$build"/base_*/result
 rows=()
 while IFS=$'\t' read -r id file line class operator old new bench test seed waiver; do
@@ -103,13 +104,15 @@ while IFS=$'\t' read -r id file line class operator old new bench test seed waiv
   rm -f "$build/$id/result" "$build/$id/note"
   run_row "$id" "$file" "$line" "$old" "$new" "$bench" "$test" "$seed" "${waiver:--}" &
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
-done <"$table"
+done < <(awk -F'\t' '{ print ($8 ~ /^(write_lanes|read_lanes|top)$/ ? 0 : 1) "\t" $0 }' "$table" |
+  sort -s -t$'\t' -k1,1n | cut -f2-)
 wait
 if [[ ${#rows[@]} -eq 0 ]]; then
   echo "no row matches '$want_id'"
   echo "mutants: 0 passed, 1 failed"
   exit 1
 fi
+mapfile -t rows < <(printf '%s\n' "${rows[@]}" | sort)
 
 # REPORT
 killed=0; equivalent=0; survived=0; waived=0; not_run=0

@@ -90,11 +90,11 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block and one GHASH multiply of this release, and the regulator and the downstream port of release 1.0, are routed at full size and meet all of it. The key store, the CAM at 32 tags and one encrypt and one inverse AES round did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met on release 1.0's RTL by the gates of the regulator, the CSR block, the downstream port and the key unit inside the RTL top. Not repeated on this release, whose MAC changed all four units | `make gls` |
-| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | @@COVERAGE@@ | `make coverage` |
+| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.0% of lines and 94.7% of branches in every unit, the MAC units at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 49 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour, and under 100 minutes on two cores | @@CI@@ | `.ci/run` |
+| CI time | about half an hour, and under 100 minutes on two cores | 61 min 30 s on eight cores (312 CPU minutes), so at least 156 minutes on two cores. Both missed, and the two-core time is not measured | `.ci/run` |
 
 Not met, or met only in part:
 
@@ -103,7 +103,7 @@ Not met, or met only in part:
 - Layout is finished for the key unit, the CSR block and one GHASH multiply on this release's RTL, and for the regulator and the downstream port on release 1.0's RTL, which this release changed. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs of this release cover the routed key unit, whose seven bench tests replay with no mismatch and every output known after reset. The top tests with four units' gates in the RTL top passed on release 1.0 and were not repeated. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-@@CINOTMET@@
+- CI takes 61 min 30 s on eight cores and 312 CPU minutes, against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and the two-core time is not measured. The integrity MAC added about 125 CPU minutes: its tests, the larger top bench and 11 mutant rows, two of them on the write lanes bench, whose build alone takes about 16 CPU minutes.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -134,9 +134,9 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
-Before coverage and formal joined CI, a full `.ci/run` (lint, elab, 280 test runs and 42 mutants, 324 checks in all) took 19 min 27 s on a clean clone of this release with 6 cores and an empty HOME, and passed every check. Limited to two cores (`taskset -c 0,1`, which also sets the job count) the previous release, with 261 test runs, took 51 min 06 s. With coverage and formal in CI, a two-core run on a clean clone with an empty HOME was started on a machine shared with other long jobs, at a load average near 30 on eight cores and often under 2 GB of free memory. It was stopped from outside after 78 minutes, while it was still building the coverage benches, with lint and elab passed and four CAM tasks passed (grant in 407, drop in 381 and order in 436 CPU seconds, bound to depth 10), so its time is not known. `.ci/run` now also prints the CPU minutes of the run, which do not depend on the load.
+The full `.ci/run` of this release ran on a clean clone with an empty HOME on eight cores, beside one layout run with two threads. It took 61 min 30 s and 312 CPU minutes, and it passed 332 test runs on the coverage builds, 38 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, lint and elab. Of the 53 mutant rows it failed four: two rows of draws 1 to 4 (`m05`, `m36`) whose lines had moved in the downstream port among identical lines, and two (`m14`, `m44`) that the MAC's new sizes left surviving. @@MUTFIX@@
 
-The full `.ci/run` of this release, with coverage and formal, ran on a clean clone with an empty HOME on eight cores and passed every check: 388 passed, 0 failed (282 test runs on the coverage builds, 36 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, 42 mutant rows, lint and elab). It took 35 min 52 s and 186 CPU minutes. Other jobs shared the machine for its first quarter hour.
+Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Neither this release nor release 1.0 was measured on two cores. At 312 CPU minutes this release cannot take less than 156 minutes there.
 
 ### Mutants
 
