@@ -92,7 +92,7 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met on release 1.0's RTL by the gates of the regulator, the CSR block, the downstream port and the key unit inside the RTL top. Not repeated on this release, whose MAC changed all four units | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.0% of lines and 94.7% of branches in every unit, the MAC units at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
-| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 49 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 48 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
 | CI time | about half an hour, and under 100 minutes on two cores | 61 min 30 s on eight cores (312 CPU minutes), so at least 156 minutes on two cores. Both missed, and the two-core time is not measured | `.ci/run` |
 
@@ -144,18 +144,19 @@ Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of the
 
 | Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
 |---|---|---|---|---|---|
-| 42 (draws 1 to 4) | 21 | 38 | 2 (`m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
+| 42 (draws 1 to 4) | 21 | 37 | 3 (`m14`, `m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
 | 11 (draw 5) | 6 | 11 | 0 | 0 | 0 |
 
 `m60` also reads the read lanes' line RAM for read beats without integrity and in idle cycles. No read lanes test saw it until the bench checked the RAM's read enable against its own record of each tag. `m62` does the same to the write side's key table and was first caught only by RTL assertions. The write lanes bench now checks that the table is read for exactly the integrity line that enters the MAC unit next, and it catches `m62` with assertions off.
 
 The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
 
-`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. The three candidate rows gave the results below.
+`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. The candidate rows gave the results below. `m37`, `m41` and `m24` were run on release 1.0, and `m14` on this release.
 
 | Row | Top | Size | Partitions | Result | Wall time |
 |---|---|---|---|---|---|
-| `m37` | `ime_key_store`, RAM wrapper as a black box | full | 10,003 | equivalent | 2 h 24 min (28 min of CPU) |
+| `m14` | `ime_key_store`, RAM wrapper as a black box | full | 15,154 | equivalent | 18 min 16 s (39 min of CPU, six jobs) |
+| `m37` | `ime_key_store` of release 1.0, RAM wrapper as a black box | full | 10,003 | equivalent | 2 h 24 min (28 min of CPU) |
 | `m41` | `ime_hazard_cam_array` | 8 entries | 399 | equivalent | 1 min 54 s |
 | `m41` | `ime_hazard_cam_array` | 32 entries | 1,575 | equivalent | 15 min 28 s |
 | `m41` | `ime_hazard_cam_array` | 64 entries | 3,143 | not finished: 1,573 proved and none failed when it was stopped | 21 min |
