@@ -89,7 +89,7 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 3 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block and one GHASH multiply of this release, and the regulator and the downstream port of release 1.0, are routed at full size and meet all of it. The key store, the CAM at 32 tags and one encrypt and one inverse AES round did not finish, and the other units and the top are not laid out | `make pnr` |
-| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met on release 1.0's RTL by the gates of the regulator, the CSR block, the downstream port and the key unit inside the RTL top. Not repeated on this release, whose MAC changed all four units | `make gls` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | on this release the routed key unit replays its seven bench tests from X with no mismatch and every output known. The top tests with the gates of the regulator, the CSR block, the downstream port and the key unit inside the RTL top passed on release 1.0's RTL and were not repeated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.0% of lines and 94.7% of branches in every unit, the MAC units at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 48 killed, 3 proved equivalent, 2 waived | `make mutants` |
