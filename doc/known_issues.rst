@@ -38,6 +38,7 @@ Weaknesses found by probes and by reasoning
 - A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so ``make coverage`` lists it as not measured and does not fail on it. This holds for the GHASH multiplier, the GHASH maps and their package. Their bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways.
 - The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.
 
+- At full write rate with half of the lines on integrity, lines without integrity wait behind MAC lines for the one output per cycle. In the write lanes bench (``wl_mac_half``) they take 37.3 cycles on average and at most 43 from admission to the output, against 31 at full rate without integrity (``wl_throughput``) and 23 when idle. Throughput stays at line rate, and the idle latency targets are not affected.
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.
 - A read-modify-write holds its context from admission to the controller's B, about 190 cycles with a 60-cycle controller. With 16 contexts a pure RMW stream runs at about 0.09 line per cycle (``rmw_occupancy``). The requirements set no RMW rate.
 - ``port_cap`` sees admission only through the port line counters, which it reads every 2 cycles. Its window bounds therefore blur by a few lines (3,493 to 3,495 at CAP 3,500), and an overshoot of one line would not be caught there. The regulator testbench checks every sliding window exactly.
