@@ -17,7 +17,7 @@ Missed targets
 - ``.ci/run`` takes 61 min 30 s and 312 CPU minutes on eight cores (measured on a clean clone of this release with an empty HOME, beside one two-thread layout run), against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and it was not measured there. The integrity MAC added about 125 CPU minutes to release 1.0's 186. A control file that turns coverage off for the testbench code was tried and gave no measurable gain. The mutant rows on the lane and top benches now start first, so the write lanes builds no longer run last and alone.
 - The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. They are part of the CI time above.
 
-- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,150 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,159 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
 --------------------
