@@ -93,13 +93,12 @@ class ime_ds_slave;
     b_gap = gap;
   endfunction
 
-  function bit idle();
-    return read_jobs.size() == 0 && b_jobs.size() == 0 && aw_waiting.size() == 0 &&
-        w_early_data.size() == 0 && !r_valid && !b_valid;
-  endfunction
-
   function bit idle_writes();
     return b_jobs.size() == 0 && aw_waiting.size() == 0 && w_early_data.size() == 0 && !b_valid;
+  endfunction
+
+  function bit idle();
+    return read_jobs.size() == 0 && !r_valid && idle_writes();
   endfunction
 
   function void forbid_line(line_idx_t line);
