@@ -336,10 +336,9 @@ static void test_ghash_random(int nk, int lines) {
     uint8_t line[IME_LINE_BYTES];
     uint8_t zero[16] = {0};
     uint8_t h[16];
-    uint8_t j0[16];
-    uint8_t mask[16];
     uint8_t ours[16];
     uint8_t power[16];
+    uint8_t tag[16];
     uint8_t theirs[16];
     ime_aes_schedule_t schedule;
 
@@ -348,10 +347,6 @@ static void test_ghash_random(int nk, int lines) {
     random_bytes(line, sizeof(line));
     ime_aes_expand(&schedule, key, nk);
     ime_aes_encrypt(&schedule, zero, h);
-    memcpy(j0, iv, 12);
-    j0[12] = j0[13] = j0[14] = 0;
-    j0[15] = 1;
-    ime_aes_encrypt(&schedule, j0, mask);
     ime_mac_hash(h, line, ours);
     ime_mac_hash_power(h, line, power);
     snprintf(name, sizeof(name), "GHASH power form, Nk %d line %d", nk, n);
@@ -361,9 +356,13 @@ static void test_ghash_random(int nk, int lines) {
       failures++;
       continue;
     }
-    for (int b = 0; b < 16; b++) theirs[b] ^= mask[b];
+    if (ime_gcm_line_tag(key, nk, iv, line, tag) != 0) {
+      printf("FAIL model GCM tag refused key %d\n", n);
+      failures++;
+      continue;
+    }
     snprintf(name, sizeof(name), "GHASH against OpenSSL AES-GCM, Nk %d line %d", nk, n);
-    check_bytes(name, ours, theirs, 16);
+    check_bytes(name, tag, theirs, 16);
   }
   snprintf(name, sizeof(name), "GHASH against OpenSSL AES-GCM, Nk %d, %d lines", nk, lines);
   report(name, before);
