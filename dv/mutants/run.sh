@@ -39,12 +39,14 @@ base_builds() {
     if [[ ! -f "$dir/result" ]]; then
       snapshot "$dir"
       if verilate "$bench" "$dir" >"$dir/build.log" 2>&1; then echo ok >"$dir/result"; else echo failed >"$dir/result"; fi
+      rm -rf "$dir/obj"
     fi
   ) 9>"$build/base_$bench.lock"
   [[ "$(cat "$dir/result")" == ok ]]
 }
 
 # ONE ROW
+# The row's build is deleted once it has run, so that the rows together need little disk.
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 waiver=$9
   local dir="$build/$id" where status args
@@ -61,13 +63,19 @@ run_row() {
   [[ "$where" != "$line" ]] && echo "moved to line $where" >"$dir/note"
 
   if ! verilate "$bench" "$dir" >"$dir/build.log" 2>&1; then
-    if base_builds "$bench"; then echo "NO BUILD" >"$dir/result"; else echo "NOT RUN (bench does not build)" >"$dir/result"; fi
+    rm -rf "$dir/obj"
+    if base_builds "$bench"; then
+      echo "NO BUILD" >"$dir/result"
+    else
+      echo "NOT RUN (bench does not build: $(grep -m 1 -iE 'error|space|killed' "$build/base_$bench/build.log"))" >"$dir/result"
+    fi
     return
   fi
 
   # Plusargs of the test come from its list line
   if ! grep -q "^$test[[:space:]]\+$bench[[:space:]]" dv/tests/*.list; then
     echo "NOT RUN ($test is not a $bench test)" >"$dir/result"
+    rm -rf "$dir/obj"
     return
   fi
   args=$(awk -v t="$test" '$1 == t { $1 = $2 = $3 = ""; print; exit }' dv/tests/*.list)
@@ -78,6 +86,7 @@ run_row() {
   (cd "$dir" && ulimit -t "$cpu_limit" && timeout $((10 * cpu_limit)) obj/"Vtb_$bench" +TEST="$test" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args) >"$dir/run.log" 2>&1
   status=$?
+  rm -rf "$dir/obj"
   if [[ $status -eq 124 || $status -eq 137 || $status -eq 152 ]]; then
     echo TIMEOUT >"$dir/result"
   elif [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q 'TEST FAILED' "$dir/run.log"; then
