@@ -53,12 +53,12 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - The admission cycle held the quota multiply, the DRR pick, a 240-entry CAM compare, the entry update and forwarding, about 4.2 ns against 2.35 ns.
      - high
      - Quota products are running registers, the admission cycle holds only the pick and the bank address, and the CAM has compare and update stages with forwarding.
-     - CAM testbench ``cam_forwarding``, ``cam_lookup_meets_completion``. ``make synth``: the regulator, which holds the admission pick, has +258.7 ps of slack at the slow corner. The tracker with the CAM has +233.6 ps, and the linked top has +127.9 ps.
+     - CAM testbench ``cam_forwarding``, ``cam_lookup_meets_completion``. ``make synth``: the regulator, which holds the admission pick, has +271.4 ps of slack at the slow corner. The tracker with the CAM has +249.0 ps, and the linked top has +96.5 ps.
    * - 9
      - The first write lane stage held the tweak doubling, P xor Tj xor K0 and a full round, about 2.75 ns.
      - medium
      - The doubling moved into the tweak pipe's last stage, and P xor K0 is formed in the read-ahead cycle.
-     - ``latency_idle``. ``make synth``: the tweak engine, whose last stage does the doubling, has +272.8 ps of slack, and the write lanes have +571.6 ps.
+     - ``latency_idle``. ``make synth``: the tweak engine, whose last stage does the doubling, has +253.6 ps of slack, and the write lanes have +480.6 ps.
    * - 10
      - A loaded write holds its tag about 98 cycles, so 96 tags give about 0.98 line per cycle. Three more cycles on that loop miss 0.95.
      - medium
@@ -112,7 +112,7 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
    * - 20
      - The write output buffer had 20 credits, held from the launch decision to the output handshake. An integrity line holds its credit 14 cycles longer, so an all-integrity XTS-256 stream runs at 20/33 = 0.61 line per cycle, and about 0.83 at half integrity.
      - high
-     - The output buffer and its credits grow to CREDITS lines, and the buffer is at least as deep as the credits.
+     - The output buffer and its credits grow to 34 lines, which covers the 33 cycles that an integrity XTS-256 line holds its credit. The buffer is at least as deep as the credits.
      - ``mac_thru_write_all``, ``mac_thru_write_half``, testbench ``write_lanes`` tests ``wl_mac_throughput_256`` and ``wl_mac_backpressure``
    * - 21
      - The GHASH in Horner form puts two GF(2^128) multiplies in series in one stage (about 1 ns each at the slow corner) and needs five multipliers.
