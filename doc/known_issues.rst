@@ -17,7 +17,7 @@ Missed targets
 - ``.ci/run`` takes 61 min 30 s and 312 CPU minutes on eight cores (measured on a clean clone of this release with an empty HOME, beside one two-thread layout run), against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and it was not measured there. The integrity MAC added about 125 CPU minutes to release 1.0's 186. A control file that turns coverage off for the testbench code was tried and gave no measurable gain. The mutant rows on the lane and top benches now start first, so the write lanes builds no longer run last and alone.
 - The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. They are part of the CI time above.
 
-- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,159 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,171 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
 --------------------
@@ -40,12 +40,12 @@ Weaknesses found by probes and by reasoning
 
 - At full write rate with half of the lines on integrity, lines without integrity wait behind MAC lines for the one output per cycle. In the write lanes bench (``wl_mac_half``) they take 37.3 cycles on average and at most 43 from admission to the output, against 31 at full rate without integrity (``wl_throughput``) and 23 when idle. Throughput stays at line rate, and the idle latency targets are not affected.
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.
-- A read-modify-write holds its context from admission to the controller's B, about 190 cycles with a 60-cycle controller. With 16 contexts a pure RMW stream runs at about 0.09 line per cycle (``rmw_occupancy``). The requirements set no RMW rate.
-- ``port_cap`` sees admission only through the port line counters, which it reads every 2 cycles. Its window bounds therefore blur by a few lines (3,493 to 3,495 at CAP 3,500), and an overshoot of one line would not be caught there. The regulator testbench checks every sliding window exactly.
+- A read-modify-write holds its context from admission to the controller's B, about 190 cycles with a 60-cycle controller. With 16 contexts a pure RMW stream runs at 0.084 line per cycle (``rmw_occupancy``). The requirements set no RMW rate.
+- ``port_cap`` sees admission only through the port line counters, which it reads every 2 cycles. Its window bounds therefore blur by a few lines (3,492 to 3,495 at CAP 3,500), and an overshoot of one line would not be caught there. The regulator testbench checks every sliding window exactly.
 - The cap's lower bound of CAP - 16 holds for a port that is granted whenever it has a token. A port whose reads are held back by its read quota still spends tokens on writes, and a key switch pauses a full bucket, so such a port can fall further below CAP in a window.
 - No planted fault makes the regulator's read reserve property fail, because the read quota alone already leaves 8 read tags to the other port. The reserve logic never blocks a grant that the quota does not block.
 - The end-of-test register compare leaves a register out where the specification leaves its value open: a counter clear that races events, the ECC counters after a flipped key bit meets a key command or a controller read error on that key ID. The test log says so each time, and the tests avoid those windows.
-- The read-modify-write ordering model (``murphi/rmw_order.m``) runs at one line, one write tag and two RMW tags. Every planted fault in it tripped an ordering or CAM check first, so its data checks have not been shown to fail on their own.
+- The read-modify-write ordering model (``murphi/rmw_order.m``) runs at one line, two read tags, one write tag and two RMW tags. Every planted fault in it tripped an ordering or CAM check first, so its data checks have not been shown to fail on their own.
 - ``rmw_k2_ue_waiting`` catches its planted fault through the CAM's wait-list assertion, not through its own data checks. With assertions off the fault has not been tried.
 - The spare refill arm of ``ime_hazard_cam_spare`` that would refill both candidates with fewer than two free entries is excluded from ``make coverage`` as unreachable. The reason is an argument over the entry count (274 entries for 272 tags, and an entry is freed before its tag can allocate again). ``make formal`` proves at the reduced size that both candidates are held in every cycle after reset, which implies it there, but the full size rests on the argument.
 - The read reserve bins of the top bench count the read lines a port holds from its AR handshakes. ``read_reserve`` reaches them only with lines that still wait in the intake, because at weights 15:1 the share is exactly 120 and the lines sent to the controller never pass it.
