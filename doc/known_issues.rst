@@ -56,5 +56,5 @@ Weaknesses found by probes and by reasoning
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist: eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs), because the released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
 - The mutant ``m62`` (the W-MAC key table also read for lines without integrity and in idle cycles) was first caught only by RTL assertions. The write lanes bench now checks that the key table is read for exactly the integrity line that enters the MAC unit next, and with ``+verilator+noassert`` ``wl_mac_reset`` seed 29 fails on the mutant at cycle 1 through that check.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
-- The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests with the new check had not finished building on the RTL when this was written. The same tests passed on the RTL with the older check.
+- The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests pass on the RTL with the new check in the CI run of this release.
 - The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.
