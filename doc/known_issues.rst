@@ -16,7 +16,6 @@ Missed targets
 - The requirement that the synthesized netlist passes one top-level test is met only in part, and only on release 1.0's RTL. There ``make gls`` ran top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stayed RTL. This release changed all four units, and only the key unit part was repeated, on the routed key unit (its seven bench tests replayed, no mismatch). The top part and the regulator part were not run again. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - ``.ci/run`` takes 61 min 30 s and 312 CPU minutes on eight cores (measured on a clean clone of this release with an empty HOME, beside one two-thread layout run), against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and it was not measured there. The integrity MAC added about 125 CPU minutes to release 1.0's 186. A control file that turns coverage off for the testbench code was tried and gave no measurable gain. The mutant rows on the lane and top benches now start first, so the write lanes builds no longer run last and alone.
 - The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. They are part of the CI time above.
-
 - The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,171 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
@@ -37,7 +36,6 @@ Weaknesses found by probes and by reasoning
 - The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
 - A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so ``make coverage`` lists it as not measured and does not fail on it. This holds for the GHASH multiplier, the GHASH maps and their package. Their bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways.
 - The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.
-
 - At full write rate with half of the lines on integrity, lines without integrity wait behind MAC lines for the one output per cycle. In the write lanes bench (``wl_mac_half``) they take 37.3 cycles on average and at most 43 from admission to the output, against 31 at full rate without integrity (``wl_throughput``) and 23 when idle. Throughput stays at line rate, and the idle latency targets are not affected.
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.
 - A read-modify-write holds its context from admission to the controller's B, about 190 cycles with a 60-cycle controller. With 16 contexts a pure RMW stream runs at 0.084 line per cycle (``rmw_occupancy``). The requirements set no RMW rate.
