@@ -71,11 +71,11 @@ The list below says what the current RTL does. Features not built yet are in the
 
 The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
 
-The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, and the design review `doc/design_review.rst`.
+The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the design review `doc/design_review.rst` and the known issues `doc/known_issues.rst`.
 
 ## Release 1.1
 
-This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 1.0, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in `doc/known_issues.rst`. The items that the requirements leave to later work, other than the MAC, are not in this release: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
+This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 1.0, and the MAC grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. The items that the requirements leave to later work, other than the MAC, are not in this release: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
@@ -129,7 +129,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 | Longest stall of another key ID during a key command, seeds 1 and 2 | at most 4 cycles | 3 and 3 | `key_isolation` |
 | Port 0 lines per 4,096-cycle window, both ports saturated, seeds 1 to 3: CAP 3,500 weight 3, then CAP 2,000 weight 1 written in mid-traffic, then CAP 8 | at most CAP, at least CAP - 16 | 3,492 to 3,495, 1,997 to 1,998, 8 | `port_cap` |
 | The same with CAP 0 and with CAP 4,096 (no cap, share at weight 3) | 0, and within 5% of the share | 0, and 0.00% off | `port_cap` |
-| Coherent read rate while the I/O master stalls RREADY at 3:1 | (design review) at least 0.9 line/cycle | 0.94 | `rready_stall_share` |
+| Coherent read rate while the I/O master stalls RREADY at 3:1 | at least 0.9 line/cycle, the test's own bound for design review rows 5 and 13 | 0.94 | `rready_stall_share` |
 | RMWs in flight under a pure RMW stream, and its line rate | 16 contexts | 16, 0.084 line/cycle | `rmw_occupancy` |
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
@@ -178,7 +178,7 @@ Rows `m01` and `m35` were moved with the AES round bodies into `ime_aes_enc_roun
 | `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved (1-induction, bitwuzla), 1,270 s CPU | 6, all fail their property |
 | `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`) on the release, and CI now runs it beside the tests. The formal section of `doc/architecture.rst` gives each property, its bound and its depth.
+The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`) on the release, and CI now runs it beside the tests. The microarchitecture notes give each property, its bound and its depth (Formal checks).
 
 ### Coverage
 
@@ -236,7 +236,7 @@ The figures are from the CI run of this release (`.ci/run`, every test list on t
 | `ime_csr` | 12,014 | 1,471 | +372.5 |
 | `ime_top`, all units linked, one run | about 1,881,000 | | +96.5 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+96.5 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the count of the coherent intake's R order queue, and it is also the worst path of the whole engine. Every bus into or out of the MAC units has more than 1 ns of slack. `doc/architecture.rst` lists every unit output that reaches another unit through logic, with its slack in the top run. The linked top took 6.2 GB and 19 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before its last testbench and document changes, which touched no RTL file.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+96.5 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the count of the coherent intake's R order queue, and it is also the worst path of the whole engine. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.2 GB and 19 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before its last testbench and document changes, which touched no RTL file.
 
 ### Layout
 
@@ -296,4 +296,4 @@ The key unit row is from this release: `GLS_PARTS=key_unit make gls` ran its sev
 
 ## Known issues
 
-`doc/known_issues.rst` holds the full list: the targets above that are not met, what was not built or not run, and every weakness found by a probe or by reasoning. No test fails, and `dv/tests/known_failures.txt` is empty.
+The known issues hold the full list of the targets above that are not met, of what was not built or not run, and of every weakness found by a probe or by reasoning. No test fails, and `dv/tests/known_failures.txt` is empty.
