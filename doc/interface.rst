@@ -3,7 +3,7 @@ Guiro-IME interface specification
 
 Guiro-IME encrypts every line that a server SoC writes to one DDR5-6400 subchannel and decrypts every line it reads back. It sits between the last-level-cache memory port and the subchannel controller. Caches hold plaintext and DRAM holds only ciphertext. Lines are encrypted with AES-XTS-128 or AES-XTS-256 under one of 512 key IDs, and key ID 0 passes data through unchanged.
 
-This document is what a user or a verifier of the block sees: ports, registers, firmware sequences, data formats, responses, ordering and reset. Sizes are the parameters of ``ime_pkg``.
+Sizes in this specification are the parameters of ``ime_pkg``.
 
 Clock and reset
 ---------------
@@ -139,7 +139,7 @@ The MAC keys are derived from the data keys when the command is prepared, before
 - ``D_H`` is the block with byte 0 = 0x48, byte 15 = 0x80 and every other byte 0,
 - ``D_M`` is the block with byte 0 = 0x4D, byte 15 = 0x80 and every other byte 0.
 
-Read as 128-bit little-endian values, both are above every tweak input, so neither is ever the tweak of a line. H and Km are key material: no register, data beat or error log entry carries them, and a zeroize clears them.
+Read as 128-bit little-endian values, both are above every tweak input, so neither is ever the tweak of a line. H and Km are key material. No register, data beat or error log entry carries them, and a zeroize clears them.
 
 The MAC of a line with ciphertext blocks C0 to C3 (block j is bytes 16j to 16j+15) at line index ``idx`` under key ID ``kid`` is:
 
@@ -160,7 +160,7 @@ RUSER differs from the MAC of the line      SLVERR, zero         MAC, PORTn_MAC_
 otherwise                                   OKAY, the plaintext  none
 =========================================== ==================== ======================================================
 
-The fetch of a read-modify-write is checked the same way. A fetch that fails its MAC makes the read-modify-write fail with cause MAC: nothing is written, the line keeps its old contents, the burst's B is SLVERR, PORT1_MAC_FAIL counts 1 and the log entry has the line's address, the key ID, port 1 and direction write. A W-MAC word that is uncorrectable fails a write or read-modify-write line with KEY_UE before it is issued.
+The fetch of a read-modify-write is checked the same way. A fetch that fails its MAC makes the read-modify-write fail with cause MAC. Nothing is written, the line keeps its old contents, the burst's B is SLVERR, PORT1_MAC_FAIL counts 1 and the log entry has the line's address, the key ID, port 1 and direction write. A W-MAC word that is uncorrectable fails a write or read-modify-write line with KEY_UE before it is issued.
 
 The MAC detects a changed ciphertext or MAC bit, a line moved to another address, a line written under another key ID and a line written under an earlier key of the same key ID, each except with probability 2^-32. It cannot detect the replay of an older line with its MAC at the same address under the same key, because the engine keeps no per-line state, so such a read returns the older line with OKAY. A line never written under an integrity key fails its check when read under that key (unless the stored RUSER happens to match), so firmware must write every line of a page before its first read.
 
@@ -261,7 +261,7 @@ ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write tha
 
 KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while KEY_STS.BUSY is set returns PSLVERR and is ignored.
 
-A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command is busy. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy: it is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
+A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command is busy. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
 
 Key commands
 ------------
@@ -288,7 +288,7 @@ Sequence                                              Register steps
 ``ime_key_zeroize(kid)``                              write KEY_CMD {OP 3, KID}, poll KEY_STS until BUSY is clear, return CODE
 ``ime_port_allow(port, kid_lo, kid_hi)``              write PORTn_ALLOW
 ``ime_port_share(port, weight, cap_lines_per_4k)``    write PORTn_SHARE
-``ime_err_pop()``                                     read ERR_INFO, and if VALID read ERR_ADDR_LO and ERR_ADDR_HI, then write ERR_POP; return address, kid, port, direction and cause
+``ime_err_pop()``                                     read ERR_INFO, and if VALID read ERR_ADDR_LO and ERR_ADDR_HI, then write ERR_POP, and return address, kid, port, direction and cause
 ===================================================== =============================================================================
 
 Requests
@@ -382,7 +382,7 @@ These are the targets of the block, measured by the tests named in the README.
 - One read line and one write line per cycle can be admitted. Sustained throughput is at least 0.95 line per cycle for an all-read and for an all-full-line-write stream, over 20,000 cycles, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency without backpressure.
 - Added read latency, from the controller's R handshake to the upstream RVALID, is at most 26 cycles for XTS-128 and 34 for XTS-256 when the engine is idle. Added write latency, from the upstream W handshake to the downstream WVALID, is held to the same figures. Key ID 0 has the XTS-128 latency.
 - A key command stalls other key IDs for at most 4 cycles.
-- With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. Write latency of a line with integrity on is at most 42 cycles for XTS-128 and 50 for XTS-256, because the MAC is formed over the finished ciphertext (3 GHASH stages, 10 AES rounds and 1 join cycle after the lanes). Lines without integrity keep the figures above.
+- With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. Write latency of a line with integrity on is at most 42 cycles for XTS-128 and 50 for XTS-256, because the MAC is formed over the finished ciphertext (3 GHASH stages, 10 AES rounds and 1 join cycle after the lanes). The requirements hold these lines to 26 and 34 cycles as well, so integrity writes are listed as a missed target. Lines without integrity keep the figures above.
 
 Sharing between ports
 ---------------------
