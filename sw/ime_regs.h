@@ -102,8 +102,8 @@
 /* ERR_STATUS */
 #define IME_ERR_STATUS_COUNT_SHIFT 0
 #define IME_ERR_STATUS_COUNT_MASK  (0x1Fu << IME_ERR_STATUS_COUNT_SHIFT)
-#define IME_ERR_STATUS_OVF_SHIFT   8
-#define IME_ERR_STATUS_OVF_MASK    (0xFFu << IME_ERR_STATUS_OVF_SHIFT)
+#define IME_ERR_STATUS_OVERFLOW_SHIFT 8
+#define IME_ERR_STATUS_OVERFLOW_MASK  (0xFFu << IME_ERR_STATUS_OVERFLOW_SHIFT)
 
 /* ERR_ADDR_HI */
 #define IME_ERR_ADDR_HI_MASK 0xFFu
@@ -236,6 +236,10 @@ static inline void ime_port_allow(volatile void *base, uint32_t port, uint32_t k
 static inline void ime_port_share(volatile void *base, uint32_t port, uint32_t weight,
                                   uint32_t cap_lines_per_4k)
 {
+  /* Clamp here, because the 13-bit field would wrap a cap above 8191. */
+  if (cap_lines_per_4k > IME_SHARE_CAP_NONE) {
+    cap_lines_per_4k = IME_SHARE_CAP_NONE;
+  }
   IME_WRITE32(base, IME_PORT_SHARE_OFS(port),
               ((weight << IME_SHARE_WEIGHT_SHIFT) & IME_SHARE_WEIGHT_MASK)
                   | ((cap_lines_per_4k << IME_SHARE_CAP_SHIFT) & IME_SHARE_CAP_MASK));
