@@ -22,6 +22,7 @@ Not built or not run
 --------------------
 
 - The items that the requirements leave to later work, other than the integrity MAC, are not built: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
+- The C register header ``sw/ime_regs.h`` is compiled by no make target and called by no test. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names, written from the specification, so a wrong offset or field in the header would not be caught.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
 
