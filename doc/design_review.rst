@@ -23,7 +23,7 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - Parked ops used the valid flag and mode seen at admission. After a zeroize a released write was stored under the all-zero key with OKAY, and after an XTS-128 to XTS-256 change a released op ran the new key with 10 rounds.
      - high
      - No parking. Valid flag, mode and epoch are latched at the handshake. Old ops keep their mode and read the old words from the shadow.
-     - ``key_switch.m`` (one key per request), key store testbench ``ks_traffic``, ``key_zeroize_traffic``, ``key_reprogram_traffic`` (XTS-128 to XTS-256 changes)
+     - ``key_switch.m`` (one key per request), ``key_zeroize_traffic``, ``key_reprogram_traffic`` (XTS-128 to XTS-256 changes), key store testbench ``ks_traffic``
    * - 3
      - Parking stalled other key IDs far beyond 4 cycles. Released ops took admission slots, an overflowing parked op blocked its port queue, a shared AXI ID made other key IDs wait behind a parked read, and an entropy stall held the queue.
      - high
@@ -73,7 +73,7 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - A read on a wait list fails on a bad k2 word and frees its tag. The tag goes to a read of another line, which the first line's wake-up then releases past an older write, and the rest of the first list hangs.
      - high
      - A failed op keeps its tag and its place and is completed in the CAM, without a request, when woken. Its tag is freed after that and after its upstream response.
-     - ``line_order.m`` (fails with the old rule), CAM testbench ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``, ``key_ue_one_kid``
+     - ``line_order.m`` (fails with the old rule), ``key_ue_one_kid``, CAM testbench ``murphi_fail_waiting_read``, ``failed_in_chain``, ``fail_at_wake``
    * - 13
      - With weights 3:1 and the coherent port idle, the I/O port takes 120 read tags and holds RREADY low. The coherent port then gets only its 8 reserved tags, about 0.08 line per cycle.
      - medium
