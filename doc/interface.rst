@@ -19,7 +19,7 @@ A reset does the following:
 - all registers return to their reset values and the error log is emptied,
 - the key store is scrubbed to zero, which takes 512 cycles after ``i_rst_n`` is released.
 
-No port accepts a transfer while the logic behind it is in reset or scrubbing. ``AWREADY``, ``WREADY``, ``ARREADY`` of both upstream ports stay low until ``STATUS.SCRUB_DONE`` is set. A request presented in the first cycle after that is accepted normally. The APB port responds during the scrub. KEY_STS.BUSY reads 1 until the scrub ends, but KEY_DATA writes and one key command are accepted during the scrub, and the command waits for it to end. The downstream master presents nothing until a request arrives.
+No port accepts a transfer while the logic behind it is in reset or scrubbing. ``AWREADY``, ``WREADY``, ``ARREADY`` of both upstream ports stay low until ``STATUS.SCRUB_DONE`` is set. A request presented in the first cycle after that is accepted normally. The APB port responds during the scrub. Until the scrub ends, STATUS reads 0x0000_0002 (SCRUB_DONE 0, KEY_BUSY 1) and KEY_STS.BUSY reads 1. KEY_DATA writes are still taken then, and so is one key command, which waits for the scrub to end before it starts. The downstream master presents nothing until a request arrives.
 
 Ports
 -----
@@ -173,11 +173,11 @@ All registers are 32 bits wide at 4-byte aligned offsets. A read of an offset no
 Register          Offset Access Reset
 ================= ====== ====== ==========================================================
 VERSION           0x000  RO     0x0001_0100
-STATUS            0x004  RO     0 until the scrub ends
+STATUS            0x004  RO     0x0000_0002 until the scrub ends
 IRQ_STATUS        0x008  W1C    0
 IRQ_ENABLE        0x00C  RW     0
 KEY_CMD           0x010  WO     reads 0
-KEY_STS           0x014  RO     0
+KEY_STS           0x014  RO     0x0000_0001 until the scrub ends, then 0
 KEY_INFO          0x018  RW     KID 0, VALID 1 (key ID 0)
 KEY_DATA0..15     0x040  WO     reads 0, word i at 0x040 + 4i
 PORT0_ALLOW       0x080  RW     KID_LO 0, KID_HI 511
@@ -218,7 +218,7 @@ KEY_CMD         1:0     OP               1 PROGRAM, 2 RANDOM, 3 ZEROIZE
 KEY_CMD         4       MODE             0 XTS-128, 1 XTS-256 (ignored by ZEROIZE)
 KEY_CMD         5       INTEGRITY        1 turns the integrity MAC on for the key ID (ignored by ZEROIZE)
 KEY_CMD         24:16   KID              key ID 1 to 511
-KEY_STS         0       BUSY             a command is running
+KEY_STS         0       BUSY             a command is running or the scrub has not ended
 KEY_STS         1       SWITCHED         the running or last command has switched the key
 KEY_STS         2       DONE             the last command ended
 KEY_STS         3       ERROR            the last command was refused or cancelled
@@ -259,9 +259,9 @@ A request that fails at its handshake becomes exactly one line op, whatever its 
 
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
 
-KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while KEY_STS.BUSY is set returns PSLVERR and is ignored.
+KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while a command runs, from the KEY_CMD write that took it until KEY_STS.BUSY clears, returns PSLVERR and is ignored. During the scrub KEY_DATA writes are taken although BUSY reads 1, as long as no command has been taken.
 
-A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command is busy. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
+A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command runs. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
 
 Key commands
 ------------
