@@ -317,6 +317,8 @@ Key ID checks
 
 The key ID is AxUSER[8:0]. It is checked once, at the AR or AW handshake, against the port's ALLOW range (KID_LO to KID_HI inclusive, key ID 0 included) and against the key ID's valid flag. Key ID 0 is always valid. The valid flag, the mode and the key that apply are fixed at that handshake for every line of the request.
 
+A write of PORTn_ALLOW takes effect in the first cycle after its APB access phase. An AR or AW handshake of port n in that cycle or later is checked against the new range, and one in the access phase or earlier against the old range. Requests handshaken before are not checked again. When KID_LO is above KID_HI, the port takes no key ID, key ID 0 included. PORTn_SHARE acts on admission and never on these checks (see Sharing between ports).
+
 Responses and errors
 --------------------
 
