@@ -114,7 +114,7 @@ o_pslverr      out       1          see the register table
 i_ent_valid    in        1          entropy word valid
 i_ent_data     in        ENT_W      128 random bits
 o_ent_ready    out       1          the engine takes the word in this cycle
-o_irq          out       1          level, high while an enabled status bit is set
+o_irq          out       1          level, registered, see the interrupt timing
 ============== ========= ========== ===============================================
 
 PPROT is not present.
@@ -213,7 +213,7 @@ IRQ_STATUS      1       KEY_DONE         a key command ended (done or refused)
 IRQ_STATUS      2       ECC_CE           a key word needed a single-bit correction
 IRQ_STATUS      3       ECC_UE           a key word had an uncorrectable error
 IRQ_STATUS      4       ERR_OVF          an error log entry was lost because the log was full
-IRQ_ENABLE      4:0     same bits        ``o_irq`` is high while (IRQ_STATUS and IRQ_ENABLE) is not zero
+IRQ_ENABLE      4:0     same bits        ``o_irq`` is high in the cycle after (IRQ_STATUS and IRQ_ENABLE) is not zero
 KEY_CMD         1:0     OP               1 PROGRAM, 2 RANDOM, 3 ZEROIZE
 KEY_CMD         4       MODE             0 XTS-128, 1 XTS-256 (ignored by ZEROIZE)
 KEY_CMD         5       INTEGRITY        1 turns the integrity MAC on for the key ID (ignored by ZEROIZE)
@@ -258,6 +258,13 @@ Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the six 
 A request that fails at its handshake becomes exactly one line op, whatever its length. It adds 1 to PORTn_RD_LINES or PORTn_WR_LINES and costs one token, like any other line. IRQ_STATUS.ERR_LOG is set only by an entry that enters the log. An entry lost because the log is full sets ERR_OVF alone.
 
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
+
+Interrupt timing, with every register value taken as a read in that cycle would return it:
+
+- A write of IRQ_STATUS or IRQ_ENABLE changes the register from the first cycle after its APB access phase.
+- ``o_irq`` is registered. In every cycle it equals (IRQ_STATUS and IRQ_ENABLE) of the previous cycle reduced by OR, so it follows any change of either register one cycle later, and it is low in the first cycle after reset.
+- ERR_LOG is set in the first cycle in which the new entry is in the log. ERR_OVF is set in the first cycle in which the lost entry is counted in ERR_STATUS.OVERFLOW, and ECC_CE and ECC_UE in the first cycle in which their counter has counted the bank read. A saturated count does not change, but the bit is set in the same cycle.
+- KEY_DONE is set in the cycle after the first one in which KEY_STS reads BUSY 0 and DONE 1 at the end of a command.
 
 KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while a command runs, from the KEY_CMD write that took it until KEY_STS.BUSY clears, returns PSLVERR and is ignored. During the scrub KEY_DATA writes are taken although BUSY reads 1, as long as no command has been taken.
 
