@@ -234,7 +234,7 @@ PORTn_ALLOW     24:16   KID_HI           highest key ID the port may use
 PORTn_SHARE     3:0     WEIGHT           arbitration weight 1 to 15, a written 0 is stored as 1
 PORTn_SHARE     28:16   CAP              lines admitted per 4,096 cycles, values above 4,096 stored as 4,096, 4,096 means no cap
 ERR_STATUS      4:0     COUNT            entries in the error log, 0 to 16
-ERR_STATUS      15:8    OVERFLOW         entries lost, saturating at 255
+ERR_STATUS      15:8    OVERFLOW         entries lost, saturating at 255, cleared only by a reset
 ERR_ADDR_LO     31:0    ADDR             address bits [31:0] of the oldest entry
 ERR_ADDR_HI     7:0     ADDR             address bits [39:32] of the oldest entry
 ERR_INFO        8:0     KID              key ID of the failed request
@@ -256,6 +256,10 @@ The ECC counters count bank reads. A bank word is 256 key bits in four SECDED co
 Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the six bank words of its key ID, which also removes any bit error in them.
 
 A request that fails at its handshake becomes exactly one line op, whatever its length. It adds 1 to PORTn_RD_LINES or PORTn_WR_LINES and costs one token, like any other line. IRQ_STATUS.ERR_LOG is set only by an entry that enters the log. An entry lost because the log is full sets ERR_OVF alone.
+
+The error log holds 16 entries, and up to four entries can arrive in one cycle. An ERR_POP write removes the oldest entry, and a read in any later access phase sees the next one. A pop and new entries in the same cycle are all taken as far as the room after the pop allows, so a full log that is popped as an entry arrives stays full and loses nothing. An entry that finds no room is lost, and so is every entry of a cycle beyond the room left. Which entries of one cycle are kept when not all fit is free. Each lost entry adds 1 to ERR_STATUS.OVERFLOW, which saturates at 255 and is cleared only by a reset, and each still counts in PORTn_ERR_LINES.
+
+The order of the entries in the log is free, even for the lines of one burst, of one AXI ID or of one port. An entry can also enter the log before or after the response of its request has left the engine. Software and tests therefore match entries by their fields, not by their position.
 
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
 
@@ -346,7 +350,7 @@ MAC                 9     the line read by a read or by the fetch of a   yes
                           read-modify-write failed its MAC check
 =================== ===== ============================================== =====================
 
-When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0 and key ID 0. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
+When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0, key ID 0 and PORT 0. WRITE is 1 for a stray B and 0 for a stray R. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
 
 A read-modify-write reads its key three times (k2 once for the tweak of both passes, k1 for the fetch decrypt and k1 for the write) and fails with KEY_UE when any of those words has a double-bit error. It fails with RMW_FETCH when its fetch returns an error, and with DS_WR when its write does. In the first two cases nothing is written and the line keeps its old contents. Every failure makes the burst's B SLVERR and pushes one log entry with the line's address, the key ID, port 1 and direction write.
 
