@@ -105,7 +105,7 @@ Signal         Direction Width      Notes
 i_psel         in        1
 i_penable      in        1
 i_pwrite       in        1
-i_paddr        in        APB_ADDR_W byte address, bits [1:0] ignored
+i_paddr        in        APB_ADDR_W byte address, bits [1:0] must be 0
 i_pwdata       in        32
 i_pstrb        in        4          must be 4'hF on a write
 o_prdata       out       32
@@ -167,7 +167,7 @@ The MAC detects a changed ciphertext or MAC bit, a line moved to another address
 Registers
 ---------
 
-All registers are 32 bits wide at 4-byte aligned offsets. A read of an offset not in the table, or a write to an unmapped or read-only offset, returns PSLVERR with read data 0 and has no effect. A write with PSTRB other than 4'hF returns PSLVERR and has no effect. No register ever returns a key bit.
+All registers are 32 bits wide at 4-byte aligned offsets. All 12 bits of PADDR are decoded, so an address with bits [1:0] not zero is unmapped. A read of an unmapped offset returns PSLVERR with read data 0. A write to an unmapped or read-only offset, or with PSTRB other than 4'hF, returns PSLVERR and has no effect. Bits that the field table does not name read as 0, and writes to them are ignored without PSLVERR. The write-only registers read as 0 without PSLVERR. No register ever returns a key bit.
 
 ================= ====== ====== ==========================================================
 Register          Offset Access Reset
