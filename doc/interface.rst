@@ -206,6 +206,8 @@ Fields:
 =============== ======= ================ ============================================================
 Register        Bits    Field            Meaning
 =============== ======= ================ ============================================================
+VERSION         31:16   MAJOR            major version, 1
+VERSION         15:8    MINOR            minor version, 1
 STATUS          0       SCRUB_DONE       key store scrub finished, ports open
 STATUS          1       KEY_BUSY         same as KEY_STS.BUSY
 IRQ_STATUS      0       ERR_LOG          an entry was pushed into the error log
