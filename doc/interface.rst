@@ -310,12 +310,12 @@ Requests
 Coherent port
 ~~~~~~~~~~~~~
 
-The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned address and, for a write, WSTRB all ones. Any other request fails with cause UNSUPPORTED.
+The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned address and, for a write, WSTRB all ones. Any other request fails with cause UNSUPPORTED. AxBURST is not checked on this port, so a one-beat request of any burst type, the reserved value 3 included, is taken as a line.
 
 I/O port
 ~~~~~~~~
 
-The I/O port takes INCR bursts of any beat size (AxSIZE 0 to 6) at any start address. Beats follow the AXI4 rules: the first beat covers the start address up to the end of its beat-size container, every later beat covers the next aligned container, and a beat's bytes sit on the byte lanes of their addresses (lane = address modulo 64). The burst limit is 256 bytes of beats. With a beat size of 2^AxSIZE bytes, AxLEN + 1 must be at most 256 / 2^AxSIZE, or one more when the start address is not aligned to the beat size. A burst must not cross a 4 KB boundary. FIXED and WRAP bursts, longer bursts and bursts that cross 4 KB fail with cause UNSUPPORTED. A burst therefore touches at most five lines.
+The I/O port takes INCR bursts of any beat size (AxSIZE 0 to 6) at any start address. Beats follow the AXI4 rules: the first beat covers the start address up to the end of its beat-size container, every later beat covers the next aligned container, and a beat's bytes sit on the byte lanes of their addresses (lane = address modulo 64). The burst limit is 256 bytes of beats. With a beat size of 2^AxSIZE bytes, AxLEN + 1 must be at most 256 / 2^AxSIZE, or one more when the start address is not aligned to the beat size. A burst must not cross a 4 KB boundary. Every AxBURST other than INCR fails with cause UNSUPPORTED, a one-beat FIXED burst and the reserved value 3 included, and so do longer bursts and bursts that cross 4 KB. A burst therefore touches at most five lines.
 
 The engine works on lines. The beats of a burst that fall in one line form one line operation.
 
