@@ -397,7 +397,7 @@ These are the targets of the block, measured by the tests named in the README.
 - One read line and one write line per cycle can be admitted. Sustained throughput is at least 0.95 line per cycle for an all-read and for an all-full-line-write stream, over 20,000 cycles, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency without backpressure.
 - Added read latency, from the controller's R handshake to the upstream RVALID, is at most 26 cycles for XTS-128 and 34 for XTS-256 when the engine is idle. Added write latency, from the upstream W handshake to the downstream WVALID, is held to the same figures. Key ID 0 has the XTS-128 latency.
 - A key command stalls other key IDs for at most 4 cycles.
-- With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. Write latency of a line with integrity on is at most 42 cycles for XTS-128 and 50 for XTS-256, because the MAC is formed over the finished ciphertext (3 GHASH stages, 10 AES rounds and 1 join cycle after the lanes). The requirements hold these lines to 26 and 34 cycles as well, so integrity writes are listed as a missed target. Lines without integrity keep the figures above.
+- With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. The MAC of a write line is formed over its finished ciphertext, so a line with integrity on is ready in the output buffer 14 cycles after the same line without integrity would be. The 14 cycles are 3 GHASH stages, 10 AES-128 rounds under Km and 1 cycle in which the MAC is joined to its line in the buffer. With the engine idle, the added write latency of such a line is therefore exactly 14 cycles above that of a line without integrity, and at most 40 cycles for XTS-128 and 48 for XTS-256. The requirements hold these lines to 26 and 34 cycles as well, so integrity writes are listed as a missed target. Lines without integrity keep the figures above.
 
 Sharing between ports
 ---------------------
