@@ -261,7 +261,7 @@ A request that fails at its handshake becomes exactly one line op, whatever its 
 
 The error log holds 16 entries, and up to four entries can arrive in one cycle. An ERR_POP write removes the oldest entry, and a read in any later access phase sees the next one. A pop and new entries in the same cycle are all taken as far as the room after the pop allows, so a full log that is popped as an entry arrives stays full and loses nothing. An entry that finds no room is lost, and so is every entry of a cycle beyond the room left. Which entries of one cycle are kept when not all fit is free. Each lost entry adds 1 to ERR_STATUS.OVERFLOW, which saturates at 255 and is cleared only by a reset, and each still counts in PORTn_ERR_LINES.
 
-The order of the entries in the log is free, even for the lines of one burst, of one AXI ID or of one port. An entry can also enter the log before or after the response of its request has left the engine. Software and tests therefore match entries by their fields, not by their position.
+The order of the entries in the log is free, even for the lines of one burst, of one AXI ID or of one port, and an entry can enter the log before or after the response of its request has left the engine. One case is fixed. When a request of one line fails and no other line fails between its handshake and its response, its entry is in the log at the latest in the cycle after its first R beat or its B is presented, so it is logged ahead of any request handshaken after that cycle. Otherwise software and tests match entries by their fields, not by their position.
 
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
 
