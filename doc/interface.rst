@@ -310,7 +310,7 @@ Requests
 Coherent port
 ~~~~~~~~~~~~~
 
-The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned address and, for a write, WSTRB all ones. Any other request fails with cause UNSUPPORTED. AxBURST is not checked on this port, so a one-beat request of any burst type, the reserved value 3 included, is taken as a line.
+The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned address and, for a write, WSTRB all ones. Any other request fails with cause UNSUPPORTED. WSTRB is checked at the W beat, and only for a write that passed its handshake checks, so a partial write whose key ID fails them fails with KID_RANGE or KID_INVALID instead. AxBURST is not checked on this port, so a one-beat request of any burst type, the reserved value 3 included, is taken as a line.
 
 I/O port
 ~~~~~~~~
