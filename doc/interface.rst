@@ -19,7 +19,7 @@ A reset does the following:
 - all registers return to their reset values and the error log is emptied,
 - the key store is scrubbed to zero, which takes 512 cycles after ``i_rst_n`` is released.
 
-No port accepts a transfer while the logic behind it is in reset or scrubbing. ``AWREADY``, ``WREADY``, ``ARREADY`` of both upstream ports stay low until ``STATUS.SCRUB_DONE`` is set. A request presented in the first cycle after that is accepted normally. The APB port responds during the scrub. Until the scrub ends, STATUS reads 0x0000_0002 (SCRUB_DONE 0, KEY_BUSY 1) and KEY_STS.BUSY reads 1. KEY_DATA writes are still taken then, and so is one key command, which waits for the scrub to end before it starts. The downstream master presents nothing until a request arrives.
+No port accepts a transfer while the logic behind it is in reset or scrubbing. ``AWREADY``, ``WREADY``, ``ARREADY`` of both upstream ports stay low until ``STATUS.SCRUB_DONE`` is set. A request presented in the first cycle after that is accepted normally. The APB port responds during the scrub. Until the scrub ends, STATUS reads 0x0000_0002 (SCRUB_DONE 0, KEY_BUSY 1) and KEY_STS.BUSY reads 1. One key command is taken then, and it waits for the scrub to end before it starts. KEY_DATA writes are taken until that command is written. The downstream master presents nothing until a request arrives.
 
 Ports
 -----
