@@ -19,7 +19,7 @@ A reset does the following:
 - all registers return to their reset values and the error log is emptied,
 - the key store is scrubbed to zero, which takes 512 cycles after ``i_rst_n`` is released.
 
-No port accepts a transfer while the logic behind it is in reset or scrubbing. ``AWREADY``, ``WREADY``, ``ARREADY`` of both upstream ports stay low until ``STATUS.SCRUB_DONE`` is set. A request presented in the first cycle after that is accepted normally. The APB port responds during the scrub. KEY_STS.BUSY reads 1 until the scrub ends, but KEY_DATA writes and one key command are accepted during the scrub, and the command waits for it to end. The downstream master presents nothing until a request arrives.
+No port accepts a transfer while the logic behind it is in reset or scrubbing. ``AWREADY``, ``WREADY``, ``ARREADY`` of both upstream ports stay low until ``STATUS.SCRUB_DONE`` is set. A request presented in the first cycle after that is accepted normally. The APB port responds during the scrub. Until the scrub ends, STATUS reads 0x0000_0002 (SCRUB_DONE 0, KEY_BUSY 1) and KEY_STS.BUSY reads 1. One key command is taken then, and it waits for the scrub to end before it starts. KEY_DATA writes are taken until that command is written. The downstream master presents nothing until a request arrives.
 
 Ports
 -----
@@ -105,7 +105,7 @@ Signal         Direction Width      Notes
 i_psel         in        1
 i_penable      in        1
 i_pwrite       in        1
-i_paddr        in        APB_ADDR_W byte address, bits [1:0] ignored
+i_paddr        in        APB_ADDR_W byte address, bits [1:0] must be 0
 i_pwdata       in        32
 i_pstrb        in        4          must be 4'hF on a write
 o_prdata       out       32
@@ -114,7 +114,7 @@ o_pslverr      out       1          see the register table
 i_ent_valid    in        1          entropy word valid
 i_ent_data     in        ENT_W      128 random bits
 o_ent_ready    out       1          the engine takes the word in this cycle
-o_irq          out       1          level, high while an enabled status bit is set
+o_irq          out       1          level, registered, see the interrupt timing
 ============== ========= ========== ===============================================
 
 PPROT is not present.
@@ -167,17 +167,17 @@ The MAC detects a changed ciphertext or MAC bit, a line moved to another address
 Registers
 ---------
 
-All registers are 32 bits wide at 4-byte aligned offsets. A read of an offset not in the table, or a write to an unmapped or read-only offset, returns PSLVERR with read data 0 and has no effect. A write with PSTRB other than 4'hF returns PSLVERR and has no effect. No register ever returns a key bit.
+All registers are 32 bits wide at 4-byte aligned offsets. All 12 bits of PADDR are decoded, so an address with bits [1:0] not zero is unmapped. A read of an unmapped offset returns PSLVERR with read data 0. A write to an unmapped or read-only offset, or with PSTRB other than 4'hF, returns PSLVERR and has no effect. Bits that the field table does not name read as 0, and writes to them are ignored without PSLVERR. The write-only registers read as 0 without PSLVERR. No register ever returns a key bit.
 
 ================= ====== ====== ==========================================================
 Register          Offset Access Reset
 ================= ====== ====== ==========================================================
 VERSION           0x000  RO     0x0001_0100
-STATUS            0x004  RO     0 until the scrub ends
+STATUS            0x004  RO     0x0000_0002 until the scrub ends
 IRQ_STATUS        0x008  W1C    0
 IRQ_ENABLE        0x00C  RW     0
 KEY_CMD           0x010  WO     reads 0
-KEY_STS           0x014  RO     0
+KEY_STS           0x014  RO     0x0000_0001 until the scrub ends, then 0
 KEY_INFO          0x018  RW     KID 0, VALID 1 (key ID 0)
 KEY_DATA0..15     0x040  WO     reads 0, word i at 0x040 + 4i
 PORT0_ALLOW       0x080  RW     KID_LO 0, KID_HI 511
@@ -206,6 +206,8 @@ Fields:
 =============== ======= ================ ============================================================
 Register        Bits    Field            Meaning
 =============== ======= ================ ============================================================
+VERSION         31:16   MAJOR            major version, 1
+VERSION         15:8    MINOR            minor version, 1
 STATUS          0       SCRUB_DONE       key store scrub finished, ports open
 STATUS          1       KEY_BUSY         same as KEY_STS.BUSY
 IRQ_STATUS      0       ERR_LOG          an entry was pushed into the error log
@@ -213,12 +215,12 @@ IRQ_STATUS      1       KEY_DONE         a key command ended (done or refused)
 IRQ_STATUS      2       ECC_CE           a key word needed a single-bit correction
 IRQ_STATUS      3       ECC_UE           a key word had an uncorrectable error
 IRQ_STATUS      4       ERR_OVF          an error log entry was lost because the log was full
-IRQ_ENABLE      4:0     same bits        ``o_irq`` is high while (IRQ_STATUS and IRQ_ENABLE) is not zero
+IRQ_ENABLE      4:0     same bits        ``o_irq`` is high in the cycle after (IRQ_STATUS and IRQ_ENABLE) is not zero
 KEY_CMD         1:0     OP               1 PROGRAM, 2 RANDOM, 3 ZEROIZE
 KEY_CMD         4       MODE             0 XTS-128, 1 XTS-256 (ignored by ZEROIZE)
 KEY_CMD         5       INTEGRITY        1 turns the integrity MAC on for the key ID (ignored by ZEROIZE)
 KEY_CMD         24:16   KID              key ID 1 to 511
-KEY_STS         0       BUSY             a command is running
+KEY_STS         0       BUSY             a command is running or the scrub has not ended
 KEY_STS         1       SWITCHED         the running or last command has switched the key
 KEY_STS         2       DONE             the last command ended
 KEY_STS         3       ERROR            the last command was refused or cancelled
@@ -234,7 +236,7 @@ PORTn_ALLOW     24:16   KID_HI           highest key ID the port may use
 PORTn_SHARE     3:0     WEIGHT           arbitration weight 1 to 15, a written 0 is stored as 1
 PORTn_SHARE     28:16   CAP              lines admitted per 4,096 cycles, values above 4,096 stored as 4,096, 4,096 means no cap
 ERR_STATUS      4:0     COUNT            entries in the error log, 0 to 16
-ERR_STATUS      15:8    OVERFLOW         entries lost, saturating at 255
+ERR_STATUS      15:8    OVERFLOW         entries lost, saturating at 255, cleared only by a reset
 ERR_ADDR_LO     31:0    ADDR             address bits [31:0] of the oldest entry
 ERR_ADDR_HI     7:0     ADDR             address bits [39:32] of the oldest entry
 ERR_INFO        8:0     KID              key ID of the failed request
@@ -257,11 +259,22 @@ Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the six 
 
 A request that fails at its handshake becomes exactly one line op, whatever its length. It adds 1 to PORTn_RD_LINES or PORTn_WR_LINES and costs one token, like any other line. IRQ_STATUS.ERR_LOG is set only by an entry that enters the log. An entry lost because the log is full sets ERR_OVF alone.
 
+The error log holds 16 entries, and up to four entries can arrive in one cycle. An ERR_POP write removes the oldest entry, and a read in any later access phase sees the next one. A pop and new entries in the same cycle are all taken as far as the room after the pop allows, so a full log that is popped as an entry arrives stays full and loses nothing. An entry that finds no room is lost, and so is every entry of a cycle beyond the room left. Which entries of one cycle are kept when not all fit is free. Each lost entry adds 1 to ERR_STATUS.OVERFLOW, which saturates at 255 and is cleared only by a reset, and each still counts in PORTn_ERR_LINES.
+
+The order of the entries in the log is free, even for the lines of one burst, of one AXI ID or of one port, and an entry can enter the log before or after the response of its request has left the engine. One case is fixed. When a request of one line fails and no other line fails between its handshake and its response, its entry is in the log at the latest in the cycle after its first R beat or its B is presented, so it is logged ahead of any request handshaken after that cycle. Otherwise software and tests match entries by their fields, not by their position.
+
 ERR_ADDR_LO, ERR_ADDR_HI and ERR_INFO read 0 while the log is empty. A write that clears a counter takes effect first, and events of the same cycle are counted after it. An interrupt status bit that is set and cleared in the same cycle stays set.
 
-KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while KEY_STS.BUSY is set returns PSLVERR and is ignored.
+Interrupt timing, with every register value taken as a read in that cycle would return it:
 
-A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command is busy. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
+- A write of IRQ_STATUS or IRQ_ENABLE changes the register from the first cycle after its APB access phase.
+- ``o_irq`` is registered. In every cycle it equals (IRQ_STATUS and IRQ_ENABLE) of the previous cycle reduced by OR, so it follows any change of either register one cycle later, and it is low in the first cycle after reset.
+- ERR_LOG is set in the first cycle in which the new entry is in the log. ERR_OVF is set in the first cycle in which the lost entry is counted in ERR_STATUS.OVERFLOW, and ECC_CE and ECC_UE in the first cycle in which their counter has counted the bank read. A saturated count does not change, but the bit is set in the same cycle.
+- KEY_DONE is set in the cycle after the first one in which KEY_STS reads BUSY 0 and DONE 1 at the end of a command.
+
+KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while a command runs, from the KEY_CMD write that took it until KEY_STS.BUSY clears, returns PSLVERR and is ignored. During the scrub KEY_DATA writes are taken although BUSY reads 1, as long as no command has been taken.
+
+A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command runs. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
 
 Key commands
 ------------
@@ -297,12 +310,12 @@ Requests
 Coherent port
 ~~~~~~~~~~~~~
 
-The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned address and, for a write, WSTRB all ones. Any other request fails with cause UNSUPPORTED.
+The coherent port takes only whole lines: AxLEN 0, AxSIZE 6, a 64-byte aligned address and, for a write, WSTRB all ones. Any other request fails with cause UNSUPPORTED. WSTRB is checked at the W beat, and only for a write that passed its handshake checks, so a partial write whose key ID fails them fails with KID_RANGE or KID_INVALID instead. AxBURST is not checked on this port, so a one-beat request of any burst type, the reserved value 3 included, is taken as a line.
 
 I/O port
 ~~~~~~~~
 
-The I/O port takes INCR bursts of any beat size (AxSIZE 0 to 6) at any start address. Beats follow the AXI4 rules: the first beat covers the start address up to the end of its beat-size container, every later beat covers the next aligned container, and a beat's bytes sit on the byte lanes of their addresses (lane = address modulo 64). The burst limit is 256 bytes of beats. With a beat size of 2^AxSIZE bytes, AxLEN + 1 must be at most 256 / 2^AxSIZE, or one more when the start address is not aligned to the beat size. A burst must not cross a 4 KB boundary. FIXED and WRAP bursts, longer bursts and bursts that cross 4 KB fail with cause UNSUPPORTED. A burst therefore touches at most five lines.
+The I/O port takes INCR bursts of any beat size (AxSIZE 0 to 6) at any start address. Beats follow the AXI4 rules: the first beat covers the start address up to the end of its beat-size container, every later beat covers the next aligned container, and a beat's bytes sit on the byte lanes of their addresses (lane = address modulo 64). The burst limit is 256 bytes of beats. With a beat size of 2^AxSIZE bytes, AxLEN + 1 must be at most 256 / 2^AxSIZE, or one more when the start address is not aligned to the beat size. A burst must not cross a 4 KB boundary. Every AxBURST other than INCR fails with cause UNSUPPORTED, a one-beat FIXED burst and the reserved value 3 included, and so do longer bursts and bursts that cross 4 KB. A burst therefore touches at most five lines.
 
 The engine works on lines. The beats of a burst that fall in one line form one line operation.
 
@@ -316,6 +329,8 @@ Key ID checks
 ~~~~~~~~~~~~~
 
 The key ID is AxUSER[8:0]. It is checked once, at the AR or AW handshake, against the port's ALLOW range (KID_LO to KID_HI inclusive, key ID 0 included) and against the key ID's valid flag. Key ID 0 is always valid. The valid flag, the mode and the key that apply are fixed at that handshake for every line of the request.
+
+A write of PORTn_ALLOW takes effect in the first cycle after its APB access phase. An AR or AW handshake of port n in that cycle or later is checked against the new range, and one in the access phase or earlier against the old range. Requests handshaken before are not checked again. When KID_LO is above KID_HI, the port takes no key ID, key ID 0 included. PORTn_SHARE acts on admission and never on these checks (see Sharing between ports).
 
 Responses and errors
 --------------------
@@ -337,7 +352,7 @@ MAC                 9     the line read by a read or by the fetch of a   yes
                           read-modify-write failed its MAC check
 =================== ===== ============================================== =====================
 
-When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0 and key ID 0. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
+When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0, key ID 0 and PORT 0. WRITE is 1 for a stray B and 0 for a stray R. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
 
 A read-modify-write reads its key three times (k2 once for the tweak of both passes, k1 for the fetch decrypt and k1 for the write) and fails with KEY_UE when any of those words has a double-bit error. It fails with RMW_FETCH when its fetch returns an error, and with DS_WR when its write does. In the first two cases nothing is written and the line keeps its old contents. Every failure makes the burst's B SLVERR and pushes one log entry with the line's address, the key ID, port 1 and direction write.
 
@@ -382,7 +397,7 @@ These are the targets of the block, measured by the tests named in the README.
 - One read line and one write line per cycle can be admitted. Sustained throughput is at least 0.95 line per cycle for an all-read and for an all-full-line-write stream, over 20,000 cycles, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency without backpressure.
 - Added read latency, from the controller's R handshake to the upstream RVALID, is at most 26 cycles for XTS-128 and 34 for XTS-256 when the engine is idle. Added write latency, from the upstream W handshake to the downstream WVALID, is held to the same figures. Key ID 0 has the XTS-128 latency.
 - A key command stalls other key IDs for at most 4 cycles.
-- With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. Write latency of a line with integrity on is at most 42 cycles for XTS-128 and 50 for XTS-256, because the MAC is formed over the finished ciphertext (3 GHASH stages, 10 AES rounds and 1 join cycle after the lanes). The requirements hold these lines to 26 and 34 cycles as well, so integrity writes are listed as a missed target. Lines without integrity keep the figures above.
+- With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. The MAC of a write line is formed over its finished ciphertext, so a line with integrity on is ready in the output buffer 14 cycles after the same line without integrity would be. The 14 cycles are 3 GHASH stages, 10 AES-128 rounds under Km and 1 cycle in which the MAC is joined to its line in the buffer. With the engine idle, the added write latency of such a line is therefore exactly 14 cycles above that of a line without integrity, and at most 40 cycles for XTS-128 and 48 for XTS-256. The requirements hold these lines to 26 and 34 cycles as well, so integrity writes are listed as a missed target. Lines without integrity keep the figures above.
 
 Sharing between ports
 ---------------------
