@@ -22,7 +22,7 @@ Not built or not run
 --------------------
 
 - The items that the requirements leave to later work, other than the integrity MAC, are not built: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
-- The C register header ``sw/ime_regs.h`` is compiled by no make target and called by no test. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names, written from the specification, so a wrong offset or field in the header would not be caught.
+- The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
 
@@ -57,3 +57,5 @@ Weaknesses found by probes and by reasoning
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
 - The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests pass on the RTL with the new check in the CI run of this release.
 - The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.
+- The interface leaves some behaviour of the firmware sequences open, so ``regs_header`` does not judge it. The order of the KEY_DATA writes and of the two error address reads is not given, and the test accepts any order (the header writes k1 and k2 words in turn and reads ERR_ADDR_LO first). What ``ime_port_share`` writes for a cap beyond the 13-bit field or a weight beyond the 4-bit field is not given either. The header writes a cap of 4,096 there, but it keeps only the low four bits of the weight, so a weight of 16 is written as 0 and stored as 1. The test prints these values and does not check them. ``ime_err_pop`` returns 0 for an empty log and 1 otherwise, and the test checks only that the two differ.
+- The key command sequences do not check that their KEY_CMD write was taken. A write that returns PSLVERR (key ID 0, or a command still busy) leaves KEY_STS to the previous command, and the sequence returns that command's CODE. The KEY_DATA writes of ``ime_key_program`` are dropped in the same way while a command is busy, and the KEY_STS poll has no time limit.

@@ -93,7 +93,7 @@ csrc=$(ls dv/model/*.c 2>/dev/null | tr '\n' ' ')
     printf '.PHONY: %s\n%s:\n\t@rm -f $@\n' "$build/$bench/Vtb_$bench" "$build/$bench/Vtb_$bench"
     if [[ "$bench" == cmodel ]]; then
       printf '\t@mkdir -p %s/cmodel\n' "$build"
-      printf '\t@cc -O2 -Idv/model -o $@ dv/model/test/*.c dv/model/*.c -lcrypto >%s 2>&1\n' "$log"
+      printf '\t@cc -O2 -Idv/model -Isw -o $@ dv/model/test/*.c dv/model/*.c -lcrypto >%s 2>&1\n' "$log"
       continue
     fi
     printf '\t@verilator --cc --exe --main --timing --assert %s-Wno-fatal -Wno-lint -Wno-style \\\n' "$coverage_flags"

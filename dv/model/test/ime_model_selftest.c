@@ -291,6 +291,7 @@ static void test_equal_keys(void) {
 }
 
 int run_model_scenarios(void);
+int run_regs_tests(const char *header_path);
 
 
 /* GHASH AND MAC */
@@ -442,6 +443,13 @@ int main(int argc, char **argv) {
     test_ghash_random(4, 20000);
     test_ghash_random(8, 20000);
     test_mac_steps(2000);
+    printf(failures ? "FAILED %d checks\n" : "PASS all\n", failures);
+    return failures ? 1 : 0;
+  }
+
+  /* "regs" runs the register header checks alone */
+  if (argc > 1 && strcmp(argv[1], "regs") == 0) {
+    failures += run_regs_tests(argc > 2 ? argv[2] : "sw/ime_regs.h");
     printf(failures ? "FAILED %d checks\n" : "PASS all\n", failures);
     return failures ? 1 : 0;
   }

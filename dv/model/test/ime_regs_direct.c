@@ -1,0 +1,66 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "ime_regs.h"
+
+/* DEFAULT ACCESS HOOKS */
+
+/* The header's own hooks on a plain word array, so a byte offset scaled by the word size shows
+   up at the wrong word. The array holds 0x160 words to keep such an access inside it. Offsets and
+   fields are the interface's. */
+
+static uint32_t space[0x160];
+static int direct_failures;
+
+static void expect_word(const char *name, uint32_t offset, uint32_t expected) {
+  for (uint32_t word = 0; word < sizeof(space) / 4; word++) {
+    uint32_t want = word * 4 == offset ? expected : 0;
+    if (space[word] != want) {
+      printf("FAIL default hooks, %s: word at %#x is %#x, expected %#x\n", name, word * 4, space[word], want);
+      direct_failures++;
+    }
+  }
+}
+
+int run_regs_direct(void) {
+  struct ime_err entry;
+
+  memset(space, 0, sizeof(space));
+  ime_port_allow(space, 1, 3, 400);
+  expect_word("ime_port_allow port 1", 0x088, 3u | 400u << 16);
+
+  memset(space, 0, sizeof(space));
+  ime_port_share(space, 0, 9, 1000);
+  expect_word("ime_port_share port 0", 0x084, 9u | 1000u << 16);
+
+  memset(space, 0, sizeof(space));
+  ime_port_share(space, 1, 2, 77);
+  expect_word("ime_port_share port 1", 0x08C, 2u | 77u << 16);
+
+  /* KEY_STS already DONE with CODE K1_EQ_K2 */
+  memset(space, 0, sizeof(space));
+  space[0x014 / 4] = 1u << 2 | 1u << 3 | 1u << 4 | 77u << 16;
+  uint32_t code = ime_key_zeroize(space, 77);
+  space[0x014 / 4] = 0;
+  expect_word("ime_key_zeroize", 0x010, 3u | 77u << 16);
+  if (code != 1) {
+    printf("FAIL default hooks, ime_key_zeroize returns %u, expected 1\n", code);
+    direct_failures++;
+  }
+
+  memset(space, 0, sizeof(space));
+  memset(&entry, 0, sizeof(entry));
+  space[0x0CC / 4] = 0x155u | 1u << 12 | 6u << 16 | 1u << 31;
+  space[0x0C4 / 4] = 0x89ABCDC0u;
+  space[0x0C8 / 4] = 0x5Eu;
+  if (!ime_err_pop(space, &entry) || entry.addr != 0x5E89ABCDC0ull || entry.kid != 0x155 || entry.port != 1 ||
+      entry.write != 0 || entry.cause != 6) {
+    printf("FAIL default hooks, ime_err_pop: address %#llx kid %u port %u write %u cause %u\n",
+           (unsigned long long)entry.addr, entry.kid, entry.port, entry.write, entry.cause);
+    direct_failures++;
+  }
+
+  if (direct_failures == 0) printf("PASS regs: default access hooks at byte offsets\n");
+  return direct_failures;
+}

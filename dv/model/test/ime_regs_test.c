@@ -1,0 +1,742 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* FAKE REGISTER BLOCK */
+
+#define TRACE_SIZE    256
+#define KEY_STS_LIMIT 64
+
+enum { RO, WO, RW, W1C };
+
+typedef struct {
+  int write;
+  uint32_t offset;
+  uint32_t value;
+} access_t;
+
+static int failures;
+static uint32_t block_token;
+static volatile void *const block = &block_token;
+
+static access_t trace[TRACE_SIZE];
+static int trace_count;
+
+static int busy_reads;         /* KEY_STS reads that still show BUSY */
+static int key_sts_reads;
+static uint32_t key_sts_final;
+static uint32_t key_info_flags;
+static uint32_t key_info_kid;
+static uint32_t err_info;
+static uint32_t err_addr_lo;
+static uint32_t err_addr_hi;
+
+static uint32_t fake_read(volatile void *base, uint32_t offset);
+static void fake_write(volatile void *base, uint32_t offset, uint32_t value);
+
+#define IME_READ32(base, ofs)         fake_read((base), (ofs))
+#define IME_WRITE32(base, ofs, value) fake_write((base), (ofs), (value))
+#include "ime_regs.h"
+
+/* INTERFACE REGISTER MAP */
+
+typedef struct {
+  const char *name;
+  const char *macro;
+  uint32_t header;
+  uint32_t offset;
+  int access;
+} map_row_t;
+
+#define ROW(name, macro, offset, access) {name, #macro, macro, offset, access}
+
+static const map_row_t map[] = {
+  ROW("VERSION", IME_VERSION_OFS, 0x000, RO),
+  ROW("STATUS", IME_STATUS_OFS, 0x004, RO),
+  ROW("IRQ_STATUS", IME_IRQ_STATUS_OFS, 0x008, W1C),
+  ROW("IRQ_ENABLE", IME_IRQ_ENABLE_OFS, 0x00C, RW),
+  ROW("KEY_CMD", IME_KEY_CMD_OFS, 0x010, WO),
+  ROW("KEY_STS", IME_KEY_STS_OFS, 0x014, RO),
+  ROW("KEY_INFO", IME_KEY_INFO_OFS, 0x018, RW),
+  ROW("KEY_DATA0", IME_KEY_DATA_OFS(0), 0x040, WO),
+  ROW("KEY_DATA1", IME_KEY_DATA_OFS(1), 0x044, WO),
+  ROW("KEY_DATA2", IME_KEY_DATA_OFS(2), 0x048, WO),
+  ROW("KEY_DATA3", IME_KEY_DATA_OFS(3), 0x04C, WO),
+  ROW("KEY_DATA4", IME_KEY_DATA_OFS(4), 0x050, WO),
+  ROW("KEY_DATA5", IME_KEY_DATA_OFS(5), 0x054, WO),
+  ROW("KEY_DATA6", IME_KEY_DATA_OFS(6), 0x058, WO),
+  ROW("KEY_DATA7", IME_KEY_DATA_OFS(7), 0x05C, WO),
+  ROW("KEY_DATA8", IME_KEY_DATA_OFS(8), 0x060, WO),
+  ROW("KEY_DATA9", IME_KEY_DATA_OFS(9), 0x064, WO),
+  ROW("KEY_DATA10", IME_KEY_DATA_OFS(10), 0x068, WO),
+  ROW("KEY_DATA11", IME_KEY_DATA_OFS(11), 0x06C, WO),
+  ROW("KEY_DATA12", IME_KEY_DATA_OFS(12), 0x070, WO),
+  ROW("KEY_DATA13", IME_KEY_DATA_OFS(13), 0x074, WO),
+  ROW("KEY_DATA14", IME_KEY_DATA_OFS(14), 0x078, WO),
+  ROW("KEY_DATA15", IME_KEY_DATA_OFS(15), 0x07C, WO),
+  ROW("PORT0_ALLOW", IME_PORT_ALLOW_OFS(0), 0x080, RW),
+  ROW("PORT0_SHARE", IME_PORT_SHARE_OFS(0), 0x084, RW),
+  ROW("PORT1_ALLOW", IME_PORT_ALLOW_OFS(1), 0x088, RW),
+  ROW("PORT1_SHARE", IME_PORT_SHARE_OFS(1), 0x08C, RW),
+  ROW("ERR_STATUS", IME_ERR_STATUS_OFS, 0x0C0, RO),
+  ROW("ERR_ADDR_LO", IME_ERR_ADDR_LO_OFS, 0x0C4, RO),
+  ROW("ERR_ADDR_HI", IME_ERR_ADDR_HI_OFS, 0x0C8, RO),
+  ROW("ERR_INFO", IME_ERR_INFO_OFS, 0x0CC, RO),
+  ROW("ERR_POP", IME_ERR_POP_OFS, 0x0D0, WO),
+  ROW("ECC_CE_COUNT", IME_ECC_CE_COUNT_OFS, 0x100, RW),
+  ROW("ECC_UE_COUNT", IME_ECC_UE_COUNT_OFS, 0x104, RW),
+  ROW("PORT0_RD_LINES", IME_PORT_RD_LINES_OFS(0), 0x140, RW),
+  ROW("PORT0_WR_LINES", IME_PORT_WR_LINES_OFS(0), 0x144, RW),
+  ROW("PORT0_ERR_LINES", IME_PORT_ERR_LINES_OFS(0), 0x148, RW),
+  ROW("PORT0_MAC_FAIL", IME_PORT_MAC_FAIL_OFS(0), 0x14C, RW),
+  ROW("PORT1_RD_LINES", IME_PORT_RD_LINES_OFS(1), 0x150, RW),
+  ROW("PORT1_WR_LINES", IME_PORT_WR_LINES_OFS(1), 0x154, RW),
+  ROW("PORT1_ERR_LINES", IME_PORT_ERR_LINES_OFS(1), 0x158, RW),
+  ROW("PORT1_MAC_FAIL", IME_PORT_MAC_FAIL_OFS(1), 0x15C, RW),
+};
+
+#define MAP_ROWS ((int)(sizeof(map) / sizeof(map[0])))
+
+/* Offsets the sequences use, as the interface gives them */
+#define KEY_CMD     0x010u
+#define KEY_STS     0x014u
+#define KEY_INFO    0x018u
+#define KEY_DATA0   0x040u
+#define ERR_ADDR_LO 0x0C4u
+#define ERR_ADDR_HI 0x0C8u
+#define ERR_INFO    0x0CCu
+#define ERR_POP     0x0D0u
+
+static const uint32_t allow_offset[2] = {0x080, 0x088};
+static const uint32_t share_offset[2] = {0x084, 0x08C};
+
+static uint32_t bit(int position) { return 1u << position; }
+
+static uint32_t field(int msb, int lsb) { return (uint32_t)((2ull << msb) - (1ull << lsb)); }
+
+static const map_row_t *map_row(uint32_t offset) {
+  for (int i = 0; i < MAP_ROWS; i++)
+    if (map[i].offset == offset) return &map[i];
+  return NULL;
+}
+
+static void bad_access(const char *what, uint32_t offset) {
+  printf("FAIL %s at offset %#x\n", what, offset);
+  failures++;
+}
+
+static void check_value(const char *name, uint32_t got, uint32_t expected) {
+  if (got == expected) return;
+  printf("FAIL %s: got %#x, expected %#x\n", name, got, expected);
+  failures++;
+}
+
+static void report(const char *group, int before) {
+  if (failures == before) printf("PASS regs: %s\n", group);
+}
+
+static void record(int write, uint32_t offset, uint32_t value) {
+  if (trace_count == TRACE_SIZE) {
+    printf("FAIL more than %d register accesses in one sequence\n", TRACE_SIZE);
+    exit(1);
+  }
+  trace[trace_count].write = write;
+  trace[trace_count].offset = offset;
+  trace[trace_count].value = value;
+  trace_count++;
+}
+
+static uint32_t fake_read(volatile void *base, uint32_t offset) {
+  const map_row_t *row = map_row(offset);
+
+  record(0, offset, 0);
+  if (base != block) bad_access("read through another base", offset);
+  if (row == NULL) bad_access("read of an unmapped register", offset);
+  else if (row->access == WO) bad_access("read of a write-only register", offset);
+
+  switch (offset) {
+    case KEY_STS:
+      key_sts_reads++;
+      if (key_sts_reads > KEY_STS_LIMIT) {
+        printf("FAIL KEY_STS polled %d times without leaving the loop\n", KEY_STS_LIMIT);
+        exit(1);
+      }
+      if (key_sts_reads <= busy_reads) {
+        /* SWITCHED rises halfway, so that only BUSY can end the poll */
+        uint32_t busy = bit(0) | (key_sts_final & field(24, 16));
+        return key_sts_reads > busy_reads / 2 ? busy | bit(1) : busy;
+      }
+      return key_sts_final;
+    case KEY_INFO:
+      return key_info_flags | key_info_kid << 16;
+    case ERR_INFO:
+      return err_info;
+    case ERR_ADDR_LO:
+      return err_info ? err_addr_lo : 0;
+    case ERR_ADDR_HI:
+      return err_info ? err_addr_hi : 0;
+    default:
+      return 0;
+  }
+}
+
+static void fake_write(volatile void *base, uint32_t offset, uint32_t value) {
+  const map_row_t *row = map_row(offset);
+
+  record(1, offset, value);
+  if (base != block) bad_access("write through another base", offset);
+  if (row == NULL) bad_access("write of an unmapped register", offset);
+  else if (row->access == RO) bad_access("write of a read-only register", offset);
+
+  if (offset == KEY_INFO) key_info_kid = (value >> 16) & 0x1FFu;
+}
+
+static void reset_trace(void) {
+  trace_count = 0;
+  key_sts_reads = 0;
+}
+
+/* TRACE COMPARE */
+
+static void print_trace(void) {
+  for (int i = 0; i < trace_count; i++)
+    printf("  %s 0x%03x 0x%08x\n", trace[i].write ? "write" : "read ", trace[i].offset, trace[i].value);
+}
+
+/* Compares trace[from..] with the expected accesses in order. The value of a read is not
+   compared, and a write whose expected value is ANY_VALUE may carry any value. */
+#define ANY_VALUE 0xFFFFFFFFu
+
+static int trace_matches(int from, const access_t *expected, int count) {
+  if (trace_count - from != count) return 0;
+  for (int i = 0; i < count; i++) {
+    const access_t *got = &trace[from + i];
+    if (got->write != expected[i].write || got->offset != expected[i].offset) return 0;
+    if (got->write && expected[i].value != ANY_VALUE && got->value != expected[i].value) return 0;
+  }
+  return 1;
+}
+
+static void expect_trace(const char *name, int from, const access_t *expected, int count) {
+  if (trace_matches(from, expected, count)) return;
+  printf("FAIL %s: register accesses differ from the firmware table\n", name);
+  print_trace();
+  printf("  expected from access %d\n", from);
+  for (int i = 0; i < count; i++)
+    printf("  %s 0x%03x 0x%08x\n", expected[i].write ? "write" : "read ", expected[i].offset, expected[i].value);
+  failures++;
+}
+
+/* The table names the KEY_DATA words and not their order, so the group is compared as a set */
+static int expect_key_data(const char *name, int words, const uint32_t *k1, const uint32_t *k2) {
+  int seen[16] = {0};
+  int ok = 1;
+
+  if (trace_count < 2 * words) ok = 0;
+  for (int i = 0; ok && i < 2 * words; i++) {
+    uint32_t word = (trace[i].offset - KEY_DATA0) / 4;
+    int in_use = word < (uint32_t)words || (word >= 8 && word < 8u + (uint32_t)words);
+    if (!trace[i].write || trace[i].offset < KEY_DATA0 || (trace[i].offset & 3u) || word > 15 || !in_use ||
+        seen[word]) {
+      ok = 0;
+      break;
+    }
+    seen[word] = 1;
+    if (trace[i].value != (word < 8 ? k1[word] : k2[word - 8])) ok = 0;
+  }
+  if (!ok) {
+    printf("FAIL %s: KEY_DATA writes are not words 0..%d and 8..%d with k1 and k2\n", name, words - 1, 7 + words);
+    print_trace();
+    failures++;
+  }
+  return 2 * words;
+}
+
+/* MACROS AGAINST THE INTERFACE TABLES */
+
+#define MAX_CHECKED 160
+#define NAME_SIZE   48
+
+static char checked[MAX_CHECKED][NAME_SIZE];
+static int checked_count;
+
+static void note_checked(const char *macro) {
+  char name[NAME_SIZE];
+
+  snprintf(name, sizeof(name), "%.*s", (int)strcspn(macro, "("), macro);
+  for (int i = 0; i < checked_count; i++)
+    if (strcmp(checked[i], name) == 0) return;
+  if (checked_count == MAX_CHECKED) {
+    printf("FAIL more than %d header macros\n", MAX_CHECKED);
+    exit(1);
+  }
+  strcpy(checked[checked_count], name);
+  checked_count++;
+}
+
+#define CHECK_MACRO(macro, expected) \
+  do {                               \
+    note_checked(#macro);            \
+    check_value(#macro, (uint32_t)(macro), (expected)); \
+  } while (0)
+
+static void test_offsets(void) {
+  int before = failures;
+
+  for (int i = 0; i < MAP_ROWS; i++) {
+    note_checked(map[i].macro);
+    if (map[i].header != map[i].offset) {
+      printf("FAIL %s for %s: got %#x, expected %#x\n", map[i].macro, map[i].name, map[i].header, map[i].offset);
+      failures++;
+    }
+  }
+  report("every register of the interface map at its offset", before);
+}
+
+static void test_fields(void) {
+  int before = failures;
+
+  /* constants */
+  CHECK_MACRO(IME_VERSION_VALUE, 0x00010100);
+  CHECK_MACRO(IME_KEY_DATA_WORDS, 16);
+  CHECK_MACRO(IME_NUM_PORTS, 2);
+  CHECK_MACRO(IME_ERR_LOG_DEPTH, 16);
+
+  /* STATUS */
+  CHECK_MACRO(IME_STATUS_SCRUB_DONE, bit(0));
+  CHECK_MACRO(IME_STATUS_KEY_BUSY, bit(1));
+
+  /* IRQ_STATUS and IRQ_ENABLE */
+  CHECK_MACRO(IME_IRQ_ERR_LOG, bit(0));
+  CHECK_MACRO(IME_IRQ_KEY_DONE, bit(1));
+  CHECK_MACRO(IME_IRQ_ECC_CE, bit(2));
+  CHECK_MACRO(IME_IRQ_ECC_UE, bit(3));
+  CHECK_MACRO(IME_IRQ_ERR_OVF, bit(4));
+  CHECK_MACRO(IME_IRQ_ALL, field(4, 0));
+
+  /* KEY_CMD */
+  CHECK_MACRO(IME_KEY_CMD_OP_SHIFT, 0);
+  CHECK_MACRO(IME_KEY_CMD_OP_MASK, field(1, 0));
+  CHECK_MACRO(IME_KEY_CMD_MODE_SHIFT, 4);
+  CHECK_MACRO(IME_KEY_CMD_MODE_MASK, field(4, 4));
+  CHECK_MACRO(IME_KEY_CMD_INTEGRITY_SHIFT, 5);
+  CHECK_MACRO(IME_KEY_CMD_INTEGRITY_MASK, field(5, 5));
+  CHECK_MACRO(IME_KEY_CMD_KID_SHIFT, 16);
+  CHECK_MACRO(IME_KEY_CMD_KID_MASK, field(24, 16));
+  CHECK_MACRO(IME_KEY_OP_NONE, 0);
+  CHECK_MACRO(IME_KEY_OP_PROGRAM, 1);
+  CHECK_MACRO(IME_KEY_OP_RANDOM, 2);
+  CHECK_MACRO(IME_KEY_OP_ZEROIZE, 3);
+  CHECK_MACRO(IME_MODE_XTS128, 0);
+  CHECK_MACRO(IME_MODE_XTS256, 1);
+  CHECK_MACRO(IME_INTEGRITY_OFF, 0);
+  CHECK_MACRO(IME_INTEGRITY_ON, 1);
+
+  /* KEY_STS */
+  CHECK_MACRO(IME_KEY_STS_BUSY, bit(0));
+  CHECK_MACRO(IME_KEY_STS_SWITCHED, bit(1));
+  CHECK_MACRO(IME_KEY_STS_DONE, bit(2));
+  CHECK_MACRO(IME_KEY_STS_ERROR, bit(3));
+  CHECK_MACRO(IME_KEY_STS_CODE_SHIFT, 4);
+  CHECK_MACRO(IME_KEY_STS_CODE_MASK, field(7, 4));
+  CHECK_MACRO(IME_KEY_STS_KID_SHIFT, 16);
+  CHECK_MACRO(IME_KEY_STS_KID_MASK, field(24, 16));
+  CHECK_MACRO(IME_KEY_ERR_NONE, 0);
+  CHECK_MACRO(IME_KEY_ERR_K1_EQ_K2, 1);
+  CHECK_MACRO(IME_KEY_ERR_WORDS_MISSING, 2);
+  CHECK_MACRO(IME_KEY_ERR_CANCELLED, 3);
+
+  /* KEY_INFO */
+  CHECK_MACRO(IME_KEY_INFO_VALID, bit(0));
+  CHECK_MACRO(IME_KEY_INFO_MODE, bit(4));
+  CHECK_MACRO(IME_KEY_INFO_INTEGRITY, bit(5));
+  CHECK_MACRO(IME_KEY_INFO_KID_SHIFT, 16);
+  CHECK_MACRO(IME_KEY_INFO_KID_MASK, field(24, 16));
+
+  /* PORTn_ALLOW and PORTn_SHARE */
+  CHECK_MACRO(IME_ALLOW_KID_LO_SHIFT, 0);
+  CHECK_MACRO(IME_ALLOW_KID_LO_MASK, field(8, 0));
+  CHECK_MACRO(IME_ALLOW_KID_HI_SHIFT, 16);
+  CHECK_MACRO(IME_ALLOW_KID_HI_MASK, field(24, 16));
+  CHECK_MACRO(IME_SHARE_WEIGHT_SHIFT, 0);
+  CHECK_MACRO(IME_SHARE_WEIGHT_MASK, field(3, 0));
+  CHECK_MACRO(IME_SHARE_CAP_SHIFT, 16);
+  CHECK_MACRO(IME_SHARE_CAP_MASK, field(28, 16));
+  CHECK_MACRO(IME_SHARE_CAP_NONE, 4096);
+
+  /* error log */
+  CHECK_MACRO(IME_ERR_STATUS_COUNT_SHIFT, 0);
+  CHECK_MACRO(IME_ERR_STATUS_COUNT_MASK, field(4, 0));
+  CHECK_MACRO(IME_ERR_STATUS_OVERFLOW_SHIFT, 8);
+  CHECK_MACRO(IME_ERR_STATUS_OVERFLOW_MASK, field(15, 8));
+  CHECK_MACRO(IME_ERR_ADDR_HI_MASK, field(7, 0));
+  CHECK_MACRO(IME_ERR_INFO_KID_SHIFT, 0);
+  CHECK_MACRO(IME_ERR_INFO_KID_MASK, field(8, 0));
+  CHECK_MACRO(IME_ERR_INFO_PORT, bit(12));
+  CHECK_MACRO(IME_ERR_INFO_WRITE, bit(13));
+  CHECK_MACRO(IME_ERR_INFO_CAUSE_SHIFT, 16);
+  CHECK_MACRO(IME_ERR_INFO_CAUSE_MASK, field(19, 16));
+  CHECK_MACRO(IME_ERR_INFO_VALID, bit(31));
+  CHECK_MACRO(IME_CAUSE_NONE, 0);
+  CHECK_MACRO(IME_CAUSE_KID_INVALID, 1);
+  CHECK_MACRO(IME_CAUSE_KID_RANGE, 2);
+  CHECK_MACRO(IME_CAUSE_KEY_UE, 3);
+  CHECK_MACRO(IME_CAUSE_DS_RD, 4);
+  CHECK_MACRO(IME_CAUSE_DS_WR, 5);
+  CHECK_MACRO(IME_CAUSE_RMW_FETCH, 6);
+  CHECK_MACRO(IME_CAUSE_UNSUPPORTED, 7);
+  CHECK_MACRO(IME_CAUSE_STRAY, 8);
+  CHECK_MACRO(IME_CAUSE_MAC, 9);
+  report("every field, encoding and constant of the header", before);
+}
+
+/* Every IME_ macro the header defines must be one checked above. The include guard and the
+   access hooks are exercised by the sequences instead. */
+static void test_header_scan(const char *path) {
+  static const char *const exercised[] = {"IME_REGS_H", "IME_READ32", "IME_WRITE32"};
+  int before = failures;
+  int found[MAX_CHECKED] = {0};
+  char line[512];
+  FILE *file = fopen(path, "r");
+
+  if (file == NULL) {
+    printf("FAIL cannot open %s to list its macros\n", path);
+    failures++;
+    return;
+  }
+  while (fgets(line, sizeof(line), file)) {
+    char name[128];
+    int known = 0;
+
+    if (sscanf(line, " #define %127[A-Za-z0-9_]", name) != 1 || strncmp(name, "IME_", 4) != 0) continue;
+    for (int i = 0; i < checked_count && !known; i++) {
+      known = strcmp(checked[i], name) == 0;
+      found[i] |= known;
+    }
+    for (int i = 0; i < 3 && !known; i++) known = strcmp(exercised[i], name) == 0;
+    if (!known) {
+      printf("FAIL header macro %s has no check against the interface\n", name);
+      failures++;
+    }
+  }
+  fclose(file);
+
+  /* a checked macro missing from the text means the file read is not the one compiled */
+  for (int i = 0; i < checked_count; i++) {
+    if (!found[i]) {
+      printf("FAIL checked macro %s is not defined in %s\n", checked[i], path);
+      failures++;
+    }
+  }
+  report("no header macro left unchecked", before);
+}
+
+/* FIRMWARE SEQUENCES */
+
+static uint32_t key_cmd(uint32_t op, uint32_t mode, uint32_t integrity, uint32_t kid) {
+  return op | mode << 4 | integrity << 5 | kid << 16;
+}
+
+/* KEY_STS as it reads when the command has ended */
+static uint32_t key_sts_end(uint32_t kid, uint32_t code) {
+  uint32_t value = bit(2) | kid << 16;
+
+  if (code != 0) value |= bit(3) | code << 4;
+  if (code == 0 || code == 3) value |= bit(1);
+  return value;
+}
+
+static void arm_command(int busy, uint32_t kid, uint32_t code) {
+  reset_trace();
+  busy_reads = busy;
+  key_sts_final = key_sts_end(kid, code);
+}
+
+/* The expected tail of a key command: the KEY_CMD write and the KEY_STS poll */
+static int command_tail(access_t *expected, uint32_t command, int busy) {
+  int count = 0;
+
+  expected[count++] = (access_t){1, KEY_CMD, command};
+  for (int i = 0; i <= busy; i++) expected[count++] = (access_t){0, KEY_STS, 0};
+  return count;
+}
+
+static const uint32_t kids[] = {1, 2, 0x0AA, 0x155, 256, 510, 511};
+static const int busy_counts[] = {0, 1, 5};
+
+#define KIDS        ((int)(sizeof(kids) / sizeof(kids[0])))
+#define BUSY_COUNTS ((int)(sizeof(busy_counts) / sizeof(busy_counts[0])))
+
+static void test_key_program(void) {
+  int before = failures;
+  int run = 0;
+
+  for (uint32_t mode = 0; mode <= 1; mode++) {
+    for (uint32_t integrity = 0; integrity <= 1; integrity++) {
+      for (uint32_t code = 0; code <= 3; code++) {
+        for (int b = 0; b < BUSY_COUNTS; b++, run++) {
+          int words = mode ? 8 : 4;
+          uint32_t kid = kids[run % KIDS];
+          uint32_t k1[8];
+          uint32_t k2[8];
+          access_t expected[16];
+          char name[96];
+
+          for (int w = 0; w < words; w++) {
+            k1[w] = 0x03020100u + 0x04040404u * (uint32_t)w + (uint32_t)run;
+            k2[w] = ~k1[w] ^ (uint32_t)(w << 24);
+          }
+          snprintf(name, sizeof(name), "ime_key_program XTS-%d integrity %u code %u busy %d kid %u",
+                   mode ? 256 : 128, integrity, code, busy_counts[b], kid);
+          arm_command(busy_counts[b], kid, code);
+          uint32_t result = ime_key_program(block, kid, mode, k1, k2, integrity);
+          int from = expect_key_data(name, words, k1, k2);
+          int count = command_tail(expected, key_cmd(1, mode, integrity, kid), busy_counts[b]);
+          expect_trace(name, from, expected, count);
+          check_value(name, result, code);
+        }
+      }
+    }
+  }
+  report("ime_key_program for XTS-128 and XTS-256, with and without integrity", before);
+}
+
+static void test_key_random(void) {
+  int before = failures;
+  int run = 0;
+
+  for (uint32_t mode = 0; mode <= 1; mode++) {
+    for (uint32_t integrity = 0; integrity <= 1; integrity++) {
+      for (uint32_t code = 0; code <= 3; code++) {
+        for (int b = 0; b < BUSY_COUNTS; b++, run++) {
+          uint32_t kid = kids[(run + 3) % KIDS];
+          access_t expected[16];
+          char name[96];
+
+          snprintf(name, sizeof(name), "ime_key_random XTS-%d integrity %u code %u busy %d kid %u",
+                   mode ? 256 : 128, integrity, code, busy_counts[b], kid);
+          arm_command(busy_counts[b], kid, code);
+          uint32_t result = ime_key_random(block, kid, mode, integrity);
+          int count = command_tail(expected, key_cmd(2, mode, integrity, kid), busy_counts[b]);
+          expect_trace(name, 0, expected, count);
+          check_value(name, result, code);
+        }
+      }
+    }
+  }
+  report("ime_key_random", before);
+}
+
+static void test_key_zeroize(void) {
+  int before = failures;
+
+  for (int k = 0; k < KIDS; k++) {
+    for (uint32_t code = 0; code <= 3; code++) {
+      int busy = busy_counts[(k + (int)code) % BUSY_COUNTS];
+      access_t expected[16];
+      char name[96];
+
+      snprintf(name, sizeof(name), "ime_key_zeroize code %u busy %d kid %u", code, busy, kids[k]);
+      arm_command(busy, kids[k], code);
+      uint32_t result = ime_key_zeroize(block, kids[k]);
+      int count = command_tail(expected, key_cmd(3, 0, 0, kids[k]), busy);
+      expect_trace(name, 0, expected, count);
+      check_value(name, result, code);
+    }
+  }
+  report("ime_key_zeroize", before);
+}
+
+static void test_key_info(void) {
+  static const uint32_t info_kids[] = {0, 1, 0x0AA, 511};
+  int before = failures;
+
+  for (int k = 0; k < 4; k++) {
+    for (uint32_t flags = 0; flags < 8; flags++) {
+      uint32_t valid = flags & 1u;
+      uint32_t mode = (flags >> 1) & 1u;
+      uint32_t integrity = (flags >> 2) & 1u;
+      access_t expected[2] = {{1, KEY_INFO, info_kids[k] << 16}, {0, KEY_INFO, 0}};
+      char name[96];
+
+      snprintf(name, sizeof(name), "ime_key_info kid %u valid %u mode %u integrity %u", info_kids[k], valid, mode,
+               integrity);
+      reset_trace();
+      key_info_kid = 0x1FFu ^ info_kids[k];
+      key_info_flags = valid | mode << 4 | integrity << 5;
+      struct ime_key_flags result = ime_key_info(block, info_kids[k]);
+      expect_trace(name, 0, expected, 2);
+      check_value(name, result.valid, valid);
+      check_value(name, result.mode, mode);
+      check_value(name, result.integrity, integrity);
+    }
+  }
+  report("ime_key_info", before);
+}
+
+static void test_port_allow(void) {
+  static const uint32_t ranges[][2] = {{0, 511}, {1, 1}, {17, 300}, {511, 0}, {0x155, 0x0AA}};
+  int before = failures;
+
+  for (uint32_t port = 0; port <= 1; port++) {
+    for (int r = 0; r < 5; r++) {
+      access_t expected = {1, allow_offset[port], ranges[r][0] | ranges[r][1] << 16};
+      char name[96];
+
+      snprintf(name, sizeof(name), "ime_port_allow port %u kid_lo %u kid_hi %u", port, ranges[r][0], ranges[r][1]);
+      reset_trace();
+      ime_port_allow(block, port, ranges[r][0], ranges[r][1]);
+      expect_trace(name, 0, &expected, 1);
+    }
+  }
+  report("ime_port_allow", before);
+}
+
+static void test_port_share(void) {
+  static const uint32_t settings[][2] = {{1, 4096}, {15, 0}, {7, 3500}, {0, 1}, {8, 4095}, {3, 2048}};
+  int before = failures;
+
+  for (uint32_t port = 0; port <= 1; port++) {
+    for (int s = 0; s < 6; s++) {
+      access_t expected = {1, share_offset[port], settings[s][0] | settings[s][1] << 16};
+      char name[96];
+
+      snprintf(name, sizeof(name), "ime_port_share port %u weight %u cap %u", port, settings[s][0], settings[s][1]);
+      reset_trace();
+      ime_port_share(block, port, settings[s][0], settings[s][1]);
+      expect_trace(name, 0, &expected, 1);
+    }
+  }
+  report("ime_port_share", before);
+}
+
+/* EDGE CASES */
+
+/* The interface stores a CAP field above 4,096 as 4,096 and a WEIGHT of 0 as 1. What the
+   sequence should write for a cap beyond the 13-bit field or a weight beyond the 4-bit field
+   it does not say, so those cases are printed and not judged. */
+static void test_share_edges(void) {
+  static const uint32_t stored_caps[] = {4097, 5000, 8191};
+  static const uint32_t wide_caps[] = {8192, 10000, 12288, 0xFFFFFFFFu};
+  static const uint32_t wide_weights[] = {16, 17, 20, 0xFFFFFFFFu};
+  int before = failures;
+
+  for (int c = 0; c < 3; c++) {
+    char name[96];
+
+    snprintf(name, sizeof(name), "ime_port_share cap %u", stored_caps[c]);
+    reset_trace();
+    ime_port_share(block, 1, 5, stored_caps[c]);
+    if (trace_count != 1 || !trace[0].write || trace[0].offset != share_offset[1]) {
+      expect_trace(name, 0, &(access_t){1, share_offset[1], ANY_VALUE}, 1);
+      continue;
+    }
+    uint32_t cap = (trace[0].value >> 16) & 0x1FFFu;
+    check_value(name, cap > 4096 ? 4096 : cap, 4096);
+    check_value(name, trace[0].value & field(3, 0), 5);
+  }
+
+  for (int c = 0; c < 4; c++) {
+    char name[96];
+
+    snprintf(name, sizeof(name), "ime_port_share cap %u", wide_caps[c]);
+    reset_trace();
+    ime_port_share(block, 0, 5, wide_caps[c]);
+    expect_trace(name, 0, &(access_t){1, share_offset[0], ANY_VALUE}, 1);
+    if (trace_count == 1) {
+      check_value(name, trace[0].value & field(3, 0), 5);
+      printf("NOTE %s writes CAP %u (interface open)\n", name, (trace[0].value >> 16) & 0x1FFFu);
+    }
+  }
+
+  for (int w = 0; w < 4; w++) {
+    char name[96];
+
+    snprintf(name, sizeof(name), "ime_port_share weight %u cap 100", wide_weights[w]);
+    reset_trace();
+    ime_port_share(block, 0, wide_weights[w], 100);
+    expect_trace(name, 0, &(access_t){1, share_offset[0], ANY_VALUE}, 1);
+    if (trace_count == 1) {
+      uint32_t weight = trace[0].value & field(3, 0);
+      check_value(name, (trace[0].value >> 16) & 0x1FFFu, 100);
+      printf("NOTE %s writes WEIGHT %u, stored as %u (interface open)\n", name, weight, weight ? weight : 1);
+    }
+  }
+  report("ime_port_share edge cases the interface defines", before);
+}
+
+/* ERROR LOG */
+
+static void test_err_pop(void) {
+  static const struct {
+    uint64_t addr;
+    uint32_t kid;
+    uint32_t port;
+    uint32_t write;
+    uint32_t cause;
+  } entries[] = {
+    {0xFFFFFFFFC0ull, 511, 1, 1, 9}, {0, 0, 0, 0, 8},           {0x1234567880ull, 0x0AA, 0, 1, 1},
+    {0x8000000040ull, 0x155, 1, 0, 2}, {0x00FFFFFFC0ull, 1, 0, 0, 3}, {0x0100000000ull, 256, 1, 0, 4},
+    {0x7F00000A40ull, 17, 0, 1, 5},  {0x55AA55AA00ull, 300, 1, 1, 6}, {0x0000001000ull, 2, 1, 1, 7},
+  };
+  int before = failures;
+  struct ime_err entry;
+  access_t empty_expected = {0, ERR_INFO, 0};
+
+  reset_trace();
+  err_info = 0;
+  memset(&entry, 0x5A, sizeof(entry));
+  int empty_result = ime_err_pop(block, &entry);
+  expect_trace("ime_err_pop on an empty log", 0, &empty_expected, 1);
+
+  for (int e = 0; e < 9; e++) {
+    access_t order_lo[4] = {{0, ERR_INFO, 0}, {0, ERR_ADDR_LO, 0}, {0, ERR_ADDR_HI, 0}, {1, ERR_POP, ANY_VALUE}};
+    access_t order_hi[4] = {{0, ERR_INFO, 0}, {0, ERR_ADDR_HI, 0}, {0, ERR_ADDR_LO, 0}, {1, ERR_POP, ANY_VALUE}};
+    char name[96];
+
+    snprintf(name, sizeof(name), "ime_err_pop cause %u kid %u port %u write %u", entries[e].cause, entries[e].kid,
+             entries[e].port, entries[e].write);
+    reset_trace();
+    err_info = entries[e].kid | entries[e].port << 12 | entries[e].write << 13 | entries[e].cause << 16 | bit(31);
+    err_addr_lo = (uint32_t)entries[e].addr;
+    err_addr_hi = (uint32_t)(entries[e].addr >> 32);
+    memset(&entry, 0x5A, sizeof(entry));
+    int result = ime_err_pop(block, &entry);
+
+    /* the table does not order the two address reads */
+    if (!trace_matches(0, order_hi, 4)) expect_trace(name, 0, order_lo, 4);
+    if (result == empty_result) {
+      printf("FAIL %s: returns %d, as for an empty log\n", name, result);
+      failures++;
+    }
+    if (entry.addr != entries[e].addr) {
+      printf("FAIL %s: address %#llx, expected %#llx\n", name, (unsigned long long)entry.addr,
+             (unsigned long long)entries[e].addr);
+      failures++;
+    }
+    check_value(name, entry.kid, entries[e].kid);
+    check_value(name, entry.port, entries[e].port);
+    check_value(name, entry.write, entries[e].write);
+    check_value(name, entry.cause, entries[e].cause);
+  }
+  err_info = 0;
+  report("ime_err_pop on an empty and a valid log", before);
+}
+
+int run_regs_direct(void);
+
+int run_regs_tests(const char *header_path) {
+  test_offsets();
+  test_fields();
+  test_header_scan(header_path);
+  test_key_program();
+  test_key_random();
+  test_key_zeroize();
+  test_key_info();
+  test_port_allow();
+  test_port_share();
+  test_share_edges();
+  test_err_pop();
+  return failures + run_regs_direct();
+}
