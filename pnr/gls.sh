@@ -292,7 +292,7 @@ fi
 # of the RTL run's random start and once with another. The RTL run also records the ports of the
 # four units, and Icarus replays them on the gates from X.
 top_units="ime_regulator ime_csr ime_ds_port ime_key_unit"
-top_tests=${GLS_TOP_TESTS:-err_log key_reprogram_traffic thru_read rmw_storm}
+top_tests=${GLS_TOP_TESTS:-err_log key_reprogram_traffic thru_read rmw_storm mac_mixed}
 
 # Verilator build of the top bench, as make test builds it
 top_build() {
