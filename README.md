@@ -89,7 +89,7 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 3 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block and one GHASH multiply of this release, and the regulator and the downstream port of release 1.0, are routed at full size and meet all of it. The key store, the CAM at 32 tags and one encrypt and one inverse AES round did not finish, and the other units and the top are not laid out | `make pnr` |
-| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | on this release the routed key unit replays its seven bench tests from X with no mismatch and every output known. The top tests with the gates of the regulator, the CSR block, the downstream port and the key unit inside the RTL top passed on release 1.0's RTL and were not repeated | `make gls` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. Five top tests, `mac_mixed` among them, pass with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replay them from X with no mismatch and every control output known. The regulator and the key unit also pass their own bench tests on gates. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.0% of lines and 94.7% of branches in every unit, the MAC units at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 48 killed, 3 proved equivalent, 2 waived | `make mutants` |
@@ -101,7 +101,7 @@ Not met, or met only in part:
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states 42 and 50 for them.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
 - Layout is finished for the key unit, the CSR block and one GHASH multiply on this release's RTL, and for the regulator and the downstream port on release 1.0's RTL, which this release changed. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
-- The gate-level runs of this release cover the routed key unit, whose seven bench tests replay with no mismatch and every output known after reset. The top tests with four units' gates in the RTL top passed on release 1.0 and were not repeated. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
+- The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release the top tests pass with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI takes 61 min 30 s on eight cores and 312 CPU minutes, against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and the two-core time is not measured. The integrity MAC added about 125 CPU minutes: its tests, the larger top bench and 11 mutant rows, two of them on the write lanes bench, whose build alone takes about 16 CPU minutes.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
@@ -283,16 +283,20 @@ Verilator has no X, so the known-value check on these four units is done in Icar
 - a payload output (address, ID, data, strobes, key words, read data) is known whenever its valid or read access is asserted,
 - every known output bit equals the RTL.
 
-As a deliberate test fault, the reset was taken out of the `o_irq` flop in a copy of the `ime_csr` netlist, and the replay reported `o_irq` unknown in the cycle after the first reset edge. `GLS_TOP_TESTS` sets the top tests and `GLS_PARTS` the parts that run (`regulator`, `key_unit`, `top`).
+As a deliberate test fault, the reset was taken out of the `o_irq` flop in a copy of the synthesized `ime_csr` netlist of this release, and the replay of `err_log` reported `o_irq` unknown in the cycle after the first reset edge, where the unchanged netlist passed. `GLS_TOP_TESTS` sets the top tests and `GLS_PARTS` the parts that run (`regulator`, `key_unit`, `top`). The default top tests are `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm` and `mac_mixed`, which programs six key IDs with integrity and drives integrity reads, full-line writes and merges through the downstream port with the MAC on WUSER and RUSER.
 
-| Unit | Runs | Result |
-|---|---|---|
-| `ime_regulator` | 11 tests, seed 1, routed netlist | all pass, same output as the RTL, every control known after reset |
-| `ime_key_unit` | 7 tests, 14 runs, on the routed netlist of this release | no mismatch, every control known after reset |
-| `ime_top` with four unit netlists | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, seed 1, two flop starts each | all pass, same output as the RTL |
-| the four units in the top, replayed | 135,935 cycles per unit | every control known after the first reset edge, no mismatch |
+Every row below is from this release's RTL. The four unit netlists were built by `make synth` for these runs, and the routed regulator is from this release's layout of that unit.
 
-The key unit row is from this release: `GLS_PARTS=key_unit make gls` ran its seven key store bench tests (with `ku_integrity` and `ku_derive_kat` for the MAC keys) on the routed netlist of the layout above in 7 min 49 s. The other rows are from release 1.0, whose regulator, CSR block and downstream port this release changed, and they were not repeated. There the regulator ran on its routed netlist, the CSR block on the routed netlist of an earlier layout made with the port delays timed from the ideal clock, and the downstream port and the key unit on their `make synth` netlists. In release 1.0 the top part took 51 minutes, 32 of them in the two Verilator builds. A top test runs 2.5 to 3 times slower with the unit gates than on the RTL. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+| Unit | Netlist | Runs | Result |
+|---|---|---|---|
+| `ime_regulator` | synthesized | 11 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
+| `ime_regulator` | routed | 11 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
+| `ime_key_unit` | synthesized | 7 tests, 14 runs | no mismatch, every control known after reset |
+| `ime_key_unit` | routed | 7 tests, 14 runs | no mismatch, every control known after reset |
+| `ime_top` with four unit netlists | all four synthesized | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, `mac_mixed`, seed 1, two flop starts each | all pass, same output as the RTL |
+| the four units in the top, replayed | all four synthesized | 152,639 cycles per unit | every control known after the first reset edge, no mismatch |
+
+`GLS_PARTS="regulator top" make gls` ran the synthesized regulator in 11 min 35 s and then the top part in 84 min, of which 37 min went to the two Verilator builds and 47 min to the five tests. The routed regulator (`GLS_PARTS=regulator`, 28 min) and the synthesized key unit (`GLS_PARTS=key_unit`, 24 min) ran beside the top part on the shared machine, so their times are longer than they would be alone. The top part uses the synthesized regulator, because the routed one was not ready when it started. The routed key unit row is from an earlier run of this release on the netlist of the key unit layout above, in 7 min 49 s. That netlist is no longer on the machine, so the run was not repeated. With the unit gates, a top test takes 1.8 to 2.7 times the CPU time of the RTL run in Verilator, and the Icarus replays of the four units take about half of each test's time. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
 ## Known issues
 
