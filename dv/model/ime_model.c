@@ -517,12 +517,13 @@ static void add_candidate(request_t *request, int version) {
   if (request->candidates < MAX_CANDIDATES) request->candidate[request->candidates++] = version;
 }
 
-/* Handshake cause in the order UNSUPPORTED, KID_RANGE, KID_INVALID */
+/* Handshake cause in the order UNSUPPORTED, KID_RANGE, KID_INVALID. The coherent port checks WSTRB
+   only for a write that passed those, so a partial strobe comes last. */
 static int cause_under(const request_t *request, int version) {
-  if (request->static_cause == CAUSE_UNSUPPORTED || request->strobe_cause == CAUSE_UNSUPPORTED)
-    return CAUSE_UNSUPPORTED;
+  if (request->static_cause == CAUSE_UNSUPPORTED) return CAUSE_UNSUPPORTED;
   if (request->static_cause == CAUSE_KID_RANGE) return CAUSE_KID_RANGE;
   if (!version_at(version)->valid) return CAUSE_KID_INVALID;
+  if (request->strobe_cause == CAUSE_UNSUPPORTED) return CAUSE_UNSUPPORTED;
   return CAUSE_NONE;
 }
 

@@ -458,9 +458,15 @@ static void test_errors(void) {
   model_req_begin(0, 1, 4, 0x6000, 0, 6, 1, 30);
   w_beat(0, plain, FULL << 1, 1);
   model_b_check(0, 4, SLVERR);
-  logged(0x6000, 30, 0, 1, 7);
-  expect_clean("coherent partial strobe out of range: UNSUPPORTED first");
+  logged(0x6000, 30, 0, 1, 2);
+  expect_clean("coherent partial strobe out of range: KID_RANGE first");
   model_port_allow(0, 0, 511);
+
+  model_req_begin(0, 1, 4, 0x6040, 0, 6, 1, 31);
+  w_beat(0, plain, FULL >> 3, 1);
+  model_b_check(0, 4, SLVERR);
+  logged(0x6040, 31, 0, 1, 1);
+  expect_clean("coherent partial strobe of an invalid key ID: KID_INVALID first");
 
   /* uncorrectable key words */
   model_key_fault(30, 1);
@@ -528,6 +534,14 @@ static void test_errors(void) {
   model_err_entry(0x9000, 30, 0, 0, 4);
   model_final_check();
   expect_fault("log entry with no failed line");
+
+  fresh();
+  model_req_begin(0, 1, 4, 0x6080, 0, 6, 1, 31);
+  w_beat(0, plain, FULL >> 3, 1);
+  model_b_check(0, 4, SLVERR);
+  model_err_entry(0x6080, 31, 0, 1, 7);
+  model_final_check();
+  expect_fault("coherent partial strobe of an invalid key ID logged as UNSUPPORTED");
   report("errors and the error log", before);
 }
 
