@@ -665,7 +665,7 @@ int model_err_outstanding(void) { return expected_log.count; }
 
 void model_ds_stray(int write) {
   step();
-  log_expect(0, 0, 0, -1, write ? 1 : 0, CAUSE_STRAY);
+  log_expect(0, 0, 0, 0, write ? 1 : 0, CAUSE_STRAY);
 }
 
 /* CONTROL */

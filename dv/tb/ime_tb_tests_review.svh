@@ -1381,8 +1381,8 @@
     entries = "";
     for (int n = 0; n < reads + writes; n++) begin
       fw.ime_err_pop(seen);
-      if (!seen.valid || seen.cause != ERR_STRAY || seen.addr != 0 || seen.kid != 0)
-        tb_fail($sformatf("ime_err_pop returned %s, expected STRAY with address 0 and kid 0",
+      if (!seen.valid || seen.cause != ERR_STRAY || seen.addr != 0 || seen.kid != 0 || seen.port != 0)
+        tb_fail($sformatf("ime_err_pop returned %s, expected STRAY with address 0, kid 0 and port 0",
                           seen.valid ? seen.describe() : "an empty log"));
       entries = {entries, " ", seen.describe()};
       left[seen.write]--;

@@ -542,6 +542,12 @@ static void test_errors(void) {
   model_err_entry(0x6080, 31, 0, 1, 7);
   model_final_check();
   expect_fault("coherent partial strobe of an invalid key ID logged as UNSUPPORTED");
+
+  fresh();
+  model_ds_stray(0);
+  model_err_entry(0, 0, 1, 0, 8);
+  model_final_check();
+  expect_fault("stray controller R logged with PORT 1");
   report("errors and the error log", before);
 }
 
