@@ -606,6 +606,7 @@ void count_csr_write(int addr, int data) {
 void count_csr_read(int addr, int data) {
   addr &= 0xffc;
   if (addr == REG_STATUS && (data & 1)) scrub_seen = 1;
+  if (addr == REG_KEY_STS && !(data & 1)) scrub_seen = 1;
   if (addr != REG_KEY_STS || !command.active) return;
   if (((data >> 1) & 1) && !command.switched) key_switch();
   if (data & 1) return;
@@ -623,9 +624,10 @@ int count_expect(int addr, int *expected) {
 
   addr &= 0xffc;
   if (addr == REG_STATUS) {
-    result = (uint32_t)scrub_seen | (uint32_t)command.active << 1;
-    if (!scrub_seen) mask &= ~1u;
-    if (command.active) mask &= ~2u;
+    /* Tests predict STATUS right after reading it, so a scrub not seen to end is still running, and
+       KEY_BUSY reads 1 during it. */
+    result = scrub_seen ? 1u | (uint32_t)command.active << 1 : 2u;
+    if (scrub_seen && command.active) mask &= ~2u;
   } else if (addr == REG_IRQ_STATUS) {
     for (int b = 0; b < IRQ_BITS; b++) {
       if (!irq_known[b]) mask &= ~(1u << b);
@@ -656,7 +658,7 @@ int count_expect(int addr, int *expected) {
 /* Why some bits of a register are not predicted */
 const char *count_reason(int addr) {
   addr &= 0xffc;
-  if (addr == REG_STATUS) return scrub_seen ? "a key command may still be running" : "SCRUB_DONE was never read as 1";
+  if (addr == REG_STATUS) return "a key command may still be running";
   if (addr == REG_IRQ_STATUS) {
     for (int b = 0; b < IRQ_BITS; b++)
       if (!irq_known[b]) return irq_why[b];

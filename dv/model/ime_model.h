@@ -33,6 +33,8 @@ int model_key_command(int op, int mode, int kid, int integrity);
 int model_entropy_word(const uint32_t *word);
 /* KEY_STS read; the first read showing SWITCHED commits the new key */
 int model_key_status(int value);
+/* STATUS read; SCRUB_DONE or a KEY_STS read without BUSY shows that the scrub has ended */
+int model_status(int value);
 /* KEY_INFO read with the key ID that was written to its KID field */
 int model_key_info(int kid, int value);
 /* Accepted PORTn_ALLOW write */

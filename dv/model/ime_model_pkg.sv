@@ -24,6 +24,7 @@ package ime_model_pkg;
   );
   import "DPI-C" function int model_entropy_word(input bit [127:0] word);
   import "DPI-C" function int model_key_status(input int value);
+  import "DPI-C" function int model_status(input int value);
   import "DPI-C" function void model_port_allow(
     input int port,
     input int kid_lo,

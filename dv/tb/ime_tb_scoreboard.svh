@@ -110,6 +110,7 @@ class ime_scoreboard;
   function void csr_read(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
     check(model_leak_check(data), $sformatf("read of register %h", addr));
     if (addr == REG_KEY_STS) check(model_key_status(data), $sformatf("KEY_STS read %h", data));
+    if (addr == REG_STATUS) check(model_status(data), $sformatf("STATUS read %h", data));
     if (addr == REG_KEY_INFO) check(model_key_info(int'(info_kid), data), $sformatf("KEY_INFO read %h", data));
     count_csr_read(int'(addr), int'(data));
     cov.csr_read(addr, data);
