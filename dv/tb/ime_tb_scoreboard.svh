@@ -13,6 +13,7 @@ class ime_scoreboard;
   int count_handle[int];  // counter model handle by request serial
   int log_expected;  // error log entries the reference model expected at the last look
   kid_t info_kid;  // KID field of KEY_INFO
+  bit [31:0] allow_pending[logic [APB_ADDR_W-1:0]];  // PORTn_ALLOW writes of the last edge
 
   // The model orders key switches against handshakes by the order of its calls, so every
   // event must be passed on at the edge it is seen, registers first.
@@ -27,12 +28,22 @@ class ime_scoreboard;
     log_expected = 0;
     staged_mask = '0;
     info_kid = 0;
+    allow_pending.delete();
     cov.reset();
   endfunction
 
+  // A PORTn_ALLOW write applies to handshakes from the edge after its access phase, so it reaches
+  // the models at the start of that edge, ahead of its handshakes.
   function void set_cycle(longint value);
     model_set_cycle(value);
     absorb_strays();
+    foreach (allow_pending[addr]) begin
+      model_port_allow(addr == REG_PORT1_ALLOW, int'(allow_pending[addr][KID_W-1:0]),
+                       int'(allow_pending[addr][ALLOW_HI+:KID_W]));
+      count_csr_write(int'(addr), int'(allow_pending[addr]));
+      cov.csr_write(addr, allow_pending[addr]);
+    end
+    allow_pending.delete();
   endfunction
 
   // COUNTERS
@@ -101,7 +112,8 @@ class ime_scoreboard;
     end else if (addr == REG_KEY_INFO) begin
       info_kid = data[KEY_INFO_KID+:KID_W];
     end else if (addr == REG_PORT0_ALLOW || addr == REG_PORT1_ALLOW) begin
-      model_port_allow(addr == REG_PORT1_ALLOW, int'(data[KID_W-1:0]), int'(data[ALLOW_HI+:KID_W]));
+      allow_pending[addr] = data;
+      return;
     end
     count_csr_write(int'(addr), int'(data));
     cov.csr_write(addr, data);
