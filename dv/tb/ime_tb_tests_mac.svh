@@ -917,25 +917,34 @@
     if (figure < 0.95) tb_fail($sformatf("%s %0.4f lines per cycle, target 0.95", name, figure));
   endtask
 
-  // Added latency of integrity lines. Reads must meet 26 / 34 cycles. Writes cannot, because the MAC
-  // is formed over the finished ciphertext, so they are held to the 42 / 50 of the interface and their
-  // miss of 26 / 34 is listed in the known issues.
+  // Added latency of integrity lines. Reads must meet 26 / 34 cycles. A write line with integrity is
+  // ready exactly 14 cycles after the same line without it, and at most 40 / 48 cycles after its W beat.
+  // Its miss of 26 / 34 is listed in the known issues.
+  localparam int MAC_WRITE_EXTRA = 14;
+
   task mac_latency_idle();
     kid_t kids[2];
+    kid_t plain_kids[2];
     int read_worst[2];
     int write_worst[2];
+    int extra_low[2];
+    int extra_high[2];
     int read_limit[2];
     int write_limit[2];
     string label[2];
     line_idx_t first;
     ime_req req;
     start();
-    kids[0] = unused_kid();
-    mac_key(kids[0], CIPH_XTS128, 1);
-    kids[1] = unused_kid();
-    mac_key(kids[1], CIPH_XTS256, 1);
+    for (int k = 0; k < 2; k++) begin
+      kids[k] = unused_kid();
+      mac_key(kids[k], k ? CIPH_XTS256 : CIPH_XTS128, 1);
+      plain_kids[k] = unused_kid();
+      mac_key(plain_kids[k], k ? CIPH_XTS256 : CIPH_XTS128, 0);
+    end
     read_limit = '{26, 34};
-    write_limit = '{42, 50};
+    write_limit = '{40, 48};
+    extra_low = '{1000, 1000};
+    extra_high = '{-1000, -1000};
     label = '{"xts128", "xts256"};
     ds.fixed_mode = 1;
     ds.fixed_latency = 20;
@@ -948,14 +957,25 @@
       int k;
       int port;
       int latency;
+      int without;
       line_data_t data;
       k = i % 2;
       port = (i / 2) % 2;
       data = random_line();
+
+      // the same line and data, first without integrity, then with it
+      env.wait_idle();
+      write_and_wait(port, first + i, plain_kids[k], data, req);
+      without = int'(ds.last_w_valid_first - req.last_w_cycle);
       env.wait_idle();
       write_and_wait(port, first + i, kids[k], data, req);
       latency = int'(ds.last_w_valid_first - req.last_w_cycle);
       if (latency > write_worst[k]) write_worst[k] = latency;
+      if (latency - without < extra_low[k]) extra_low[k] = latency - without;
+      if (latency - without > extra_high[k]) extra_high[k] = latency - without;
+      if (latency - without != MAC_WRITE_EXTRA)
+        tb_fail($sformatf("%s line %0d: write latency %0d cycles with integrity, %0d without, expected %0d more",
+                          label[k], i, latency, without, MAC_WRITE_EXTRA));
       env.wait_idle();
       read_and_wait(port, first + i, kids[k], req);
       latency = int'(req.first_r_cycle - ds.last_r_cycle);
@@ -965,6 +985,7 @@
     for (int k = 0; k < 2; k++) begin
       $display("FIGURE latency_read_mac_%s %0d", label[k], read_worst[k]);
       $display("FIGURE latency_write_mac_%s %0d", label[k], write_worst[k]);
+      $display("FIGURE latency_write_mac_extra_%s %0d to %0d", label[k], extra_low[k], extra_high[k]);
     end
     for (int k = 0; k < 2; k++) begin
       if (read_worst[k] > read_limit[k])
