@@ -16,6 +16,8 @@ class ime_apb;
   ime_apb_txn queue[$];
   ime_apb_txn current;
   bit setup;
+  bit irq_trace_on;
+  bit irq_trace[longint];  // o_irq seen at each edge while tracing
 
   function new(virtual ime_apb_if vif, ime_scoreboard sb);
     this.vif = vif;
@@ -23,6 +25,7 @@ class ime_apb;
   endfunction
 
   function void step();
+    if (irq_trace_on) irq_trace[cycle] = vif.irq;
     if (!vif.rst_n) begin
       if (current != null) begin
         current.aborted = 1;

@@ -69,6 +69,7 @@ class ime_tb_tests;
         if (!found) run_mac(name, found);
         if (!found) run_csr(name, found);
         if (!found) run_cover(name, found);
+        if (!found) run_rules(name, found);
         if (!found) tb_fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -80,6 +81,7 @@ class ime_tb_tests;
   `include "ime_tb_tests_csr.svh"
   `include "ime_tb_tests_cover.svh"
   `include "ime_tb_tests_mac.svh"
+  `include "ime_tb_tests_rules.svh"
 
   // COMMON STEPS
 
