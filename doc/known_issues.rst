@@ -6,7 +6,7 @@ This list holds every feature not built yet, every missed or unmeasured target, 
 Missed targets
 --------------
 
-- Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states 42 and 50 for them. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
+- Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48, and the test holds them to that. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
 - The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of this release, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out on this release's RTL after four earlier attempts were killed for memory (see the README).
 - The hazard CAM is laid out only at 32 tags and did not finish. It reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack, and its detailed route was stopped in pin access to leave the memory to the key unit. It was not run again for lack of time.

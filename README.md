@@ -98,7 +98,7 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 
 Not met, or met only in part:
 
-- Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states 42 and 50 for them.
+- Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
 - Layout is finished for the key unit, the CSR block and one GHASH multiply on this release's RTL, and for the regulator and the downstream port on release 1.0's RTL, which this release changed. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release the top tests pass with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
@@ -122,7 +122,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 | Read throughput, one port, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_read_all`, `mac_thru_read_half` |
 | Write throughput, one port, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_write_all`, `mac_thru_write_half` |
 | Added read latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32 | `mac_latency_idle` |
-| Added write latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles (missed), and the interface's 42 / 50 | 39 / 47 | `mac_latency_idle` |
+| Added write latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles (missed), and the interface's 14 cycles above a plain line, at most 40 / 48 | 39 / 47, 14 above 25 / 33 | `mac_latency_idle` |
 | Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.44% and 0.10% | `fair_share` |
 | Median coherent read latency (AR to last R), I/O port idle and running pure RMW, coherent reads at 0.5 line/cycle | rise of at most 25% | 101 and 101 cycles, +0.0% | `rmw_share_latency` |
 | The same with coherent reads at 0.9 line/cycle | rise of at most 25% | 101 and 104 cycles, +3.0% | `rmw_share_latency` |
