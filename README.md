@@ -88,7 +88,7 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +0.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 3 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block and one GHASH multiply of this release, and the regulator and the downstream port of release 1.0, are routed at full size and meet all of it. The key store, the CAM at 32 tags and one encrypt and one inverse AES round did not finish, and the other units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply of this release are routed at full size and meet all of it. The key store, the CAM at 32 tags and one encrypt and one inverse AES round did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | on this release the routed key unit replays its seven bench tests from X with no mismatch and every output known. The top tests with the gates of the regulator, the CSR block, the downstream port and the key unit inside the RTL top passed on release 1.0's RTL and were not repeated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.0% of lines and 94.7% of branches in every unit, the MAC units at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
@@ -100,7 +100,7 @@ Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states 42 and 50 for them.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished for the key unit, the CSR block and one GHASH multiply on this release's RTL, and for the regulator and the downstream port on release 1.0's RTL, which this release changed. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply on this release's RTL. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs of this release cover the routed key unit, whose seven bench tests replay with no mismatch and every output known after reset. The top tests with four units' gates in the RTL top passed on release 1.0 and were not repeated. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI takes 61 min 30 s on eight cores and 312 CPU minutes, against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and the two-core time is not measured. The integrity MAC added about 125 CPU minutes: its tests, the larger top bench and 11 mutant rows, two of them on the write lanes bench, whose build alone takes about 16 CPU minutes.
@@ -242,12 +242,12 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Four units and one GHASH multiply are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The key unit, CSR and GHASH rows are from this release's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and downstream port rows are from release 1.0, and this release changed both units (WUSER and RUSER, and the quotas of 128 write tags).
+Four units and one GHASH multiply are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. Every row is from this release's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which this release changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| `ime_regulator` | 9,170 | 5,901 | 14.9% | +120.6 | 0 | +47.0 | 0 | 73,958 | 51 min, 4.6 GB |
-| `ime_ds_port` | 14,238 | 5,851 | 33.1% | +456.3 | 0 | +22.6 | 0 | 66,912 | 66 min, 5.5 GB |
+| `ime_regulator` | 8,950 | 5,777 | 14.9% | +156.8 | 0 | +43.9 | 0 | 72,252 | 42 min, 4.6 GB |
+| `ime_ds_port` | 14,994 | 6,152 | 33.2% | +477.6 | 0 | +28.0 | 0 | 76,648 | 73 min, 5.8 GB |
 | `ime_csr` | 12,418 | 3,877 | 40.7% | +84.3 | 0 | +35.9 | 0 | 70,003 | 102 min, 6.7 GB |
 | `ime_key_unit` | 18,522 | 8,803 | 24.8% | +559.6 | 0 | +53.6 | 0 | 138,483 | 93 min, 7.6 GB |
 | `ime_ghash_mul` | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
