@@ -9,8 +9,8 @@ Missed targets
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states 42 and 50 for them. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
 - The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of this release, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out on this release's RTL after four earlier attempts were killed for memory (see the README).
-- The hazard CAM is laid out only at 32 tags and did not finish. It reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack, and its detailed route was stopped in pin access to leave the memory to the key unit. It was not run again for lack of time.
-- The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. The shared SDC now times a clockless leaf between two slow-corner flops (119 ps clock-to-Q in, 25 ps setup out, 2,209 ps from port to port). With it the encrypt round reached global route with +372.5 ps of setup slack and +89.1 ps of hold slack after the clock tree (29,673 cells, 30.2% utilisation) and was stopped in pin access for lack of time. The inverse round was last run with the old port delays of a unit (941 ps from port to port) and stopped in the clock tree step with -164.6 ps at detailed placement, which is no miss of the pipe, and it was not run again. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
+- The hazard CAM is laid out only at 32 tags and did not finish. Both runs reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack. The first was stopped in pin access of detailed route to leave the memory to the key unit. The second was killed for memory at 9.2 GB early in the third pass of detailed route, with 1,947 violations left after the second pass, while the machine was shared with other builds. A full run takes more than two hours and 9 GB.
+- The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. The shared SDC now times a clockless leaf between two slow-corner flops (119 ps clock-to-Q in, 25 ps setup out, 2,209 ps from port to port). With it the encrypt round reached global route with +372.5 ps of setup slack and +89.1 ps of hold slack after the clock tree (29,673 cells, 30.2% utilisation) and was stopped in pin access for lack of time. The inverse round was last run with the old port delays of a unit (941 ps from port to port) and stopped in the clock tree step with -164.6 ps at detailed placement, which is no miss of the pipe. It was not run again, because after the second CAM run too little time was left for it to finish. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part, and only on release 1.0's RTL. There ``make gls`` ran top tests with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stayed RTL. This release changed all four units, and only the key unit part was repeated, on the routed key unit (its seven bench tests replayed, no mismatch). The top part and the regulator part were not run again. The whole synthesized top, about 1.88 million cells, is too large to simulate here.

@@ -259,13 +259,13 @@ Four more layouts have a configuration and did not finish. Each is listed with t
 | Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
 |---|---|---|---|---|---|---|---|
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
-| `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | pin access of detailed route |
+| `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | third detailed route pass (1,947 violations after the second) |
 | `ime_aes_enc_round` | one round | 29,673 | 10,655 | 30.2% | +372.5 | +89.1 | pin access of global route (slacks after the clock tree) |
 | `ime_aes_dec_round` | one round | 36,072 | 10,783 | 35.4% | -164.6 | +75.0 | clock tree step (slacks at detailed placement), with the old port delays |
 
 The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of this release, which the shared machine did not have free at any time.
 
-The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it the encrypt round reached global route with +372.5 ps of setup slack and was stopped in pin access for lack of time. The inverse round row is from a run made before this change, with the 706 ps port delays of a unit and 941 ps from port to port, so its negative slack comes from that budget and does not show a miss in the pipe, which met the clock in `make synth`. The inverse round and the CAM were not run again for lack of time.
+The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. Its second run reached global route after 28 minutes, with no overflow and the same figures as the first. Detailed route left 10,450 violations after its first pass and 1,947 after its second, and early in the third pass, 95 minutes into the step, the kernel killed it for memory at 9.2 GB while the machine was shared with other builds. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it the encrypt round reached global route with +372.5 ps of setup slack and was stopped in pin access for lack of time. The inverse round row is from a run made before this change, with the 706 ps port delays of a unit and 941 ps from port to port, so its negative slack comes from that budget and does not show a miss in the pipe, which met the clock in `make synth`. The inverse round was not run again, because after the second CAM run too little time was left for it to finish.
 
 The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (350,143 cells), the read lanes (306,433), the tracker with the CAM (329,572), the MAC check (192,793), the MAC generator (189,782), the tweak engine (142,349), the two intakes (97,943 and 97,629), the RMW engine (67,736), the key store (65,466) and the whole top (about 1,881,000).
 
