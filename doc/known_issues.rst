@@ -14,7 +14,7 @@ Missed targets
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On this release five top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm`` and ``mac_mixed``) pass on the synthesized netlists of the four units, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The CSR block and the downstream port ran only as synthesized netlists, because no routed netlist of this release was at hand, and the top part used the synthesized regulator, whose routed netlist was run on the regulator bench alone. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
-- ``.ci/run`` takes 61 min 30 s and 312 CPU minutes on eight cores (measured on a clean clone of this release with an empty HOME, beside one two-thread layout run), against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and it was not measured there. The integrity MAC added about 125 CPU minutes to release 1.0's 186. A control file that turns coverage off for the testbench code was tried and gave no measurable gain. The mutant rows on the lane and top benches now start first, so the write lanes builds no longer run last and alone.
+- ``.ci/run`` takes 61 min 30 s and 312 CPU minutes on eight cores (measured on a clean clone of this release with an empty HOME, beside one two-thread layout run), against the half hour that CI aims at. On two cores (``taskset -c 0,1``, clean clone, empty HOME) it took 161 min 12 s and 314 CPU minutes, against the limit of 100. The integrity MAC added about 125 CPU minutes to release 1.0's 186. A control file that turns coverage off for the testbench code was tried and gave no measurable gain. The mutant rows on the lane and top benches now start first, so the write lanes builds no longer run last and alone.
 - The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. They are part of the CI time above.
 - The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,171 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 

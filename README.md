@@ -94,7 +94,7 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 48 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour, and under 100 minutes on two cores | 61 min 30 s on eight cores (312 CPU minutes), so at least 156 minutes on two cores. Both missed, and the two-core time is not measured | `.ci/run` |
+| CI time | about half an hour, and under 100 minutes on two cores (CI's limit) | 61 min 30 s on eight cores (312 CPU minutes) and 161 min 12 s on two cores (314 CPU minutes). Both missed | `.ci/run` |
 
 Not met, or met only in part:
 
@@ -103,7 +103,7 @@ Not met, or met only in part:
 - Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply on this release's RTL. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release the top tests pass with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI takes 61 min 30 s on eight cores and 312 CPU minutes, against the half hour that CI aims at. On two cores it cannot take less than 156 minutes, against the limit of 100, and the two-core time is not measured. The integrity MAC added about 125 CPU minutes: its tests, the larger top bench and 11 mutant rows, two of them on the write lanes bench, whose build alone takes about 16 CPU minutes.
+- CI takes 61 min 30 s on eight cores and 312 CPU minutes, against the half hour that CI aims at, and 161 min 12 s on two cores, against the limit of 100. The integrity MAC added about 125 CPU minutes: its tests, the larger top bench and 11 mutant rows, two of them on the write lanes bench, whose build alone takes about 16 CPU minutes.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -136,7 +136,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 The full `.ci/run` of this release ran on a clean clone with an empty HOME on eight cores, beside one layout run with two threads. It took 61 min 30 s and 312 CPU minutes, and it passed 332 test runs on the coverage builds, 38 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, lint and elab. Of the 53 mutant rows it failed four: two rows of draws 1 to 4 (`m05`, `m36`) whose lines had moved in the downstream port among identical lines, and two (`m14`, `m44`) that the MAC's new sizes left surviving. The two moved rows were given their new lines, `m44` now runs seed 2, the one of seeds 1 to 8 that catches it (known issues), and `m14` was proved equivalent with eqy (below). `dv/mutants/run.sh` now starts the rows on the lane and top benches first. After these changes `make mutants` ran again on a clean clone on eight cores in 23 min 55 s and 127 CPU minutes and passed 52 rows, with `m14` still counted as surviving because its proof was not yet entered, and then `make mutants MUTANT=m14` gave it as equivalent. The rest of `.ci/run` was not repeated, because only the mutant table, the run order of `dv/mutants/run.sh` and documents changed after it.
 
-Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Neither this release nor release 1.0 was measured on two cores. At 312 CPU minutes this release cannot take less than 156 minutes there.
+Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Release 1.0 was not measured on two cores. This release was, in a later `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1`: it took 161 min 12 s and 314 CPU minutes (peak memory of one process 4.1 GB) and passed all 451 checks, which were the 332 test runs, 38 covered units, 26 formal items, 53 mutant rows, lint and elab. Layout, gate-level and test runs shared the other six cores with it. Each mutant row now deletes its build when it has run, because the 53 row builds had filled the disk in an earlier CI run.
 
 ### Mutants
 
