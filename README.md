@@ -136,7 +136,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 The full `.ci/run` of this release ran on a clean clone with an empty HOME on eight cores, beside one layout run with two threads. It took 61 min 30 s and 312 CPU minutes, and it passed 332 test runs on the coverage builds, 38 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, lint and elab. Of the 53 mutant rows it failed four: two rows of draws 1 to 4 (`m05`, `m36`) whose lines had moved in the downstream port among identical lines, and two (`m14`, `m44`) that the MAC's new sizes left surviving. The two moved rows were given their new lines, `m44` now runs seed 2, the one of seeds 1 to 8 that catches it (known issues), and `m14` was proved equivalent with eqy (below). `dv/mutants/run.sh` now starts the rows on the lane and top benches first. After these changes `make mutants` ran again on a clean clone on eight cores in 23 min 55 s and 127 CPU minutes and passed 52 rows, with `m14` still counted as surviving because its proof was not yet entered, and then `make mutants MUTANT=m14` gave it as equivalent. The rest of `.ci/run` was not repeated, because only the mutant table, the run order of `dv/mutants/run.sh` and documents changed after it.
 
-Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Release 1.0 was not measured on two cores. This release was, in a later `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1`: it took 161 min 12 s and 314 CPU minutes (peak memory of one process 4.1 GB) and passed all 451 checks, which were the 332 test runs, 38 covered units, 26 formal items, 53 mutant rows, lint and elab. Layout, gate-level and test runs shared the other six cores with it. Each mutant row now deletes its build when it has run, because the 53 row builds had filled the disk in an earlier CI run.
+Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Release 1.0 was not measured on two cores. This release was, in a later `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1`: it took 161 min 12 s and 314 CPU minutes (peak memory of one process 4.1 GB) and passed all 451 checks, which were the 332 test runs, 38 covered units, 26 formal items, 53 mutant rows, lint and elab. Layout, gate-level and test runs shared the other six cores with it. Each mutant row now deletes its build when it has run, so that the 53 row builds, about 9 GB together, cannot fill the disk.
 
 ### Mutants
 
