@@ -817,11 +817,13 @@
     kid_t kid;
     kid_t bad;
     kid_t outside;
+    kid_t gone[2];  // XTS-128, XTS-256
     line_idx_t first;
     line_data_t data[$];
     line_mask_t masks[$];
     ime_req req;
     bit [AXI_BURST_W-1:0] bursts[$];
+    int code;
     start();
     do kid = kid_t'($urandom_range(299, 1)); while (pool_mode.exists(kid));
     program_key(kid, CIPH_XTS128);
@@ -926,6 +928,42 @@
     expect_unsupported(up[PORT_COH].write(addr_of(first + 31), 0, kid, data, masks));
     ds.forbid_line(first + 32);
     expect_unsupported(up[PORT_COH].write(addr_of(first + 32), 0, 0, data, masks, -1, 6, 3));
+
+    // zeroized XTS-128 and XTS-256 key IDs inside ALLOW give KID_INVALID
+    foreach (gone[g]) begin
+      do gone[g] = unused_kid(); while (gone[g] >= outside || gone[g] == bad);
+      program_key(gone[g], g ? CIPH_XTS256 : CIPH_XTS128);
+      fw.ime_key_zeroize(gone[g], code);
+      if (code != 0) tb_fail($sformatf("ime_key_zeroize kid %0d returned code %0d", gone[g], code));
+    end
+    for (int i = 0; i < 16; i++) begin
+      kid_t chosen;
+      err_cause_e cause;
+      line_idx_t line;
+
+      // kid 0 and the XTS-128 kid fall below ALLOW in the second half
+      if (i == 8) fw.ime_port_allow(PORT_COH, kid + 1, NUM_KIDS - 1);
+      if (i < 8) begin
+        chosen = gone[i%2];
+        cause = ERR_KID_INVALID;
+      end else begin
+        chosen = i % 2 ? kid : kid_t'(0);
+        cause = ERR_KID_RANGE;
+      end
+
+      line = first + 40 + i;
+      ds.forbid_line(line);
+      full_masks(1, data, masks);
+      case ((i / 2) % 4)
+        0: masks[0] = {32'h0, 32'hffff_ffff};
+        1: masks[0] = {32'hffff_ffff, 32'h0};
+        2: masks[0] = line_mask_t'(1) << $urandom_range(63);
+        default: masks[0] = ~(line_mask_t'(1) << $urandom_range(63));
+      endcase
+      req = up[PORT_COH].write(addr_of(line), 0, chosen, data, masks, -1, 6, bursts[(i+i/2)%4]);
+      expect_handshake_failure(req, cause);
+    end
+
     fw.ime_port_allow(PORT_COH, 0, NUM_KIDS - 1);
     ds.forbidden.delete();
   endtask
