@@ -29,6 +29,7 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
+- The top bench's hazard coverage treats every AxBURST other than INCR as a failure at the handshake on both ports, while the coherent port does not check AxBURST. Coherent one-beat FIXED, WRAP and reserved-value requests that succeed are therefore left out of the ``cg_hazard`` samples. The scoreboard and the model predict their outcome and data as for any request.
 - ``pnr/report.py`` checks the router's DRC count and the slacks, but not that every net is routed. For the regulator and the downstream port of this release, a check outside the flow found the pins of every net joined by its resistors in the extracted parasitics. The other layout rows rest on the router's DRC count alone.
 - The GHASH multiply's layout row is not from one plain ``make pnr`` run. Its first detailed route was stopped for memory, the flow was resumed by hand from the global route result, and the time and status files that ``pnr/report.py`` reads were written by hand. The time (84 minutes) is the sum of the flow steps of the completed pass. Every net being routed rests on the router's 0 violations and 0 antenna nets, with no separate open-net check.
 - The integrity MAC cannot detect the replay of an older line with its MAC at the same address under the same key, because the engine keeps no per-line state. ``mac_tamper`` shows such a read return the older line with OKAY, as the interface states.
