@@ -136,7 +136,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 The full `.ci/run` of this release ran on a clean clone with an empty HOME on eight cores, beside one layout run with two threads. It took 61 min 30 s and 312 CPU minutes, and it passed 332 test runs on the coverage builds, 38 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, lint and elab. Of the 53 mutant rows it failed four: two rows of draws 1 to 4 (`m05`, `m36`) whose lines had moved in the downstream port among identical lines, and two (`m14`, `m44`) that the MAC's new sizes left surviving. The two moved rows were given their new lines, `m44` now runs seed 2, the one of seeds 1 to 8 that catches it (known issues), and `m14` was proved equivalent with eqy (below). `dv/mutants/run.sh` now starts the rows on the lane and top benches first. After these changes `make mutants` ran again on a clean clone on eight cores in 23 min 55 s and 127 CPU minutes and passed 52 rows, with `m14` still counted as surviving because its proof was not yet entered, and then `make mutants MUTANT=m14` gave it as equivalent. The rest of `.ci/run` was not repeated, because only the mutant table, the run order of `dv/mutants/run.sh` and documents changed after it.
 
-Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Release 1.0 was not measured on two cores. This release was, in a later `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1`: it took 161 min 12 s and 314 CPU minutes (peak memory of one process 4.1 GB) and passed all 451 checks, which were the 332 test runs, 38 covered units, 26 formal items, 53 mutant rows, lint and elab. Layout, gate-level and test runs shared the other six cores with it. Each mutant row now deletes its build when it has run, so that the 53 row builds, about 9 GB together, cannot fill the disk.
+Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Release 1.0 was not measured on two cores. This release was, in a later `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1`: it took 161 min 12 s and 314 CPU minutes (peak memory of one process 4.1 GB) and passed all 451 checks, which were the 332 test runs, 38 covered units, 26 formal items, 53 mutant rows, lint and elab. Layout, gate-level and test runs shared the other six cores with it. The tests added after that commit (`regs_header` and six top tests on two seeds each, 13 runs) and the model fixes that came with them passed in a further `.ci/run` on a clean clone with an empty HOME on six cores with four jobs (`taskset -c 2-7`, `JOBS=4`), in 75 min 06 s and 306 CPU minutes, with 464 checks, 345 of them test runs. That run is not a timing figure. After it `burst_types` gained coherent partial writes of four more key ID and cipher cases, and one waiver of `cg_op` was narrowed to the bins that a partial write cannot reach. On the same build, `make coverage TEST=burst_types` passed both seeds, and the coverage report over all runs gave the covergroup figures below. Each mutant row now deletes its build when it has run, so that the 53 row builds, about 9 GB together, cannot fill the disk.
 
 ### Mutants
 
@@ -203,7 +203,7 @@ The top bench samples eight covergroups from what it sees at the ports. The figu
 
 | Covergroup | Hit | Unreachable | Gaps |
 |---|---|---|---|
-| op kind x cipher x port x outcome | 135 of 240 | 105 | 0 |
+| op kind x cipher x port x outcome | 140 of 240 | 100 | 0 |
 | line hazard pairs, one port and across ports | 17 of 18 | 1 | 0 |
 | key command x work in flight on its key ID | 12 of 12 | 0 | 0 |
 | AxSIZE x alignment x partial head and tail | 36 of 56 | 20 | 0 |
@@ -212,7 +212,7 @@ The top bench samples eight covergroups from what it sees at the ports. The figu
 | integrity line outcome (pass, MAC fail, controller error, key UE) x read, RMW fetch or write x port | 16 of 16 | 0 | 0 |
 | controller tamper kind (data bit, MAC bit, swap, replay, never written, other key ID, older key) | 7 of 7 | 0 | 0 |
 
-The figures are from the CI run of this release (`.ci/run`, every test list on the coverage builds).
+The figures are from the CI run of this release (`.ci/run`, every test list on the coverage builds), and the op kind row is from the report that was run again after the last change of `burst_types`.
 
 ### Synthesis
 
