@@ -616,6 +616,8 @@ void count_csr_read(int addr, int data) {
 
 /* PREDICTION */
 
+int count_scrub_seen(void) { return scrub_seen; }
+
 /* Expected value of a register at a quiet point; returns the mask of the bits that are known */
 int count_expect(int addr, int *expected) {
   uint32_t mask = 0xffffffffu;

@@ -196,7 +196,6 @@ static void array_remove(array_t *array, int index, size_t item_size) {
 /* STATE */
 
 static int started;
-static int scrub_ended; /* a register read has shown the end of the scrub since the reset */
 static uint64_t now;
 static unsigned long long cycle;
 static int faults;
@@ -700,7 +699,6 @@ void model_reset(void) {
   memset(&command, 0, sizeof(command));
   memset(staged, 0, sizeof(staged));
   staged_mask = 0;
-  scrub_ended = 0;
 
   for (int i = 0; i < lines.count; i++) line_at(i)->read_count = 0;
   for (int id = 0; id < DS_IDS; id++) ds_write_by_id[id].slot = -1;
@@ -892,7 +890,7 @@ int model_key_status(int value) {
   int before = faults;
 
   step();
-  if (!busy) scrub_ended = 1;
+  int scrub_ended = !busy || count_scrub_seen();
   if (!command.taken) {
     /* BUSY alone until the scrub ends, then 0 */
     if (value != 0 && (value != 1 || scrub_ended))
@@ -937,11 +935,10 @@ int model_status(int value) {
   step();
   if ((unsigned)value >> 2) fault("STATUS %08x: bits above KEY_BUSY set", (unsigned)value);
   if (!done) {
-    if (scrub_ended) fault("STATUS %08x: SCRUB_DONE clear after the scrub was seen to end", (unsigned)value);
+    if (count_scrub_seen()) fault("STATUS %08x: SCRUB_DONE clear after the scrub was seen to end", (unsigned)value);
     if (!busy) fault("STATUS %08x: KEY_BUSY clear during the scrub", (unsigned)value);
     return faults - before;
   }
-  scrub_ended = 1;
   if (busy && !command.active) fault("STATUS %08x: KEY_BUSY set with no key command running", (unsigned)value);
   if (!busy && command.active && !command.committed)
     fault("STATUS %08x: KEY_BUSY clear before the key command switched", (unsigned)value);

@@ -100,6 +100,8 @@ void count_key_flip(int bank, int kid, int bit);
 /* Accepted register write, and register read */
 void count_csr_write(int addr, int data);
 void count_csr_read(int addr, int data);
+/* A read before this one has shown that the scrub ended since the reset */
+int count_scrub_seen(void);
 /* Expected register value at a quiet point; returns the mask of known bits, and why others are not */
 int count_expect(int addr, int *expected);
 const char *count_reason(int addr);
