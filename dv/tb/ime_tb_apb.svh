@@ -220,7 +220,8 @@ class ime_firmware;
     write_ok(port ? REG_PORT1_SHARE : REG_PORT0_SHARE, (32'(cap_lines_per_4k) << SHARE_CAP) | 32'(weight));
   endtask
 
-  task ime_err_pop(output ime_err_record entry);
+  // The ERR_POP write data is 0, or other bits to show that it is ignored
+  task ime_err_pop(output ime_err_record entry, input bit [31:0] pop_data = 0);
     bit [31:0] info;
     bit [31:0] addr_lo;
     bit [31:0] addr_hi;
@@ -230,7 +231,7 @@ class ime_firmware;
     if (!entry.valid) return;
     read_ok(REG_ERR_ADDR_LO, addr_lo);
     read_ok(REG_ERR_ADDR_HI, addr_hi);
-    write_ok(REG_ERR_POP, 0);
+    write_ok(REG_ERR_POP, pop_data);
     entry.addr = {addr_hi[7:0], addr_lo};
     entry.kid = info[KID_W-1:0];
     entry.port = info[ERR_INFO_PORT];

@@ -139,26 +139,6 @@
     end
   endtask
 
-  // The head as ime_err_pop reads it, removed by an ERR_POP write of the given data
-  task pop_head_with(bit [31:0] data, string what);
-    ime_err_record entry;
-    bit [31:0] info;
-    bit [31:0] addr_lo;
-    bit [31:0] addr_hi;
-    fw.read_ok(REG_ERR_INFO, info);
-    fw.read_ok(REG_ERR_ADDR_LO, addr_lo);
-    fw.read_ok(REG_ERR_ADDR_HI, addr_hi);
-    if (!info[ERR_INFO_VALID]) tb_fail($sformatf("%s: the error log is empty", what));
-    expect_taken(REG_ERR_POP, data, what);
-    entry = new();
-    entry.addr = {addr_hi[7:0], addr_lo};
-    entry.kid = info[KID_W-1:0];
-    entry.port = info[ERR_INFO_PORT];
-    entry.write = info[ERR_INFO_WRITE];
-    entry.cause = err_cause_e'(info[ERR_INFO_CAUSE+:4]);
-    sb.err_entry(entry);
-  endtask
-
   task reg_access();
     kid_t kid;
     kid_t other;
@@ -173,6 +153,7 @@
     int code;
     bit error;
     bit slverr;
+    ime_err_record entry;
     start();
     kid = unused_kid();
     mac_key(kid, CIPH_XTS256, 1);
@@ -281,7 +262,8 @@
     expect_taken(REG_ECC_UE_COUNT, '1, "ECC_UE_COUNT");
     expect_taken(REG_PORT1_RD_LINES, 32'h8000_0000, "PORT1_RD_LINES");
     expect_reads(REG_PORT1_RD_LINES, 0, "PORT1_RD_LINES after a write");
-    pop_head_with('1, "ERR_POP with every bit set");
+    fw.ime_err_pop(entry, '1);
+    if (!entry.valid) tb_fail("ERR_POP with every bit set: the error log is empty");
     expect_reads(REG_ERR_STATUS, 2, "one pop");
     drain_log();
 
