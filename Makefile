@@ -35,7 +35,7 @@ formal:
 	BUILD_DIR=$(BUILD_DIR) formal/run.sh
 
 mutants:
-	BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh $(MUTANT)
+	BUILD_DIR=$(BUILD_DIR) MUTANTS=$(MUTANTS) dv/mutants/run.sh $(MUTANT)
 
 synth:
 	BUILD_DIR=$(BUILD_DIR) UNITS="$(UNITS)" syn/run.sh

@@ -25,9 +25,10 @@ if [[ "${1:-}" == --run ]]; then
   start=$SECONDS
   ulimit -t 1800
   # shellcheck disable=SC2086
-  timeout 18000 "${command[@]}" $args >"$log" 2>&1
+  /usr/bin/time -f "%U %S" -o "$log.cpu" timeout 18000 "${command[@]}" $args >"$log" 2>&1
   status=$?
-  echo "$name $seed $((SECONDS - start))" >>"$build/logs/run_times.txt"
+  cpu=$(awk 'END { if (NF == 2) printf "%d", $1 + $2 }' "$log.cpu" 2>/dev/null)
+  echo "$name $seed $((SECONDS - start)) ${cpu:-0} $bench" >>"$build/logs/run_times.txt"
   result=FAILED
   if [[ $status -eq 0 ]] && { { grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; } ||
     { [[ "$bench" == cmodel ]] && ! grep -q 'FAIL' "$log"; }; }; then
@@ -43,12 +44,14 @@ mkdir -p "$build/logs"
 
 # TEST SELECTION
 runs=()
-while read -r name bench seeds args; do
+declare -A list_of
+while read -r list name bench seeds args; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$want_test" && "$name" != "$want_test" ]] && continue
+  list_of[$name]=${list##*/}
   seeds=${want_seed:-$seeds}
   for seed in ${seeds//,/ }; do runs+=("$name|$bench|$seed|$args"); done
-done < <(cat dv/tests/*.list 2>/dev/null)
+done < <(awk '{ print FILENAME " " $0 }' dv/tests/*.list 2>/dev/null)
 if [[ ${#runs[@]} -eq 0 ]]; then
   echo "no test matches '${want_test}'"
   echo "0 passed, 1 failed"
@@ -60,7 +63,7 @@ fi
 # always leads because its build and its runs are the longest.
 declare -A last_time
 if [[ -f "$build/logs/run_times.txt" ]]; then
-  while read -r name seed seconds; do last_time["$name|$seed"]=$seconds; done <"$build/logs/run_times.txt"
+  while read -r name seed seconds _; do last_time["$name|$seed"]=$seconds; done <"$build/logs/run_times.txt"
 fi
 order=()
 for run in "${runs[@]}"; do
@@ -96,16 +99,19 @@ csrc=$(ls dv/model/*.c 2>/dev/null | tr '\n' ' ')
       printf '\t@cc -O2 -Idv/model -Isw -o $@ dv/model/test/*.c dv/model/*.c -lcrypto >%s 2>&1\n' "$log"
       continue
     fi
-    printf '\t@verilator --cc --exe --main --timing --assert %s-Wno-fatal -Wno-lint -Wno-style \\\n' "$coverage_flags"
+    # Wall and CPU seconds of each step go to build_times.txt
+    timed="/usr/bin/time -a -o $build/logs/build_times.txt -f '$bench %e %U %S'"
+    printf '\t@%s verilator --cc --exe --main --timing --assert %s-Wno-fatal -Wno-lint -Wno-style \\\n' "$timed" "$coverage_flags"
     printf '\t  --x-initial unique --x-assign unique -j %s -LDFLAGS -lcrypto -Idv/model \\\n' "$jobs"
     printf '\t  -f rtl/ime.f -f dv/bench/%s/%s.f %s \\\n' "$bench" "$bench" "$csrc"
     printf '\t  --top tb_%s -Mdir %s/%s -o Vtb_%s >%s 2>&1\n' "$bench" "$build" "$bench" "$bench" "$log"
-    printf '\t@$(MAKE) -s -C %s/%s -f Vtb_%s.mk OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 Vtb_%s >>%s 2>&1\n' \
-      "$build" "$bench" "$bench" "$bench" "$log"
+    printf '\t@%s $(MAKE) -s -C %s/%s -f Vtb_%s.mk OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 Vtb_%s >>%s 2>&1\n' \
+      "$timed" "$build" "$bench" "$bench" "$bench" "$log"
   done
 } >"$build/logs/tests.mk"
 
 # BUILDS AND RUNS
+rm -f "$build/logs/build_times.txt"
 make -k -j "$jobs" -f "$build/logs/tests.mk" all >"$build/logs/make.log" 2>&1
 for bench in $benches; do
   [[ -x "$build/$bench/Vtb_$bench" ]] || echo "BUILD FAILED: $bench (see $build/logs/build_$bench.log)"
@@ -126,6 +132,18 @@ for run in "${runs[@]}"; do
     fail=$((fail + 1)); echo "FAIL  $name seed=$seed ($log)"; tail -n 5 "$log" 2>/dev/null | sed 's/^/      /'
   fi
 done
+
+# COST
+# CPU seconds of each bench build and of the runs of each test list
+awk '{ cpu[$1] += $3 + $4 } END { for (b in cpu) printf "cost: build %-13s %6d CPU s\n", b, cpu[b] }' \
+  "$build/logs/build_times.txt" 2>/dev/null | sort
+declare -A list_cpu
+for run in "${runs[@]}"; do
+  IFS='|' read -r name bench seed args <<<"$run"
+  cpu=$(awk 'END { if (NF == 2) printf "%d", $1 + $2 }' "$build/logs/${name}_$seed.log.cpu" 2>/dev/null)
+  list_cpu[${list_of[$name]}]=$((${list_cpu[${list_of[$name]}]:-0} + ${cpu:-0}))
+done
+for list in "${!list_cpu[@]}"; do printf 'cost: runs %-14s %6d CPU s\n' "$list" "${list_cpu[$list]}"; done | sort
 echo "known failures: $known"
 echo "$pass passed, $fail failed"
 [[ $fail -eq 0 ]]

@@ -102,32 +102,67 @@ run_row() {
   fi
 }
 
+# CHANGED ROWS
+# With MUTANTS=changed only the rows that may differ from the last full run are run: those whose
+# RTL file, package, bench folder, model, table row or test list line changed since the commit
+# that the table's header gives. Without a usable commit every row runs.
+since=""
+if [[ "${MUTANTS:-all}" == changed ]]; then
+  since=$(sed -n 's/^# Last full run: commit \([0-9a-f]\{7,40\}\).*/\1/p' "$table" | head -n 1)
+  if [[ -z "$since" ]] || ! git cat-file -e "$since^{commit}" 2>/dev/null; then
+    echo "no commit of a full run in $table that git knows, so every row runs"
+    since=""
+  fi
+fi
+row_changed() {
+  local id=$1 file=$2 bench=$3 test=$4
+  [[ -z "$since" ]] && return 0
+  git diff --quiet "$since" -- "$file" rtl/ime_pkg.sv "dv/bench/$bench" dv/model || return 0
+  [[ "$(git show "$since:$table" | awk -F'\t' -v id="$id" '$1 == id')" == \
+    "$(awk -F'\t' -v id="$id" '$1 == id' "$table")" ]] || return 0
+  [[ "$(git grep -h -e "^$test[[:space:]]" "$since" -- 'dv/tests/*.list')" == \
+    "$(grep -h -e "^$test[[:space:]]" dv/tests/*.list)" ]] || return 0
+  return 1
+}
+
 # ROWS
 # Rows on the lane and top benches start first, because their builds take longest.
 rm -f "$build"/base_*/result
 rows=()
+skipped=()
 while IFS=$'\t' read -r id file line class operator old new bench test seed waiver; do
   [[ "$id" =~ ^m[0-9]+$ ]] || continue
   [[ -n "$want_id" && "$id" != "$want_id" ]] && continue
+  if ! row_changed "$id" "$file" "$bench" "$test"; then
+    skipped+=("$id")
+    continue
+  fi
   rows+=("$id")
   rm -f "$build/$id/result" "$build/$id/note"
-  run_row "$id" "$file" "$line" "$old" "$new" "$bench" "$test" "$seed" "${waiver:--}" &
+  (
+    run_row "$id" "$file" "$line" "$old" "$new" "$bench" "$test" "$seed" "${waiver:--}"
+    times >"$build/$id/times"
+  ) &
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do wait -n; done
 done < <(awk -F'\t' '{ print ($8 ~ /^(write_lanes|read_lanes|top)$/ ? 0 : 1) "\t" $0 }' "$table" |
   sort -s -t$'\t' -k1,1n | cut -f2-)
 wait
-if [[ ${#rows[@]} -eq 0 ]]; then
+if [[ ${#rows[@]} -eq 0 && ${#skipped[@]} -eq 0 ]]; then
   echo "no row matches '$want_id'"
   echo "mutants: 0 passed, 1 failed"
   exit 1
 fi
-mapfile -t rows < <(printf '%s\n' "${rows[@]}" | sort)
+[[ ${#rows[@]} -gt 0 ]] && mapfile -t rows < <(printf '%s\n' "${rows[@]}" | sort)
 
 # REPORT
-killed=0; equivalent=0; survived=0; waived=0; not_run=0
+killed=0; equivalent=0; survived=0; waived=0; not_run=0; total_cpu=0
+for id in "${skipped[@]}"; do echo "$id  SKIPPED, unchanged since the full run of $since"; done
 for id in "${rows[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "NOT RUN (no result)")
-  line="$id  $result"
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); total += t[1] * 60 + t[2] } printf "%d", total }' \
+    "$build/$id/times" 2>/dev/null)
+  total_cpu=$((total_cpu + ${cpu:-0}))
+  line="$id  $result (${cpu:-?} CPU s)"
   [[ -f "$build/$id/note" ]] && line="$line, $(cat "$build/$id/note")"
   case $result in
     KILLED) killed=$((killed + 1)) ;;
@@ -139,7 +174,8 @@ for id in "${rows[@]}"; do
   esac
   echo "$line"
 done
-echo "$killed killed, $equivalent equivalent, $survived survived, $waived waived, $not_run not run"
+echo "cost: mutants $total_cpu CPU s"
+echo "$killed killed, $equivalent equivalent, $survived survived, $waived waived, $not_run not run, ${#skipped[@]} skipped"
 over=$((waived > 2))
 ((over)) && echo "more than two waivers"
 echo "mutants: $((killed + equivalent + waived)) passed, $((survived + not_run + over)) failed"
