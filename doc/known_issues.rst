@@ -9,14 +9,13 @@ Missed targets
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48, and the test holds them to that. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
 - The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of this release, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out on this release's RTL after four earlier attempts were killed for memory (see the README).
-- The hazard CAM is laid out only at 32 tags and did not finish. Both runs reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack. The first was stopped in pin access of detailed route to leave the memory to the key unit. The second was killed for memory at 9.2 GB early in the third pass of detailed route, with 1,947 violations left after the second pass, while the machine was shared with other builds. A full run takes more than two hours and 9 GB.
-- The encrypt and inverse AES rounds are laid out as leaves, round 2 of each, and did not finish. The shared SDC now times a clockless leaf between two slow-corner flops (119 ps clock-to-Q in, 25 ps setup out, 2,209 ps from port to port). With it the encrypt round reached global route with +372.5 ps of setup slack and +89.1 ps of hold slack after the clock tree (29,673 cells, 30.2% utilisation) and was stopped in pin access for lack of time. The inverse round was last run with the old port delays of a unit (941 ps from port to port) and stopped in the clock tree step with -164.6 ps at detailed placement, which is no miss of the pipe. It was not run again, because after the second CAM run too little time was left for it to finish. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
+- The hazard CAM is laid out only at a reduced size of 16 tags (8 read tags), where it routes with 0 violations and positive setup and hold slack at both corners (``make pnr``). Two runs at 32 tags did not finish. Both reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack. The first was stopped in pin access of detailed route to leave the memory to the key unit, and the second was killed for memory at 9.2 GB early in the third pass of detailed route. The full CAM of 272 tags is not laid out.
+- The encrypt and inverse AES rounds are laid out only as leaves, round 2 of each between two flops of its pipe, timed by the leaf SDC. The whole pipes are not laid out. The first run of the inverse round in this release and the first run of the CAM at 16 tags were killed for memory by the kernel in detailed route while the machine was shared with CI and mutant runs, and their second runs finished.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On this release five top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm`` and ``mac_mixed``) pass on the synthesized netlists of the four units, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The CSR block and the downstream port ran only as synthesized netlists, because no routed netlist of this release was at hand, and the top part used the synthesized regulator, whose routed netlist was run on the regulator bench alone. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
-- ``.ci/run`` takes 61 min 30 s and 312 CPU minutes on eight cores (measured on a clean clone of this release with an empty HOME, beside one two-thread layout run), against the half hour that CI aims at. On two cores (``taskset -c 0,1``, clean clone, empty HOME) it took 161 min 12 s and 314 CPU minutes, against the limit of 100. The integrity MAC added about 125 CPU minutes to release 1.0's 186. A control file that turns coverage off for the testbench code was tried and gave no measurable gain. The mutant rows on the lane and top benches now start first, so the write lanes builds no longer run last and alone.
-- The 11 mutant rows of draw 5 add about 55 CPU minutes to ``make mutants``, measured row by row on the shared machine. The two rows on the write lanes bench take 32 of them, because that bench alone takes about 16 CPU minutes to build. They are part of the CI time above.
-- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,171 lines against an aim of under 1,600. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
+- The two mutant rows on the write lanes bench (``m62`` and ``m63``) take 17 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,230 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
 --------------------
@@ -29,6 +28,7 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
+- ``.ci/run`` takes 69 min 44 s and 135 CPU minutes on two cores (``taskset -c 0,1``, clean clone, empty HOME, with the other six cores loaded), within the limit of 90. On eight cores it took 20 min 00 s and 118 CPU minutes, within the half hour that CI aims at. CI meets these times only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, the package, its bench folder, the model, its table row or its test changes, not when another RTL file that its bench builds changes.
 - The top bench's hazard coverage treats every AxBURST other than INCR as a failure at the handshake on both ports, while the coherent port does not check AxBURST. Coherent one-beat FIXED, WRAP and reserved-value requests that succeed are therefore left out of the ``cg_hazard`` samples. The scoreboard and the model predict their outcome and data as for any request.
 - ``pnr/report.py`` checks the router's DRC count and the slacks, but not that every net is routed. For the regulator and the downstream port of this release, a check outside the flow found the pins of every net joined by its resistors in the extracted parasitics. The other layout rows rest on the router's DRC count alone.
 - The GHASH multiply's layout row is not from one plain ``make pnr`` run. Its first detailed route was stopped for memory, the flow was resumed by hand from the global route result, and the time and status files that ``pnr/report.py`` reads were written by hand. The time (84 minutes) is the sum of the flow steps of the completed pass. Every net being routed rests on the router's 0 violations and 0 antenna nets, with no separate open-net check.

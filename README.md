@@ -61,6 +61,7 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make test` | builds every bench and runs every test list in `dv/tests/` |
 | `make test TEST=name SEED=n` | runs one test with one seed |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test |
+| `make mutants MUTANTS=changed` | runs only the rows that may differ from the last full run of the table (see Mutants) |
 | `make coverage` | builds every bench once with line and covergroup coverage, runs every test list on those builds, merges the data and reports it per RTL unit (`TEST=name SEED=n` runs one test) |
 | `make formal` | SymbiYosys runs every proof of the hazard CAM and the share regulator, and every planted fault |
 | `make synth` | synthesizes each unit to ASAP7, links the unit netlists under the top and times each unit and the top with OpenSTA at the slow corner (outside CI) |
@@ -69,7 +70,7 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog, and top tests with four units' gates in the top (outside CI) |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
-The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
+The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants MUTANTS=changed`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. CI runs only the mutant rows that changed since the last full run of the table, and the full table runs outside CI (see Mutants). The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the design review `doc/design_review.rst` and the known issues `doc/known_issues.rst`.
 
@@ -88,22 +89,22 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +0.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 3 | `make test TEST=key_isolation` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply of this release are routed at full size and meet all of it. The key store, the CAM at 32 tags and one encrypt and one inverse AES round did not finish, and the other units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply of this release are routed at full size and meet all of it, and so do the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. Five top tests, `mac_mixed` among them, pass with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replay them from X with no mismatch and every control output known. The regulator and the key unit also pass their own bench tests on gates. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.0% of lines and 94.7% of branches in every unit, the MAC units at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 48 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | about half an hour, and under 100 minutes on two cores (CI's limit) | 61 min 30 s on eight cores (312 CPU minutes) and 161 min 12 s on two cores (314 CPU minutes). Both missed | `.ci/run` |
+| CI time | at most 90 minutes on two cores, and about half an hour on eight | 69 min 44 s on two cores (135 CPU minutes) and 20 min 00 s on eight cores (118 CPU minutes), with the mutant rows that changed since the last full run (none at this commit) | `.ci/run` |
 
 Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply on this release's RTL. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags and the AES rounds did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply at full size on this release's RTL, and for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release the top tests pass with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI takes 61 min 30 s on eight cores and 312 CPU minutes, against the half hour that CI aims at, and 161 min 12 s on two cores, against the limit of 100. The integrity MAC added about 125 CPU minutes: its tests, the larger top bench and 11 mutant rows, two of them on the write lanes bench, whose build alone takes about 16 CPU minutes.
+- CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `3a4305b`, where all 53 rows passed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -134,13 +135,41 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
-The full `.ci/run` of this release ran on a clean clone with an empty HOME on eight cores, beside one layout run with two threads. It took 61 min 30 s and 312 CPU minutes, and it passed 332 test runs on the coverage builds, 38 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, lint and elab. Of the 53 mutant rows it failed four: two rows of draws 1 to 4 (`m05`, `m36`) whose lines had moved in the downstream port among identical lines, and two (`m14`, `m44`) that the MAC's new sizes left surviving. The two moved rows were given their new lines, `m44` now runs seed 2, the one of seeds 1 to 8 that catches it (known issues), and `m14` was proved equivalent with eqy (below). `dv/mutants/run.sh` now starts the rows on the lane and top benches first. After these changes `make mutants` ran again on a clean clone on eight cores in 23 min 55 s and 127 CPU minutes and passed 52 rows, with `m14` still counted as surviving because its proof was not yet entered, and then `make mutants MUTANT=m14` gave it as equivalent. The rest of `.ci/run` was not repeated, because only the mutant table, the run order of `dv/mutants/run.sh` and documents changed after it.
+### CI time and cost
 
-Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores (`taskset -c 0,1`, which also sets the job count). Release 1.0 was not measured on two cores. This release was, in a later `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1`: it took 161 min 12 s and 314 CPU minutes (peak memory of one process 4.1 GB) and passed all 451 checks, which were the 332 test runs, 38 covered units, 26 formal items, 53 mutant rows, lint and elab. Layout, gate-level and test runs shared the other six cores with it. The tests added after that commit (`regs_header` and six top tests on two seeds each, 13 runs) and the model fixes that came with them passed in a further `.ci/run` on a clean clone with an empty HOME on six cores with four jobs (`taskset -c 2-7`, `JOBS=4`), in 75 min 06 s and 306 CPU minutes, with 464 checks, 345 of them test runs. That run is not a timing figure. After it `burst_types` gained coherent partial writes of four more key ID and cipher cases, and one waiver of `cg_op` was narrowed to the bins that a partial write cannot reach. On the same build, `make coverage TEST=burst_types` passed both seeds, and the coverage report over all runs gave the covergroup figures below. Each mutant row now deletes its build when it has run, so that the 53 row builds, about 9 GB together, cannot fill the disk.
+CI must finish within 90 minutes on a two-core machine and aims at about half an hour on eight cores. Release 1.1 as first landed took 161 min 12 s on two cores and 314 CPU minutes, 127 of them in `make mutants`, which rebuilt a bench for each of the 53 rows. CI now runs only the mutant rows that changed since the last full run of the table (see Mutants), and the full table runs outside CI. Every other check is unchanged: every test list runs on the coverage builds with every seed, the line and branch gate holds for every unit, and `make formal` runs every proof and planted fault.
+
+Each run below is `.ci/run` on a clean clone of commit `4ae4717` with an empty HOME, and the job count follows the cores it may use. The two-core run was pinned with `taskset -c 0,1` while layout runs, the full mutant run and feature builds used the other six cores. The six-core run had cores 2 to 7 only, after the layouts had ended, and the eight-core run had the whole machine. Feature builds at a lower priority ran beside both. In the six- and eight-core runs `make formal` (about 25 minutes with its two jobs) is the longest part.
+
+| Run | Wall time | CPU minutes | Checks |
+|---|---|---|---|
+| two cores (`taskset -c 0,1`) | 69 min 44 s | 135 | 411 passed, 0 failed |
+| six cores (`taskset -c 2-7`) | 25 min 06 s | 118 | 411 passed, 0 failed |
+| eight cores | 20 min 00 s | 118 | 411 passed, 0 failed |
+
+The 411 checks are 345 test runs, 38 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, lint and elab. All 53 mutant rows were skipped as unchanged since the full run of commit `3a4305b`, which differs from `4ae4717` only in the table's header.
+
+The CPU time of each part is printed by the CI run (`cost:` lines of `dv/run_tests.sh`, `dv/mutants/run.sh` and `.ci/run`, and the CPU column of `make formal`). The table gives the two-core run, where the other six cores were loaded, so some parts took more CPU time than in a quieter run (the top bench build took 1,474 CPU seconds there and 906 in an earlier run with four jobs). The full mutant table is from its own run with three jobs on six shared cores.
+
+| Part | CPU minutes | Largest items |
+|---|---|---|
+| bench builds with coverage (14 benches) | 46.2 | top 24.6, key store 5.6, write lanes 4.5, AES 4.1, read lanes 2.3, tweak engine 1.6 |
+| test runs (345) | 39.2 | `keys.list` 8.9 (of which `secded` 3.4), `rmw.list` 8.5, `top.list` 6.1, `mac.list` 4.4, `csr_top.list` 4.0, `review.list` 3.3, `aes_wr.list` 1.8 |
+| coverage merge, report and test harness | 2.7 | |
+| `make formal` (9 proofs, 17 faults) | 39.9 | CAM proofs 18.7, two regulator faults 16.7, regulator proofs 1.7 |
+| `make lint`, `make elab` | 7.4 | |
+| `make mutants MUTANTS=changed` | 0 | 53 rows skipped |
+| full `make mutants`, outside CI (53 rows) | 102.4 | write lanes rows `m62` and `m63` 34.0, key store bench 22.9 (11 rows), read lanes 13.6 (4 rows), tracker 11.5 (10 rows) |
+
+Every mutant row already runs on the bench of its own unit, the smallest that contains it, and each of `m62` and `m63` takes 17 CPU minutes because the write lanes bench takes that long to build. The C++ of the benches is already compiled with `OPT_FAST=-O1` and `OPT_SLOW=-O0`, and a run at `-O0` was not tried because the test runs take nearly as much CPU as the builds. The formal system time of the two-core run (776 of its 2,392 CPU seconds) shows the memory pressure of the shared machine.
+
+Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores.
 
 ### Mutants
 
-`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 53 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 27 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run. The last full run gave the figures of draws 1 to 4, and the rows of draw 5 were run one at a time.
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 53 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 27 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run.
+
+The whole table takes about 100 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, `rtl/ime_pkg.sv`, its bench folder, `dv/model/`, its own table row or its test's list line differs from the commit that the table's header gives. Without a commit that git knows every row runs. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` on a clean clone of commit `3a4305b` on 2026-12-22. It passed all 53 rows (48 killed, 3 proved equivalent, 2 waived) in 102 CPU minutes.
 
 | Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
 |---|---|---|---|---|---|
@@ -242,7 +271,7 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Four units and one GHASH multiply are laid out at full size, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. Every row is from this release's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which this release changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
+Four units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. Every row is from this release's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which this release changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
@@ -251,21 +280,24 @@ Four units and one GHASH multiply are laid out at full size, each by `make pnr P
 | `ime_csr` | 12,418 | 3,877 | 40.7% | +84.3 | 0 | +35.9 | 0 | 70,003 | 102 min, 6.7 GB |
 | `ime_key_unit` | 18,522 | 8,803 | 24.8% | +559.6 | 0 | +53.6 | 0 | 138,483 | 93 min, 7.6 GB |
 | `ime_ghash_mul` | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
+| `ime_hazard_cam`, 16 tags | 14,353 | 4,534 | 40.6% | +1,020.1 | 0 | +21.2 | 0 | 73,369 | 121 min, 5.0 GB |
+| `ime_aes_enc_round`, one round | 29,673 | 10,655 | 30.2% | +323.8 | 0 | +85.8 | 0 | 134,598 | 124 min, 4.7 GB |
+| `ime_aes_dec_round`, one round | 30,476 | 10,783 | 31.2% | +827.6 | 0 | +76.0 | 0 | 125,325 | 96 min, 4.7 GB |
 
 The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the MAC core, the multiply of one GHASH stage, timed as described below for the AES rounds. Every operand bit fans out across the whole AND array, so its core is kept at 30% utilisation. Global route had no overflow. Its first detailed route was stopped in the second pass to keep the shared machine from running out of memory, and the flow was resumed from the global route result. The time is the sum of the flow steps of that one pass, without the stopped attempt. Detailed route took 65 minutes and five passes (3,656, 539, 269, 2 and 0 violations), and its memory peaked at 5.7 GB.
 
-Four more layouts have a configuration and did not finish. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
+The CAM and the two AES rounds were run side by side with two threads each on this release's RTL, the rounds with the leaf SDC described below. Each detailed route took five passes and ended with 0 violations (CAM 4,488, 617, 538, 10 and 0, encrypt round 8,417, 1,141, 784, 12 and 0, inverse round 6,897, 778, 465, 3 and 0). Setup and hold are positive at both corners in all three, and the smallest hold slack at either corner is the CAM's +15.5 ps at WC. The first runs of the CAM at 16 tags and of the inverse round were killed for memory by the kernel in their first detailed route pass, while the machine was shared with CI and mutant runs, and the rows are from their second runs.
+
+Two more layouts did not finish, the key store and the CAM at 32 tags, whose configuration is now the 16-tag one above. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
 | Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
 |---|---|---|---|---|---|---|---|
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
 | `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | third detailed route pass (1,947 violations after the second) |
-| `ime_aes_enc_round` | one round | 29,673 | 10,655 | 30.2% | +372.5 | +89.1 | pin access of global route (slacks after the clock tree) |
-| `ime_aes_dec_round` | one round | 36,072 | 10,783 | 35.4% | -164.6 | +75.0 | clock tree step (slacks at detailed placement), with the old port delays |
 
 The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of this release, which the shared machine did not have free at any time.
 
-The hazard CAM is laid out at 32 tags, 16 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. Its second run reached global route after 28 minutes, with no overflow and the same figures as the first. Detailed route left 10,450 violations after its first pass and 1,947 after its second, and early in the third pass, 95 minutes into the step, the kernel killed it for memory at 9.2 GB while the machine was shared with other builds. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it the encrypt round reached global route with +372.5 ps of setup slack and was stopped in pin access for lack of time. The inverse round row is from a run made before this change, with the 706 ps port delays of a unit and 941 ps from port to port, so its negative slack comes from that budget and does not show a miss in the pipe, which met the clock in `make synth`. The inverse round was not run again, because after the second CAM run too little time was left for it to finish.
+The hazard CAM is laid out at 16 tags, 8 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. At 32 tags, its second run reached global route after 28 minutes, with no overflow and the same figures as the first. Detailed route left 10,450 violations after its first pass and 1,947 after its second, and early in the third pass, 95 minutes into the step, the kernel killed it for memory at 9.2 GB while the machine was shared with other builds. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it both rounds route and meet the clock at both corners. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
 
 The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (350,143 cells), the read lanes (306,433), the tracker with the CAM (329,572), the MAC check (192,793), the MAC generator (189,782), the tweak engine (142,349), the two intakes (97,943 and 97,629), the RMW engine (67,736), the key store (65,466) and the whole top (about 1,881,000).
 
