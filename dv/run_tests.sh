@@ -5,6 +5,9 @@ build=${BUILD_DIR:-build}
 jobs=${JOBS:-$(nproc)}
 xfail_list=dv/tests/known_failures.txt
 
+# CPU seconds that /usr/bin/time wrote for one run, as "user system"
+cpu_of() { awk 'END { if (NF == 2) printf "%d", $1 + $2 }' "$1" 2>/dev/null; }
+
 # COVERAGE=1 builds the benches with line and covergroup coverage and gives every run its own file
 coverage_flags=""
 [[ -n "${COVERAGE:-}" ]] && coverage_flags="--coverage-line --coverage-user " && mkdir -p "$build/coverage"
@@ -27,7 +30,7 @@ if [[ "${1:-}" == --run ]]; then
   # shellcheck disable=SC2086
   /usr/bin/time -f "%U %S" -o "$log.cpu" timeout 18000 "${command[@]}" $args >"$log" 2>&1
   status=$?
-  cpu=$(awk 'END { if (NF == 2) printf "%d", $1 + $2 }' "$log.cpu" 2>/dev/null)
+  cpu=$(cpu_of "$log.cpu")
   echo "$name $seed $((SECONDS - start)) ${cpu:-0} $bench" >>"$build/logs/run_times.txt"
   result=FAILED
   if [[ $status -eq 0 ]] && { { grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; } ||
@@ -140,7 +143,7 @@ awk '{ cpu[$1] += $3 + $4 } END { for (b in cpu) printf "cost: build %-13s %6d C
 declare -A list_cpu
 for run in "${runs[@]}"; do
   IFS='|' read -r name bench seed args <<<"$run"
-  cpu=$(awk 'END { if (NF == 2) printf "%d", $1 + $2 }' "$build/logs/${name}_$seed.log.cpu" 2>/dev/null)
+  cpu=$(cpu_of "$build/logs/${name}_$seed.log.cpu")
   list_cpu[${list_of[$name]}]=$((${list_cpu[${list_of[$name]}]:-0} + ${cpu:-0}))
 done
 for list in "${!list_cpu[@]}"; do printf 'cost: runs %-14s %6d CPU s\n' "$list" "${list_cpu[$list]}"; done | sort

@@ -113,12 +113,13 @@ if [[ "${MUTANTS:-all}" == changed ]]; then
     echo "no commit of a full run in $table that git knows, so every row runs"
     since=""
   fi
+  [[ -n "$since" ]] && since_table=$(git show "$since:$table")
 fi
 row_changed() {
   local id=$1 file=$2 bench=$3 test=$4
   [[ -z "$since" ]] && return 0
   git diff --quiet "$since" -- "$file" rtl/ime_pkg.sv "dv/bench/$bench" dv/model || return 0
-  [[ "$(git show "$since:$table" | awk -F'\t' -v id="$id" '$1 == id')" == \
+  [[ "$(awk -F'\t' -v id="$id" '$1 == id' <<<"$since_table")" == \
     "$(awk -F'\t' -v id="$id" '$1 == id' "$table")" ]] || return 0
   [[ "$(git grep -h -e "^$test[[:space:]]" "$since" -- 'dv/tests/*.list')" == \
     "$(grep -h -e "^$test[[:space:]]" dv/tests/*.list)" ]] || return 0
