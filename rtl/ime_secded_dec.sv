@@ -18,7 +18,7 @@ module ime_secded_dec
 
   // SYNDROME MATCH
   always_comb begin
-    for (int i = 0; i < DATA_W; i++) flip[i] = (syndrome == column(i));
+    for (int i = 0; i < DATA_W; i++) flip[i] = (syndrome == COLUMNS[i]);
   end
   assign check_bit_error = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
 

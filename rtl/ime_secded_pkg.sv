@@ -24,11 +24,21 @@ package ime_secded_pkg;
     return check_t'({8'h1f, 8'h1f} >> (CHECK_W - (index - count)));
   endfunction
 
+  typedef check_t matrix_t[DATA_W];
+
+  function automatic matrix_t columns();
+    for (int i = 0; i < DATA_W; i++) columns[i] = column(i);
+  endfunction
+
+  // The columns are kept as a constant table because calling column() inside check_bits()
+  // made Verilator unroll the search at every use, which took most of the key store's build
+  localparam matrix_t COLUMNS = columns();
+
   function automatic check_t check_bits(logic [DATA_W-1:0] data);
     check_t bits;
     bits = '0;
     for (int i = 0; i < DATA_W; i++) begin
-      if (data[i]) bits ^= column(i);
+      if (data[i]) bits ^= COLUMNS[i];
     end
     return bits;
   endfunction
