@@ -1,23 +1,11 @@
 [tasks]
-grant
-drop
-order
-held
+all
 bound
-internal
 
 [options]
-grant: mode prove
-drop: mode prove
-order: mode prove
-held: mode prove
-internal: mode prove
+all: mode prove
+all: depth 1
 bound: mode bmc
-grant: depth 1
-drop: depth 1
-order: depth 1
-held: depth 1
-internal: depth 1
 bound: depth 10
 
 # The wait bound has no ranking invariant over the wake picks, so it stays a bounded check at the
@@ -27,12 +15,9 @@ bound: abc bmc3
 ~bound: smtbmc bitwuzla
 
 [script]
-grant: read_slang -D FORMAL -D SYNTHESIS -D CHECK_GRANT --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-drop: read_slang -D FORMAL -D SYNTHESIS -D CHECK_DROP --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-order: read_slang -D FORMAL -D SYNTHESIS -D CHECK_ORDER --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-held: read_slang -D FORMAL -D SYNTHESIS -D CHECK_HELD --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+# The invariants are shared by every check, so one induction proves them all together
+all: read_slang -D FORMAL -D SYNTHESIS -D CHECK_GRANT -D CHECK_DROP -D CHECK_ORDER -D CHECK_HELD --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D CHECK_BOUND --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
-internal: read_slang -D FORMAL -D SYNTHESIS --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
 prep -top ime_hazard_cam_proof
 bound: chformal -assert -remove c:* c:*wait_bound %d
 # bitwuzla is far slower on the tag states as an array, so they are mapped to flip-flops. Every
