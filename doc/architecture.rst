@@ -442,7 +442,7 @@ An eligible port is admitted within 16 cycles                   arbiter        a
 Read quota, read reserve of 8, write and RMW quotas, pool sizes quota          k-induction, depth 4
 =============================================================== ============== =====================
 
-The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``make formal`` applies each fault to a copy of the sources and expects its property to fail. A bucket or arbiter fault runs under abc pdr, which finds a counterexample of any length, and a quota fault as a bounded search of 24 cycles, because abc pdr is slow on the quota products. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
+The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``make formal`` applies each fault to a copy of the sources and expects its property to fail. A bucket or arbiter fault runs under abc pdr, which finds a counterexample of any length, and a quota fault as a bounded search of 24 cycles, because abc pdr is slow on the quota products. The two window cap faults (``refill_at_cap`` and ``change_keeps_tokens``) are also bounded searches, with abc bmc3 to depth 40. pdr took 382 and 527 CPU seconds on them and returned traces of 25 and 35 frames, while bmc3 finds a 19-frame trace for each in about 5 CPU seconds. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
 
 Flow control
 ------------
@@ -553,7 +553,7 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 Formal checks
 -------------
 
-The line-hazard CAM is checked with SymbiYosys at reduced sizes. ``make formal`` runs every task of ``formal/*/*.sby`` and then every planted fault of ``formal/*/faults.tsv``. Grant, drop, order, held and the CAM's own invariants are proved by 1-induction. The wait bound is still a bounded check, which covers every input sequence of up to its depth in cycles from reset.
+The line-hazard CAM is checked with SymbiYosys at reduced sizes. ``make formal`` runs every task of ``formal/*/*.sby`` and then every planted fault of ``formal/*/faults.tsv``. Grant, drop, order, held and the CAM's own invariants are proved together by 1-induction in one task (``all``). The wait bound is still a bounded check, which covers every input sequence of up to its depth in cycles from reset.
 
 The harness ``ime_hazard_cam_proof`` drives the CAM's inputs freely under the tracker's protocol:
 
@@ -591,26 +591,26 @@ The harness also instantiates ``ime_hazard_cam_inv``, which reads the CAM's inte
 - The shadow admission order is a strict total order on the admitted ops. An op further down the pipeline is older, and of two ops in one stage the write is older. A wait list's head is its oldest waiting tag and its tail the youngest, and the next link of every other waiting tag names the following waiting tag of the entry in admission order.
 - A wake slot holds the head of a listed valid entry that has no write live and, for a write head, no read live. The two slots hold different entries, and the results of one cycle name distinct tags in range.
 
-Each proved task carries the whole set together with the RTL's own formal asserts, so every invariant is proved again in every task. ``chformal -early`` checks each assert in the cycle of its expression, which makes depth 1 plain 1-induction. We map the tag states, which Yosys keeps as a memory, to flip-flops with ``memory_map``. On the memory form bitwuzla did not finish two of the per-invariant checks that we used to find the hard steps within 5 minutes, and after the mapping it took 18 and 30 seconds on them. yices did not finish the step of an earlier version of the set within 14 minutes on the memory form and was not tried after the mapping.
+Task ``all`` asserts the four properties, the whole set and the RTL's own formal asserts at once. Every property needs the whole set as induction helpers, and when each property had its own task, five inductions proved the same set again (1,413 CPU seconds in their last run, against 179 for the one task). ``chformal -early`` checks each assert in the cycle of its expression, which makes depth 1 plain 1-induction. We map the tag states, which Yosys keeps as a memory, to flip-flops with ``memory_map``. On the memory form bitwuzla did not finish two of the per-invariant checks that we used to find the hard steps within 5 minutes, and after the mapping it took 18 and 30 seconds on them. yices did not finish the step of an earlier version of the set within 14 minutes on the memory form and was not tried after the mapping.
 
 The read count is decremented by event, while the invariant counts by tag. The invariant module therefore also states that both counts of the completions of one cycle agree, and that the count splits into the reads that leave and the reads that stay, so that neither the count nor the release of an entry needs the whole counting argument in the step.
 
-=========== =================================== ======== ============================ ========================
-Property    Result                              CPU (s)  Planted fault                Outcome
-=========== =================================== ======== ============================ ========================
-grant       proved, 1-induction, bitwuzla       255.7    ``grant_failed_waiter``      killed at frame 9
-drop        proved, 1-induction, bitwuzla       217.0    ``drop_every_pop``           killed at frame 9
-order       proved, 1-induction, bitwuzla       291.5    ``read_passes_write``        killed at frame 6
-\                                                        ``write_passes_read``        killed at frame 6
-held        proved, 1-induction, bitwuzla       239.6    ``release_busy_entry``       killed at frame 6
-\                                                        ``release_stale_event_tag``  killed at frame 7
-bound       bounded, depth 10, abc bmc3         12.8     ``keep_failed_granted``      killed at frame 9
-internal    proved, 1-induction, bitwuzla       199.9    none
-=========== =================================== ======== ============================ ========================
+=========== ======== =============================== ============================ ========================
+Property    Task     Result                          Planted fault                Outcome
+=========== ======== =============================== ============================ ========================
+grant       all      proved, 1-induction, bitwuzla   ``grant_failed_waiter``      killed at frame 9
+drop        all      proved, 1-induction, bitwuzla   ``drop_every_pop``           killed at frame 9
+order       all      proved, 1-induction, bitwuzla   ``read_passes_write``        killed at frame 6
+\                                                    ``write_passes_read``        killed at frame 6
+held        all      proved, 1-induction, bitwuzla   ``release_busy_entry``       killed at frame 6
+\                                                    ``release_stale_event_tag``  killed at frame 7
+internal    all      proved, 1-induction, bitwuzla   none
+bound       bound    bounded, depth 10, abc bmc3     ``keep_failed_granted``      killed at frame 9
+=========== ======== =============================== ============================ ========================
 
 A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``make formal`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
 
-The CAM's part of ``make formal`` with one run at a time, faults included, took 1,294 CPU seconds and 21 minutes of wall time (``/usr/bin/time``, user and system), almost all of it in the five inductions. The whole target, with the regulator's proofs and all 17 planted faults, took 1,755 CPU seconds and 21 minutes with ``FORMAL_JOBS=2``. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+Task ``all`` took 178.8 CPU seconds (``/usr/bin/time``, user and system), ``bound`` 8.1 and the seven CAM faults 8 to 10 each, 246.9 in all. The whole target, with the regulator's proofs and all 17 planted faults, took 397.6 CPU seconds and under 6 minutes of wall time with ``FORMAL_JOBS=3`` on a shared machine. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
 

@@ -203,11 +203,11 @@ Rows `m01` and `m35` were moved with the AES round bodies into `ime_aes_enc_roun
 
 | Unit | Sizes | Properties | Result | Planted faults |
 |---|---|---|---|---|
-| `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes | proved (k-induction and abc pdr), 95 s CPU | 10, all fail their property |
-| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved (1-induction, bitwuzla), 1,270 s CPU | 6, all fail their property |
+| `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes | proved (k-induction and abc pdr), 87 s CPU | 10, all fail their property |
+| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved in one task (1-induction, bitwuzla), 179 s CPU | 6, all fail their property |
 | `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The whole target, with the 17 planted faults, took 1,755 CPU seconds and 21 minutes with two runs in parallel (`make formal FORMAL_JOBS=2`) on the release, and CI now runs it beside the tests. The microarchitecture notes give each property, its bound and its depth (Formal checks).
+The whole target, with the 17 planted faults, took 398 CPU seconds and under 6 minutes with three runs in parallel (`make formal FORMAL_JOBS=3`) on a shared machine, and CI runs it beside the tests. The microarchitecture notes give each property, its bound and its depth (Formal checks).
 
 ### Coverage
 
