@@ -103,14 +103,6 @@ module tb_key_store;
   key_t ku_sw_k1d;
   mac_key_t ku_sw_mac;
 
-  // SECDED SIGNALS
-  logic [63:0] ecc_data;
-  logic [71:0] ecc_code;
-  logic [71:0] ecc_bad_code;
-  logic [63:0] ecc_fixed;
-  logic ecc_dec_ce;
-  logic ecc_dec_ue;
-
   // BENCH MODEL
   key_t bank_model[NUM_BANKS][NUM_KIDS];
   bit valid_model[NUM_KIDS];
@@ -258,18 +250,6 @@ module tb_key_store;
       .o_sw_mac       (ku_sw_mac),
       .i_sw_ack       (sw_ack && use_unit),
       .i_drain_done   (drain_done && use_unit)
-  );
-
-  ime_secded_enc u_secded_enc (
-      .i_data(ecc_data),
-      .o_code(ecc_code)
-  );
-
-  ime_secded_dec u_secded_dec (
-      .i_code(ecc_bad_code),
-      .o_data(ecc_fixed),
-      .o_ce  (ecc_dec_ce),
-      .o_ue  (ecc_dec_ue)
   );
 
   // CHECKING
@@ -822,32 +802,6 @@ module tb_key_store;
   end
 
   // TESTS
-  task automatic test_secded();
-    for (int t = 0; t < 300; t++) begin
-      ecc_data = {$urandom, $urandom};
-      if (t == 0) ecc_data = '0;
-      if (t == 1) ecc_data = '1;
-      #1;
-      ecc_bad_code = ecc_code;
-      #1;
-      checks++;
-      if (ecc_fixed !== ecc_data || ecc_dec_ce || ecc_dec_ue) fail("clean word");
-      for (int i = 0; i < 72; i++) begin
-        ecc_bad_code = ecc_code ^ (72'(1) << i);
-        #1;
-        checks++;
-        if (ecc_fixed !== ecc_data || !ecc_dec_ce || ecc_dec_ue)
-          fail($sformatf("single flip %0d", i));
-        for (int j = i + 1; j < 72; j++) begin
-          ecc_bad_code = ecc_code ^ (72'(1) << i) ^ (72'(1) << j);
-          #1;
-          checks++;
-          if (!ecc_dec_ue || ecc_dec_ce) fail($sformatf("double flip %0d %0d", i, j));
-        end
-      end
-    end
-  endtask
-
   // Every word of every bank reads zero after the scrub
   task automatic test_scrub();
     wait_scrub();
@@ -1272,7 +1226,6 @@ module tb_key_store;
     info_kid = '0;
     do_reset();
     case (test_name)
-      "secded":        test_secded();
       "ks_scrub":      test_scrub();
       "ks_switch":     test_switch();
       "ks_traffic":    test_traffic(40);

@@ -1,0 +1,1 @@
+dv/bench/secded/tb_secded.sv
