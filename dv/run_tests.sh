@@ -8,9 +8,13 @@ xfail_list=dv/tests/known_failures.txt
 # CPU seconds that /usr/bin/time wrote for one run, as "user system"
 cpu_of() { awk 'END { if (NF == 2) printf "%d", $1 + $2 }' "$1" 2>/dev/null; }
 
-# COVERAGE=1 builds the benches with line and covergroup coverage and gives every run its own file
+# COVERAGE=1 builds the benches with line and covergroup coverage and gives every run its own file.
+# Line coverage is left off in the testbench code and the RTL packages (dv/coverage.vlt), because
+# the gate counts RTL module lines only and a counter inside a package function keeps Verilator
+# from folding the function at each call.
 coverage_flags=""
-[[ -n "${COVERAGE:-}" ]] && coverage_flags="--coverage-line --coverage-user " && mkdir -p "$build/coverage"
+[[ -n "${COVERAGE:-}" ]] && coverage_flags="--coverage-line --coverage-user dv/coverage.vlt " &&
+  mkdir -p "$build/coverage"
 
 # ONE RUN
 # Called back from the generated makefile, so every run shares the build's job slots. A run may
