@@ -389,6 +389,159 @@ Key switch window:
 
 A line read with key k returns what was last written to it with key k. A line written with one key and read with another returns the decryption of the stored ciphertext under the reading key, which is not the plaintext.
 
+Background re-key
+-----------------
+
+A re-key job re-encrypts a region of whole lines in place from a source key ID (SRC) to a destination key ID (DST), while both ports keep running. Firmware writes the job registers, starts the job over APB and is told by IRQ_STATUS.REKEY when it has ended. The region stays readable and writable from both ports during the job under either key ID, so a VM's memory can move to a new key without stopping the VM. Key ID 0 is allowed on either side, so a job can also encrypt a plaintext region in place or decrypt one.
+
+Registers
+~~~~~~~~~
+
+================= ====== ====== ==========================================================
+Register          Offset Access Reset
+================= ====== ====== ==========================================================
+REKEY_SRC         0x180  RW     0
+REKEY_DST         0x184  RW     0
+REKEY_BASE_LO     0x188  RW     0
+REKEY_BASE_HI     0x18C  RW     0
+REKEY_LINES       0x190  RW     0
+REKEY_SHARE       0x194  RW     WEIGHT 1, CONTEXTS 8, CAP 4096
+REKEY_CTRL        0x198  WO     reads 0
+REKEY_STATUS      0x19C  RO     0 (IDLE)
+REKEY_PTR_LO      0x1A0  RO     0
+REKEY_PTR_HI      0x1A4  RO     0
+REKEY_FAIL_LO     0x1A8  RO     0
+REKEY_FAIL_HI     0x1AC  RO     0
+REKEY_HOLE_IDX    0x1B0  RW     0
+REKEY_HOLE_LO     0x1B4  RO     0
+REKEY_HOLE_HI     0x1B8  RO     0
+REKEY_WRITTEN     0x1BC  RO     0
+================= ====== ====== ==========================================================
+
+=============== ======= ================ ============================================================
+Register        Bits    Field            Meaning
+=============== ======= ================ ============================================================
+REKEY_SRC       8:0     KID              source key ID
+REKEY_DST       8:0     KID              destination key ID
+REKEY_BASE_LO   31:0    LINE             line index bits [31:0] of the first line (byte address bits [37:6])
+REKEY_BASE_HI   1:0     LINE             line index bits [33:32] of the first line
+REKEY_LINES     31:0    COUNT            number of lines in the region
+REKEY_SHARE     3:0     WEIGHT           write arbitration weight of the job, 1 to 15, a written 0 is stored as 1
+REKEY_SHARE     8:4     CONTEXTS         read-modify-write entries the job may hold, 1 to 16, 0 stored as 1, above 16 stored as 16
+REKEY_SHARE     28:16   CAP              job lines admitted per 4,096 cycles, values above 4,096 stored as 4,096, 4,096 means no cap
+REKEY_CTRL      0       START            start a job from IDLE
+REKEY_CTRL      1       STOP             stop a RUNNING job
+REKEY_CTRL      2       RESUME           take a STOPPED job back to RUNNING from PTR
+REKEY_CTRL      3       RELEASE          end a DONE or STOPPED job and its remap
+REKEY_STATUS    1:0     STATE            0 IDLE, 1 RUNNING, 2 DONE, 3 STOPPED
+REKEY_STATUS    2       STOPPING         RUNNING, and a STOP or a failed line has been seen, job lines still in flight
+REKEY_STATUS    3       ERROR            a line of the job has failed since START
+REKEY_STATUS    4       REFUSED          the last REKEY_CTRL write was refused
+REKEY_STATUS    11:8    CODE             refusal code of the last refused REKEY_CTRL write, see below
+REKEY_STATUS    20:16   HOLES            number of holes, 0 to 16
+REKEY_PTR_LO    31:0    LINE             line index bits [31:0] of the next line the job will issue
+REKEY_PTR_HI    1:0     LINE             line index bits [33:32] of PTR
+REKEY_FAIL_LO   31:0    LINE             line index bits [31:0] of the first failed line since START
+REKEY_FAIL_HI   1:0     LINE             line index bits [33:32] of the first failed line
+REKEY_HOLE_IDX  3:0     INDEX            hole list entry shown by REKEY_HOLE_LO and REKEY_HOLE_HI
+REKEY_HOLE_LO   31:0    LINE             line index bits [31:0] of hole INDEX
+REKEY_HOLE_HI   1:0     LINE             line index bits [33:32] of hole INDEX
+REKEY_HOLE_HI   31      VALID            INDEX is below HOLES
+REKEY_WRITTEN   31:0    COUNT            lines the job has written since START
+=============== ======= ================ ============================================================
+
+IRQ_STATUS bit 5 is REKEY, set in the cycle after REKEY_STATUS.STATE first reads DONE or STOPPED at the end of a run, and IRQ_ENABLE gains the same bit. ERR_INFO bit 14 is REKEY, set on an entry of a job line. KEY_STS.CODE 4 is REKEY_HELD. VERSION reads 0x0001_0200.
+
+REKEY_SRC, REKEY_DST, REKEY_BASE_LO, REKEY_BASE_HI and REKEY_LINES can be written only while the state is IDLE. A write in another state returns PSLVERR and is ignored. REKEY_SHARE can be written at any time, and a new value takes effect as a write of PORTn_SHARE does. REKEY_HOLE_LO, REKEY_HOLE_HI and REKEY_FAIL read 0 where no line is recorded.
+
+Job states
+~~~~~~~~~~
+
+A REKEY_CTRL write with exactly one bit of [3:0] set is a command. It is taken or refused in its access phase, and REKEY_STATUS shows the outcome from the next cycle. A taken command clears REFUSED and CODE. A refused one sets REFUSED and CODE and changes nothing else. PSLVERR is never returned for REKEY_CTRL.
+
+================ ===================== ================================================================
+Command          From state            Result
+================ ===================== ================================================================
+START            IDLE                  RUNNING, PTR = BASE, holes, FAIL, WRITTEN and ERROR cleared
+STOP             RUNNING               STOPPING set; STOPPED once every job line in flight has ended
+RESUME           STOPPED               RUNNING from PTR, holes kept
+RELEASE          DONE or STOPPED       IDLE, remap ends, holes cleared
+================ ===================== ================================================================
+
+Refusal codes, checked in this order for START:
+
+==== ============= ==========================================================================
+Code Name          Refused when
+==== ============= ==========================================================================
+9    BAD_CMD       the write has no bit or more than one bit of [3:0] set
+1    NOT_IDLE      START while the state is not IDLE
+8    BAD_STATE     STOP when not RUNNING or already STOPPING, RESUME when not STOPPED, RELEASE when not DONE or STOPPED
+2    SAME_KID      START with SRC equal to DST
+6    KEY_BUSY      START while a key command on SRC or DST is running (KEY_STS.BUSY with KID equal to SRC or DST)
+3    KID_INVALID   START with SRC or DST not valid (key ID 0 is always valid)
+4    NO_LINES      START with LINES 0
+5    PAST_TOP      START with BASE + LINES above 2^34, the region passing the top of the 40-bit space
+7    HOLES_FULL    RESUME with 16 holes
+==== ============= ==========================================================================
+
+A RUNNING job issues one job line per line in index order, from PTR up. It ends in DONE when every line of the region has been written and no job line is in flight, with PTR = BASE + LINES. It ends in STOPPED after a STOP, a failed line, once every job line in flight has ended. A failed line stops the job as a STOP does, and lines in flight finish normally. REKEY_STATUS.STATE changes to DONE or STOPPED in the cycle the last job line ends, and IRQ_STATUS.REKEY is set in the next.
+
+From the START that is taken until the RELEASE the job holds SRC and DST. A PROGRAM, RANDOM or ZEROIZE of a held key ID is taken by KEY_CMD and refused with KEY_STS CODE 4 (REKEY_HELD), ERROR and DONE set, and IRQ_STATUS.KEY_DONE, as any refused command. Commands on other key IDs run as usual.
+
+A reset ends the job and its remap. Lines below PTR then hold DST's ciphertext, the holes and the lines from PTR up hold SRC's, and firmware must know which.
+
+Job lines
+~~~~~~~~~
+
+A job line reads the line from the controller, decrypts it under SRC, encrypts it under DST and writes it back, using one read-modify-write entry with an empty merge mask. It holds its line from its admission to the controller's B of its write, exactly as a read-modify-write of the I/O port does, so every host operation on the line is ordered before or after it. The job's write carries the line's last plaintext under DST, with DST's MAC when DST has integrity on. A job line is never seen at an upstream port and is not counted in PORTn_RD_LINES, PORTn_WR_LINES or PORTn_ERR_LINES.
+
+A job line fails when its fetch returns RRESP other than OKAY (cause RMW_FETCH), when the fetched line fails its MAC check under SRC (cause MAC), or when any key word it reads is uncorrectable (cause KEY_UE: W-K2 of SRC or DST, R-K1D or R-MAC of SRC, W-K1 or W-MAC of DST). A failed line writes nothing, becomes a hole, and stops the job. It pushes one error log entry with the line's address, KID SRC, PORT 0, WRITE 1, REKEY 1 and the cause. REKEY_FAIL records the first failed line since START. A controller error on the job's write is logged as DS_WR with REKEY 1 and stops the job, and the line counts as written under DST.
+
+Holes
+~~~~~
+
+The hole list has 16 entries. A failed job line is added to it and stays on SRC under the remap below until RELEASE. Entries are numbered 0 to HOLES - 1 in the order the failures were seen, and REKEY_HOLE_IDX selects the one shown. The job admits a new line only while the free entries of the list are more than the job lines in flight, so every failure finds an entry, and RESUME is refused with a full list.
+
+Remap
+~~~~~
+
+From START until RELEASE, a host line operation whose key ID is SRC or DST and whose line index L lies in [BASE, BASE + LINES) is served with the key that the line holds: DST when L is below PTR and is not a hole, SRC otherwise. The served key ID's mode and integrity flag replace the requested one's, and every later step of the operation (key reads, tweak, MAC, the KID of an error log entry) uses the served key ID. The requested key ID is still checked at the handshake for KID_INVALID and KID_RANGE, and its key epoch is taken there as for any request. Operations of other key IDs and outside the region are never remapped.
+
+The remap is decided at admission, where the order of operations on one line is fixed:
+
+- The served key ID must lie in the port's ALLOW range at admission. Otherwise the operation fails with KID_RANGE, never reaches the controller, and is logged with the served key ID and that cause.
+- A host operation whose line has a job line in flight, admitted and not yet ended, waits at admission until that job line has ended, so that its served key follows that line's outcome. A host operation on the line at PTR waits while the job has a line to issue, because the two can be admitted together and the job line is then ordered first. Only the port whose next operation meets such a line waits.
+
+A host read of a region line therefore returns the line's last plaintext whichever of SRC and DST it names, and a host write or read-modify-write is stored under the key the remap gives. A host operation of the line that reaches the controller before the job's write of that line is served with SRC, and one after it with DST. At DONE, every line of the region but the holes holds DST's ciphertext, and no line outside the region has changed.
+
+Share
+~~~~~
+
+The job is a third requester of write admission beside the two ports, with its own REKEY_SHARE WEIGHT in the deficit round-robin and its own CAP, under the same rules as a port's. A job line costs two units and two write admission slots (the cycle of its grant and the next), because its two tweaks are computed one after the other. Its CAP counts job lines. The job and the I/O port share the 16 read-modify-write entries, and the job holds at most CONTEXTS of them.
+
+Firmware sequences
+~~~~~~~~~~~~~~~~~~
+
+===================================================== =============================================================================
+Sequence                                              Register steps
+===================================================== =============================================================================
+``ime_rekey_share(weight, cap, contexts)``            write REKEY_SHARE
+``ime_rekey_start(src, dst, base_line, lines)``       write REKEY_SRC, REKEY_DST, REKEY_BASE_LO, REKEY_BASE_HI, REKEY_LINES, write REKEY_CTRL {START}, read REKEY_STATUS, return REFUSED and CODE
+``ime_rekey_wait()``                                  poll REKEY_STATUS until STATE is DONE or STOPPED, read REKEY_PTR_LO and REKEY_PTR_HI, return STATE, ERROR, HOLES and PTR
+``ime_rekey_stop()``                                  write REKEY_CTRL {STOP}, read REKEY_STATUS, return REFUSED and CODE
+``ime_rekey_resume()``                                write REKEY_CTRL {RESUME}, read REKEY_STATUS, return REFUSED and CODE
+``ime_rekey_release()``                               write REKEY_CTRL {RELEASE}, read REKEY_STATUS, return REFUSED and CODE
+===================================================== =============================================================================
+
+Performance with a job
+~~~~~~~~~~~~~~~~~~~~~~
+
+- Re-key rate with the host idle, CONTEXTS 16 and a 60-cycle controller: at least 0.07 line per cycle for every pair of SRC and DST modes (bypass, XTS-128, XTS-256), with and without integrity on either side.
+- Job lines admitted in any 4,096-cycle window: never above CAP, and at least min(CAP, the job's rate alone x 4,096) - 16 with the ports idle.
+- Coherent median read latency at 0.5 and at 0.9 line per cycle, with a job at the defaults: at most 25% above the same run without a job.
+- Both ports saturated at weights 3:1 and 1:1 with a job at the defaults: each port within 5% of its share of the ports' lines in every 4,096-cycle window, and the job still progressing.
+- Key-update isolation of other key IDs while a job runs: at most 4 cycles.
+
 Performance
 -----------
 

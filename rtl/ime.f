@@ -30,6 +30,7 @@ rtl/ime_intake_rresp.sv
 rtl/ime_intake_bresp.sv
 rtl/ime_intake.sv
 rtl/ime_regulator.sv
+rtl/ime_rekey.sv
 rtl/ime_tag_pool.sv
 rtl/ime_tag_queue.sv
 rtl/ime_hazard_cam_array.sv

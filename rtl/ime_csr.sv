@@ -1,4 +1,4 @@
-// APB4 register block: key registers, port configuration, error log, interrupts and counters.
+// APB4 register block: key, port and re-key registers, error log, interrupts and counters.
 module ime_csr
   import ime_pkg::*;
 (
@@ -52,7 +52,22 @@ module ime_csr
     // LINE COUNTERS
     input logic [NUM_PORTS-1:0] i_rd_line,
     input logic [NUM_PORTS-1:0] i_wr_line,
-    input logic [NUM_PORTS-1:0] i_mac_fail
+    input logic [NUM_PORTS-1:0] i_mac_fail,
+
+    // RE-KEY JOB
+    output rekey_cfg_t                       o_rekey_cfg,
+    output rekey_share_t                     o_rekey_share,
+    output logic                             o_rekey_ctrl_valid,  // REKEY_CTRL write, access phase
+    output logic          [             3:0] o_rekey_ctrl,
+    output logic          [REKEY_HOLE_W-1:0] o_rekey_hole_index,
+    input  rekey_status_t                    i_rekey_status,
+    input  line_idx_t                        i_rekey_ptr,
+    input  line_idx_t                        i_rekey_fail_line,
+    input  logic                             i_rekey_hole_valid,
+    input  line_idx_t                        i_rekey_hole_line,
+    input  logic          [            31:0] i_rekey_written,
+    input  logic                             i_rekey_end,
+    input  logic                             i_rekey_held
 );
 
   localparam int KEY_DATA_BYTES = 4 * KEY_DATA_WORDS;
@@ -68,6 +83,11 @@ module ime_csr
   localparam logic [APB_ADDR_W-1:0] KEY_DATA_SPAN = APB_ADDR_W'(KEY_DATA_BYTES);
   localparam logic [APB_ADDR_W-1:0] KEY_DATA_END = REG_KEY_DATA0 + KEY_DATA_SPAN;
   localparam logic [LOG_CNT_W-1:0] LOG_FULL = LOG_CNT_W'(ERR_LOG_DEPTH);
+  localparam logic [REKEY_CTX_W-1:0] CONTEXTS_MIN = REKEY_CTX_W'(1);
+  localparam logic [REKEY_CTX_W-1:0] CONTEXTS_MAX = REKEY_CTX_W'(RMW_TAGS);
+  localparam logic [REKEY_CTX_W-1:0] CONTEXTS_RESET = REKEY_CTX_W'(8);
+  localparam int LINE_HI_W = LINE_IDX_W - APB_DATA_W;
+  localparam int REKEY_CTRL_W = 4;
 
   // FIELD POSITIONS
   localparam int CMD_OP_LSB = 0;
@@ -95,9 +115,18 @@ module ime_csr
   localparam int INFO_KID_LSB = 0;
   localparam int INFO_PORT_BIT = 12;
   localparam int INFO_WRITE_BIT = 13;
+  localparam int INFO_REKEY_BIT = 14;
   localparam int INFO_CAUSE_LSB = 16;
   localparam int INFO_VALID_BIT = 31;
   localparam int ADDR_HI_W = ADDR_W - APB_DATA_W;
+  localparam int REKEY_CONTEXTS_LSB = 4;
+  localparam int REKEY_STATE_LSB = 0;
+  localparam int REKEY_STOPPING_BIT = 2;
+  localparam int REKEY_ERROR_BIT = 3;
+  localparam int REKEY_REFUSED_BIT = 4;
+  localparam int REKEY_CODE_LSB = 8;
+  localparam int REKEY_HOLES_LSB = 16;
+  localparam int REKEY_HOLE_VALID_BIT = 31;
 
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] ALLOW_ADDR = {REG_PORT1_ALLOW, REG_PORT0_ALLOW};
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] SHARE_ADDR = {REG_PORT1_SHARE, REG_PORT0_SHARE};
@@ -137,6 +166,7 @@ module ime_csr
   logic mapped;
   logic write_refused;
   logic read_only_hit;
+  logic job_reg_hit;
   logic [APB_DATA_W-1:0] read_data;
 
   // REGISTERS
@@ -155,6 +185,13 @@ module ime_csr
   logic [NUM_PORTS-1:0][CNT_W-1:0] mac_fail_r;
   kid_t info_kid_r;
   logic [NUM_PORTS-1:0][SRC_CNT_W-1:0] port_errors;
+  rekey_cfg_t rekey_cfg_r;
+  rekey_share_t rekey_share_r;
+  logic [REKEY_HOLE_W-1:0] hole_index_r;
+  line_idx_t hole_line;
+  logic [WEIGHT_W-1:0] share_weight;
+  logic [REKEY_CTX_W-1:0] share_contexts;
+  logic [CAP_W-1:0] share_cap;
 
   // ERROR LOG
   err_entry_t [ERR_LOG_DEPTH-1:0] log_r;
@@ -216,12 +253,43 @@ module ime_csr
         read_data[INFO_KID_LSB+:KID_W] = log_head.kid;
         read_data[INFO_PORT_BIT] = log_head.port;
         read_data[INFO_WRITE_BIT] = log_head.write;
+        read_data[INFO_REKEY_BIT] = log_head.rekey;
         read_data[INFO_CAUSE_LSB+:$bits(err_cause_e)] = log_head.cause;
         read_data[INFO_VALID_BIT] = (log_count_r != '0);
       end
       REG_ERR_POP: read_data = '0;
       REG_ECC_CE_COUNT: read_data = ecc_ce_count_r;
       REG_ECC_UE_COUNT: read_data = ecc_ue_count_r;
+      REG_REKEY_SRC: read_data[KID_W-1:0] = rekey_cfg_r.src;
+      REG_REKEY_DST: read_data[KID_W-1:0] = rekey_cfg_r.dst;
+      REG_REKEY_BASE_LO: read_data = rekey_cfg_r.base[APB_DATA_W-1:0];
+      REG_REKEY_BASE_HI: read_data[LINE_HI_W-1:0] = rekey_cfg_r.base[LINE_IDX_W-1:APB_DATA_W];
+      REG_REKEY_LINES: read_data = rekey_cfg_r.lines;
+      REG_REKEY_SHARE: begin
+        read_data[SHARE_WEIGHT_LSB+:WEIGHT_W] = rekey_share_r.weight;
+        read_data[REKEY_CONTEXTS_LSB+:REKEY_CTX_W] = rekey_share_r.contexts;
+        read_data[SHARE_CAP_LSB+:CAP_W] = rekey_share_r.cap;
+      end
+      REG_REKEY_CTRL: read_data = '0;
+      REG_REKEY_STATUS: begin
+        read_data[REKEY_STATE_LSB+:$bits(rekey_state_e)] = i_rekey_status.state;
+        read_data[REKEY_STOPPING_BIT] = i_rekey_status.stopping;
+        read_data[REKEY_ERROR_BIT] = i_rekey_status.error;
+        read_data[REKEY_REFUSED_BIT] = i_rekey_status.refused;
+        read_data[REKEY_CODE_LSB+:$bits(rekey_code_e)] = i_rekey_status.code;
+        read_data[REKEY_HOLES_LSB+:REKEY_HOLE_W+1] = i_rekey_status.holes;
+      end
+      REG_REKEY_PTR_LO: read_data = i_rekey_ptr[APB_DATA_W-1:0];
+      REG_REKEY_PTR_HI: read_data[LINE_HI_W-1:0] = i_rekey_ptr[LINE_IDX_W-1:APB_DATA_W];
+      REG_REKEY_FAIL_LO: read_data = i_rekey_fail_line[APB_DATA_W-1:0];
+      REG_REKEY_FAIL_HI: read_data[LINE_HI_W-1:0] = i_rekey_fail_line[LINE_IDX_W-1:APB_DATA_W];
+      REG_REKEY_HOLE_IDX: read_data[REKEY_HOLE_W-1:0] = hole_index_r;
+      REG_REKEY_HOLE_LO: read_data = hole_line[APB_DATA_W-1:0];
+      REG_REKEY_HOLE_HI: begin
+        read_data[LINE_HI_W-1:0] = hole_line[LINE_IDX_W-1:APB_DATA_W];
+        read_data[REKEY_HOLE_VALID_BIT] = i_rekey_hole_valid;
+      end
+      REG_REKEY_WRITTEN: read_data = i_rekey_written;
       default: mapped = key_data_hit;
     endcase
 
@@ -267,12 +335,33 @@ module ime_csr
   assign cmd_ok = (o_cmd_op != KEY_OP_NONE) && (o_cmd_kid != '0) && i_cmd_allowed;
   assign o_cmd_we = write_ok && (i_paddr == REG_KEY_CMD) && cmd_ok;
 
+  // RE-KEY JOB
+  // An index at or above HOLES reads line 0
+  assign hole_line = i_rekey_hole_valid ? i_rekey_hole_line : '0;
+
+  assign share_weight = i_pwdata[SHARE_WEIGHT_LSB+:WEIGHT_W];
+  assign share_contexts = i_pwdata[REKEY_CONTEXTS_LSB+:REKEY_CTX_W];
+  assign share_cap = i_pwdata[SHARE_CAP_LSB+:CAP_W];
+
+  assign o_rekey_ctrl_valid = write_ok && (i_paddr == REG_REKEY_CTRL);
+  assign o_rekey_ctrl = i_pwdata[REKEY_CTRL_W-1:0];
+  assign o_rekey_cfg = rekey_cfg_r;
+  assign o_rekey_share = rekey_share_r;
+  assign o_rekey_hole_index = hole_index_r;
+
   // APB RESPONSE
+  assign job_reg_hit = (i_paddr == REG_REKEY_SRC) || (i_paddr == REG_REKEY_DST)
+      || (i_paddr == REG_REKEY_BASE_LO) || (i_paddr == REG_REKEY_BASE_HI)
+      || (i_paddr == REG_REKEY_LINES);
   assign read_only_hit = (i_paddr == REG_VERSION) || (i_paddr == REG_STATUS)
       || (i_paddr == REG_KEY_STS) || (i_paddr == REG_ERR_STATUS) || (i_paddr == REG_ERR_ADDR_LO)
-      || (i_paddr == REG_ERR_ADDR_HI) || (i_paddr == REG_ERR_INFO);
+      || (i_paddr == REG_ERR_ADDR_HI) || (i_paddr == REG_ERR_INFO)
+      || (i_paddr == REG_REKEY_STATUS) || (i_paddr == REG_REKEY_PTR_LO)
+      || (i_paddr == REG_REKEY_PTR_HI) || (i_paddr == REG_REKEY_FAIL_LO)
+      || (i_paddr == REG_REKEY_FAIL_HI) || (i_paddr == REG_REKEY_HOLE_LO)
+      || (i_paddr == REG_REKEY_HOLE_HI) || (i_paddr == REG_REKEY_WRITTEN);
   assign write_refused = !strb_full || read_only_hit || (key_data_hit && !i_kd_allowed)
-      || ((i_paddr == REG_KEY_CMD) && !cmd_ok);
+      || ((i_paddr == REG_KEY_CMD) && !cmd_ok) || (job_reg_hit && i_rekey_held);
 
   assign o_pready = 1'b1;
   assign o_pslverr = access && (!mapped || (i_pwrite && write_refused));
@@ -284,6 +373,7 @@ module ime_csr
   assign irq_set[IRQ_ECC_CE] = |i_ecc_ce;
   assign irq_set[IRQ_ECC_UE] = |i_ecc_ue;
   assign irq_set[IRQ_ERR_OVF] = (log_dropped != '0);
+  assign irq_set[IRQ_REKEY] = i_rekey_end;
   assign irq_clear = (write_ok && (i_paddr == REG_IRQ_STATUS)) ? i_pwdata[IRQ_W-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
   assign o_irq = irq_r;
@@ -319,7 +409,8 @@ module ime_csr
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_errors[p] = '0;
       for (int k = 0; k < ERR_SRCS; k++) begin
-        if (i_err_valid[k] && (i_err[k].port == p[0]) && (i_err[k].cause != ERR_STRAY)) begin
+        if (i_err_valid[k] && (i_err[k].port == p[0]) && (i_err[k].cause != ERR_STRAY)
+            && !i_err[k].rekey) begin
           port_errors[p] = port_errors[p] + 1'b1;
         end
       end
@@ -344,6 +435,11 @@ module ime_csr
         mac_fail_r[p] <= '0;
       end
       info_kid_r <= '0;
+      rekey_cfg_r <= '0;
+      rekey_share_r.weight <= WEIGHT_MIN;
+      rekey_share_r.contexts <= CONTEXTS_RESET;
+      rekey_share_r.cap <= CAP_NONE;
+      hole_index_r <= '0;
       ecc_ce_count_r <= '0;
       ecc_ue_count_r <= '0;
       log_rd_r <= '0;
@@ -375,6 +471,25 @@ module ime_csr
             + CNT_W'(i_mac_fail[p]);
       end
       if (write_ok && (i_paddr == REG_KEY_INFO)) info_kid_r <= i_pwdata[KINFO_KID_LSB+:KID_W];
+
+      if (write_ok && !i_rekey_held) begin
+        if (i_paddr == REG_REKEY_SRC) rekey_cfg_r.src <= i_pwdata[KID_W-1:0];
+        if (i_paddr == REG_REKEY_DST) rekey_cfg_r.dst <= i_pwdata[KID_W-1:0];
+        if (i_paddr == REG_REKEY_BASE_LO) rekey_cfg_r.base[APB_DATA_W-1:0] <= i_pwdata;
+        if (i_paddr == REG_REKEY_BASE_HI) begin
+          rekey_cfg_r.base[LINE_IDX_W-1:APB_DATA_W] <= i_pwdata[LINE_HI_W-1:0];
+        end
+        if (i_paddr == REG_REKEY_LINES) rekey_cfg_r.lines <= i_pwdata;
+      end
+      if (write_ok && (i_paddr == REG_REKEY_SHARE)) begin
+        rekey_share_r.weight <= (share_weight == '0) ? WEIGHT_MIN : share_weight;
+        rekey_share_r.contexts <= (share_contexts == '0) ? CONTEXTS_MIN
+            : (share_contexts > CONTEXTS_MAX) ? CONTEXTS_MAX : share_contexts;
+        rekey_share_r.cap <= (share_cap > CAP_NONE) ? CAP_NONE : share_cap;
+      end
+      if (write_ok && (i_paddr == REG_REKEY_HOLE_IDX)) begin
+        hole_index_r <= i_pwdata[REKEY_HOLE_W-1:0];
+      end
 
       ecc_ce_count_r <= saturating_add(
           (write_ok && (i_paddr == REG_ECC_CE_COUNT)) ? '0 : ecc_ce_count_r, bank_events(i_ecc_ce)
@@ -422,6 +537,17 @@ module ime_csr
 
   a_key_writes_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_kd_we && o_cmd_we));
+
+  a_rekey_share_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rekey_share_r.weight != '0) && (rekey_share_r.contexts >= CONTEXTS_MIN)
+      && (rekey_share_r.contexts <= CONTEXTS_MAX) && (rekey_share_r.cap <= CAP_NONE));
+
+  a_job_regs_kept_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rekey_held |=> $stable(rekey_cfg_r));
+
+  a_rekey_ctrl_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rekey_ctrl_valid |-> !o_pslverr);
 
   a_cmd_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

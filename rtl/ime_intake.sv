@@ -416,12 +416,26 @@ module ime_intake
         w_op.op.rmw = 1'b1;
       end
     end
+    w_op.op.job = 1'b0;
+    w_op.op.src_kid = '0;
+    w_op.op.src_cipher = CIPH_BYPASS;
+    w_op.op.src_integrity = 1'b0;
+    w_op.op.src_epoch = 1'b0;
   end
 
   assign o_wr_valid = (wq_count_r != '0);
-  assign o_wr_line  = wq_r[wq_rd_r].op;
-  assign o_wr_data  = wq_r[wq_rd_r].data;
-  assign o_wr_mask  = wq_r[wq_rd_r].mask;
+
+  // A host line fetches and writes under one key, so the queue holds no second set
+  always_comb begin
+    o_wr_line = wq_r[wq_rd_r].op;
+    o_wr_line.src_kid = o_wr_line.kid;
+    o_wr_line.src_cipher = o_wr_line.cipher;
+    o_wr_line.src_integrity = o_wr_line.integrity;
+    o_wr_line.src_epoch = o_wr_line.epoch;
+  end
+
+  assign o_wr_data = wq_r[wq_rd_r].data;
+  assign o_wr_mask = wq_r[wq_rd_r].mask;
 
   // RESPONSES
   ime_intake_rresp u_rresp (

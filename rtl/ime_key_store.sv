@@ -1,18 +1,20 @@
 // Key and MAC key banks with SECDED, key flags, epoch in-flight counters and the retiring-key shadow.
 module ime_key_store
   import ime_pkg::*;
-(
+#(
+    parameter int FLAGS = 4  // flag lookups, the four handshakes first
+) (
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_scrub_done,
 
-    // KEY FLAGS AT HANDSHAKE (index 2 * port + write)
-    input  kid_t [3:0]                  i_flag_kid,
-    output logic [3:0]                  o_flag_valid,
-    output logic [3:0]                  o_flag_xts256,
-    output logic [3:0]                  o_flag_integrity,
-    output logic                        o_epoch,
-    input  logic [3:0][BURST_CNT_W-1:0] i_open_cnt,        // lines opened in the current epoch
+    // KEY FLAGS (handshakes at index 2 * port + write)
+    input kid_t [FLAGS-1:0] i_flag_kid,
+    output logic [FLAGS-1:0] o_flag_valid,
+    output logic [FLAGS-1:0] o_flag_xts256,
+    output logic [FLAGS-1:0] o_flag_integrity,
+    output logic o_epoch,
+    input logic [3:0][BURST_CNT_W-1:0] i_open_cnt,  // lines opened in the current epoch
 
     // KEY INFO QUERY
     input  kid_t i_info_kid,
@@ -193,7 +195,7 @@ module ime_key_store
   end
 
   always_comb begin
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < FLAGS; i++) begin
       o_flag_valid[i]     = (i_flag_kid[i] == '0) || valid_r[i_flag_kid[i]];
       o_flag_xts256[i]    = (i_flag_kid[i] != '0) && xts256_r[i_flag_kid[i]];
       o_flag_integrity[i] = (i_flag_kid[i] != '0) && integrity_r[i_flag_kid[i]];

@@ -20,6 +20,11 @@ module ime_key_unit
     output key_sts_t        o_sts,
     output logic            o_done_pulse,
 
+    // RE-KEY JOB
+    input logic i_rekey_held,  // SRC and DST are held by a job
+    input kid_t i_rekey_src,
+    input kid_t i_rekey_dst,
+
     // ENTROPY
     input  logic             i_ent_valid,
     input  logic [ENT_W-1:0] i_ent_data,
@@ -69,6 +74,8 @@ module ime_key_unit
   logic                                       busy;
   logic                                       cancel;
   logic                                       accept;
+  logic                                       cmd_held;
+  logic                                       held_r;  // refused with REKEY_HELD after the scrub
 
   // STAGING
   logic      [KEY_DATA_WORDS-1:0][WORD_W-1:0] kd_r;
@@ -108,9 +115,11 @@ module ime_key_unit
   key_err_e                                   fail_code;
 
   // ACCEPT
-  // A zeroize may replace a random command that still waits for entropy.
+  // A zeroize may replace a random command that still waits for entropy. A zeroize of a held
+  // key ID would only be refused, so it is not taken and the random command goes on.
   assign busy = (state_r != KU_IDLE);
-  assign cancel = (state_r == KU_DRAW) && (i_cmd_op == KEY_OP_ZEROIZE);
+  assign cmd_held = i_rekey_held && ((i_cmd_kid == i_rekey_src) || (i_cmd_kid == i_rekey_dst));
+  assign cancel = (state_r == KU_DRAW) && (i_cmd_op == KEY_OP_ZEROIZE) && !cmd_held;
   assign o_cmd_allowed = (i_cmd_kid != '0) && (i_cmd_op != KEY_OP_NONE) && (!busy || cancel);
   assign accept = i_cmd_we && o_cmd_allowed;
   assign o_kd_allowed = !busy;
@@ -142,7 +151,11 @@ module ime_key_unit
     case (state_r)
       KU_IDLE:   if (accept) state_nxt = KU_START;
       KU_START: begin
-        if (i_scrub_done) begin
+        if (i_scrub_done && held_r) begin
+          fail = 1'b1;
+          fail_code = KEY_ERR_REKEY_HELD;
+          state_nxt = KU_FINISH;
+        end else if (i_scrub_done) begin
           case (op_r)
             KEY_OP_RANDOM:  state_nxt = KU_DRAW;
             KEY_OP_PROGRAM: state_nxt = KU_CHECK;
@@ -182,6 +195,7 @@ module ime_key_unit
       xts256_r    <= 1'b0;
       integrity_r <= 1'b0;
       kid_r       <= '0;
+      held_r      <= 1'b0;
       draw_idx_r  <= '0;
     end else begin
       state_r <= state_nxt;
@@ -190,11 +204,15 @@ module ime_key_unit
         xts256_r    <= i_cmd_xts256 && (i_cmd_op != KEY_OP_ZEROIZE);
         integrity_r <= i_cmd_integrity && (i_cmd_op != KEY_OP_ZEROIZE);
         kid_r       <= i_cmd_kid;
+        held_r      <= cmd_held;
         draw_idx_r  <= '0;
       end else if (draw_take) begin
         draw_idx_r <= draw_idx_r + 1'b1;
       end
-      if (state_r == KU_FINISH) op_r <= KEY_OP_NONE;
+      if (state_r == KU_FINISH) begin
+        op_r   <= KEY_OP_NONE;
+        held_r <= 1'b0;
+      end
     end
   end
 
@@ -358,6 +376,13 @@ module ime_key_unit
   a_schedule_ends_with_rounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     exp_done |-> aes_busy_r && (aes_round_r == (xts256_r ? 4'(NR_XTS256 - 1) : 4'(NR_XTS128))));
+
+  a_held_never_switches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !o_sw_req && !o_ent_ready);
+
+  a_no_switch_of_held_kid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sw_req && i_rekey_held |-> (o_sw_kid != i_rekey_src) && (o_sw_kid != i_rekey_dst));
 
   a_switch_words_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sw_req && !i_sw_ack |=> $stable(

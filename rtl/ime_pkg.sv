@@ -86,6 +86,12 @@ package ime_pkg;
   localparam int CAP_W = 13;  // lines per 4,096 cycles, 4,096 means no cap
   localparam int CAP_WINDOW = 4096;
 
+  // RE-KEY JOB
+  localparam int REKEY_HOLES = 16;
+  localparam int REKEY_HOLE_W = 4;
+  localparam int REKEY_CTX_W = 5;  // CONTEXTS 1 to 16
+  localparam int REKEY_LINES_W = 32;
+
   // APB AND ERROR LOG
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
@@ -151,8 +157,29 @@ package ime_pkg;
     KEY_ERR_NONE          = 4'd0,
     KEY_ERR_K1_EQ_K2      = 4'd1,
     KEY_ERR_WORDS_MISSING = 4'd2,
-    KEY_ERR_CANCELLED     = 4'd3
+    KEY_ERR_CANCELLED     = 4'd3,
+    KEY_ERR_REKEY_HELD    = 4'd4
   } key_err_e;
+
+  typedef enum logic [1:0] {
+    REKEY_IDLE    = 2'd0,
+    REKEY_RUNNING = 2'd1,
+    REKEY_DONE    = 2'd2,
+    REKEY_STOPPED = 2'd3
+  } rekey_state_e;
+
+  typedef enum logic [3:0] {
+    REKEY_OK          = 4'd0,
+    REKEY_NOT_IDLE    = 4'd1,
+    REKEY_SAME_KID    = 4'd2,
+    REKEY_KID_INVALID = 4'd3,
+    REKEY_NO_LINES    = 4'd4,
+    REKEY_PAST_TOP    = 4'd5,
+    REKEY_KEY_BUSY    = 4'd6,
+    REKEY_HOLES_FULL  = 4'd7,
+    REKEY_BAD_STATE   = 4'd8,
+    REKEY_BAD_CMD     = 4'd9
+  } rekey_code_e;
 
   // Line operation from an intake to admission
   typedef struct packed {
@@ -175,6 +202,11 @@ package ime_pkg;
     logic       rmw;      // partial byte mask
     logic       noop;     // empty byte mask, nothing to write
     bslot_t     bslot;
+    logic       job;            // re-key line: fetch under src_*, write under kid
+    kid_t       src_kid;
+    cipher_e    src_cipher;
+    logic       src_integrity;
+    logic       src_epoch;
   } wr_line_t;
 
   // MAC keys as held in banks R-MAC and W-MAC
@@ -189,6 +221,7 @@ package ime_pkg;
     kid_t       kid;
     logic       port;
     logic       write;
+    logic       rekey;  // a line of the re-key job
     err_cause_e cause;
   } err_entry_t;
 
@@ -209,6 +242,29 @@ package ime_pkg;
     logic [WEIGHT_W-1:0] weight;
     logic [CAP_W-1:0]    cap;
   } port_cfg_t;
+
+  // Re-key job registers
+  typedef struct packed {
+    kid_t                     src;
+    kid_t                     dst;
+    line_idx_t                base;
+    logic [REKEY_LINES_W-1:0] lines;
+  } rekey_cfg_t;
+
+  typedef struct packed {
+    logic [WEIGHT_W-1:0]    weight;
+    logic [CAP_W-1:0]       cap;
+    logic [REKEY_CTX_W-1:0] contexts;
+  } rekey_share_t;
+
+  typedef struct packed {
+    rekey_state_e            state;
+    logic                    stopping;  // STOP or a failure seen, ops still in flight
+    logic                    error;     // a line of the job failed
+    logic                    refused;   // the last control write was refused
+    rekey_code_e             code;
+    logic [REKEY_HOLE_W:0]   holes;
+  } rekey_status_t;
 
   // REGISTER MAP (byte offsets)
   localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h000;
@@ -238,8 +294,24 @@ package ime_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_WR_LINES = 12'h154;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_ERR_LINES = 12'h158;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_MAC_FAIL = 12'h15C;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_SRC = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_DST = 12'h184;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_BASE_LO = 12'h188;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_BASE_HI = 12'h18C;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_LINES = 12'h190;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_SHARE = 12'h194;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_CTRL = 12'h198;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_STATUS = 12'h19C;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_PTR_LO = 12'h1A0;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_PTR_HI = 12'h1A4;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_FAIL_LO = 12'h1A8;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_FAIL_HI = 12'h1AC;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_HOLE_IDX = 12'h1B0;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_HOLE_LO = 12'h1B4;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_HOLE_HI = 12'h1B8;
+  localparam logic [APB_ADDR_W-1:0] REG_REKEY_WRITTEN = 12'h1BC;
 
-  localparam logic [APB_DATA_W-1:0] IME_VERSION = 32'h0001_0100;
+  localparam logic [APB_DATA_W-1:0] IME_VERSION = 32'h0001_0200;
 
   // Interrupt status bits
   localparam int IRQ_ERR_LOG = 0;
@@ -247,6 +319,7 @@ package ime_pkg;
   localparam int IRQ_ECC_CE = 2;
   localparam int IRQ_ECC_UE = 3;
   localparam int IRQ_ERR_OVF = 4;
-  localparam int IRQ_W = 5;
+  localparam int IRQ_REKEY = 5;
+  localparam int IRQ_W = 6;
 
 endpackage

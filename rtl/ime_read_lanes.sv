@@ -21,9 +21,10 @@ module ime_read_lanes
     input rd_tag_t i_rt_tag,
     input block_t  i_rt_t0,
 
-    // RMW ADMISSION (key flags for the fetch decrypt)
+    // RMW ADMISSION (key flags for the fetch decrypt, SRC of a re-key line)
     input logic     i_rmw_adm_valid,
     input rmw_tag_t i_rmw_adm_tag,
+    input logic     i_rmw_adm_job,
     input kid_t     i_rmw_adm_kid,
     input logic     i_rmw_adm_epoch,
     input cipher_e  i_rmw_adm_cipher,
@@ -129,6 +130,7 @@ module ime_read_lanes
 
   tag_key_t                    tag_key_r       [ RD_TAGS];
   tag_key_t                    fetch_key_r     [RMW_TAGS];
+  logic        [ RMW_TAGS-1:0] fetch_job_r;
   tag_key_t                    r_tag_key;
   rmw_tag_t                    r_rmw_tag;
   logic                        r_read;
@@ -169,6 +171,7 @@ module ime_read_lanes
   line_data_t                  exit_plain;
 
   tag_log_t                    exit_log;
+  logic                        exit_job_r;
   logic                        err_valid_r;
   err_entry_t                  err_r;
   logic        [NUM_PORTS-1:0] mac_fail_nxt;
@@ -202,6 +205,7 @@ module ime_read_lanes
           cipher: i_rmw_adm_cipher,
           integrity: i_rmw_adm_integrity
       };
+      fetch_job_r[i_rmw_adm_tag] <= i_rmw_adm_job;
     end
   end
 
@@ -391,7 +395,7 @@ module ime_read_lanes
   assign o_fetch_data  = exit_plain;
 
   // ERROR LOG
-  // A failed fetch is logged by the tracker as a write of the I/O port.
+  // A failed fetch is logged by the tracker as the write of its RMW or re-key line.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) err_valid_r <= 1'b0;
     else err_valid_r <= o_done_valid && exit_fail;
@@ -402,6 +406,7 @@ module ime_read_lanes
     err_r.kid   <= exit_log.kid;
     err_r.port  <= exit_log.port;
     err_r.write <= 1'b0;
+    err_r.rekey <= 1'b0;
     err_r.cause <= i_cause;
   end
 
@@ -409,12 +414,17 @@ module ime_read_lanes
   assign o_err       = err_r;
 
   // MAC FAILURE PULSES
-  // At most one line leaves per cycle, so each port gets at most one pulse per cycle.
+  // At most one line leaves per cycle, so each port gets at most one pulse per cycle. A re-key
+  // fetch belongs to no port and is not counted.
+  always_ff @(posedge i_clk) begin
+    exit_job_r <= next_fetch && fetch_job_r[rmw_tag_t'(next_tag)];
+  end
+
   always_comb begin
     mac_fail_nxt = '0;
     if (exit_valid && exit_mac_fail) begin
-      if (exit_fetch) mac_fail_nxt[PORT_IO] = 1'b1;
-      else mac_fail_nxt[exit_log.port] = 1'b1;
+      if (!exit_fetch) mac_fail_nxt[exit_log.port] = 1'b1;
+      else if (!exit_job_r) mac_fail_nxt[PORT_IO] = 1'b1;
     end
   end
 

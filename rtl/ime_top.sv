@@ -122,16 +122,27 @@ module ime_top
   output logic                   o_irq
 );
 
+  localparam int FLAGS = 4 + 2;  // the four handshakes, then SRC and DST of the re-key job
+  localparam int FLAG_SRC = 4;
+  localparam int FLAG_DST = 5;
+
+  function automatic cipher_e cipher_of(kid_t kid, logic xts256);
+    if (kid == '0) return CIPH_BYPASS;
+    return xts256 ? CIPH_XTS256 : CIPH_XTS128;
+  endfunction
+
   // KEY STORE AND FLAGS
   logic                              scrub_done;
   logic                              bank_stall;
   logic                              bank_stall_early;
   logic                              epoch;
-  kid_t [3:0]                        flag_kid;
-  logic [3:0]                        flag_valid;
-  logic [3:0]                        flag_xts256;
-  logic [3:0]                        flag_integrity;
+  kid_t [FLAGS-1:0]                  flag_kid;
+  logic [FLAGS-1:0]                  flag_valid;
+  logic [FLAGS-1:0]                  flag_xts256;
+  logic [FLAGS-1:0]                  flag_integrity;
   logic [3:0][BURST_CNT_W-1:0]       open_cnt;
+  logic [BURST_CNT_W-1:0]            io_wr_open;
+  logic                              job_open_r;
   logic [NUM_BANKS-1:0]              lk_req;
   kid_t [NUM_BANKS-1:0]              lk_kid;
   logic [NUM_BANKS-1:0]              lk_epoch;
@@ -190,6 +201,9 @@ module ime_top
   logic [NUM_PORTS-1:0]              wr_grant;
   logic                              wr_adm_valid;
   logic                              wr_adm_port;
+  logic                              wr_adm_job;
+  rd_line_t                          rd_adm_served;
+  wr_line_t                          wr_adm_served;
   wr_line_t                          wr_adm_line;
   line_data_t                        wr_adm_data;
   line_mask_t                        wr_adm_mask;
@@ -212,6 +226,7 @@ module ime_top
   wr_tag_t                           wt_tag;
   line_data_t                        wt_tweak;
   logic                              wt_ue;
+  logic                              wt_pass;
   logic [RD_TAGS-1:0]                rd_tweak_done;
 
   // LANES AND DOWNSTREAM
@@ -312,6 +327,45 @@ module ime_top
   logic [1:0]                        wr_done_err;
   logic [NUM_PORTS-1:0][1:0]         wr_rel_cnt;
   logic [NUM_PORTS-1:0][1:0]         rmw_rel_cnt;
+  logic [1:0]                        job_rel_cnt;
+
+  // RE-KEY JOB
+  rekey_cfg_t                        rekey_cfg;
+  rekey_share_t                      rekey_share;
+  logic                              rekey_ctrl_valid;
+  logic [3:0]                        rekey_ctrl;
+  logic [REKEY_HOLE_W-1:0]           rekey_hole_index;
+  rekey_status_t                     rekey_status;
+  line_idx_t                         rekey_ptr;
+  line_idx_t                         rekey_fail_line;
+  logic                              rekey_hole_valid;
+  line_idx_t                         rekey_hole_line;
+  logic [31:0]                       rekey_written;
+  logic                              rekey_end;
+  logic                              rekey_held;
+  kid_t                              rekey_src;
+  kid_t                              rekey_dst;
+  cipher_e                           rekey_src_cipher;
+  logic                              rekey_src_integrity;
+  logic                              rekey_src_epoch;
+  cipher_e                           rekey_dst_cipher;
+  logic                              rekey_dst_integrity;
+  logic                              rekey_dst_epoch;
+  logic                              job_req_valid;
+  wr_line_t                          job_req_line;
+  logic                              job_valid;
+  wr_line_t                          job_line;
+  logic                              job_grant;
+  logic                              job_done_valid;
+  logic                              job_done_err;
+  logic                              job_fail_valid;
+  rmw_tag_t                          job_tag;
+  logic [2*NUM_PORTS-1:0]            cand_valid;
+  line_idx_t [2*NUM_PORTS-1:0]       cand_line;
+  kid_t [2*NUM_PORTS-1:0]            cand_kid;
+  logic [2*NUM_PORTS-1:0]            cand_remap;
+  logic [2*NUM_PORTS-1:0]            cand_dst;
+  logic [2*NUM_PORTS-1:0]            cand_wait;
 
   // ERROR LOG SOURCES
   logic [ERR_SRCS-1:0]               err_valid;
@@ -334,6 +388,56 @@ module ime_top
   assign err[ERR_SRC_TRK_RD] = trk_err[0];
   assign err_valid[ERR_SRC_TRK_WR] = trk_err_valid[1];
   assign err[ERR_SRC_TRK_WR] = trk_err[1];
+
+  // A host line keeps the epoch of its handshake through a remap, because its intake counted it
+  // in that epoch and the bit is global. It can differ from the epoch at admission after a key
+  // command.
+  always_comb begin
+    rd_adm_line = rd_adm_served;
+    rd_adm_line.epoch = rd_req_line[rd_adm_port].epoch;
+    wr_adm_line = wr_adm_served;
+    if (!wr_adm_job) begin
+      wr_adm_line.epoch = wr_req_line[wr_adm_port].epoch;
+      wr_adm_line.src_epoch = wr_req_line[wr_adm_port].epoch;
+    end
+  end
+
+  // RE-KEY GLUE
+  // A job line takes the epoch of its admission cycle, as a host line takes that of its
+  // handshake, and closes its count as an RMW does. Its second W-K2 lookup falls in the cycle
+  // after the grant, so no grant is made in the cycle before a switch stall.
+  always_comb begin
+    job_line = job_req_line;
+    job_line.epoch = epoch;
+    job_line.src_epoch = epoch;
+    job_line.counted = 1'b1;
+  end
+  assign job_valid = job_req_valid && !bank_stall_early;
+
+  // The count is opened a cycle after the grant, which keeps the count adders off the grant
+  // path. The epoch cannot flip in between, because no job grant is made from S-1 to S+1.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) job_open_r <= 1'b0;
+    else job_open_r <= wr_adm_valid && wr_adm_job;
+  end
+
+  // At most five lines of a burst, so the sum fits
+  assign open_cnt[3] = io_wr_open + BURST_CNT_W'(job_open_r);
+
+  assign flag_kid[FLAG_SRC] = rekey_cfg.src;
+  assign flag_kid[FLAG_DST] = rekey_cfg.dst;
+
+  // Heads that failed at their handshake are never remapped
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cand_valid[p] = rd_req_valid[p] && (rd_req_line[p].err == ERR_NONE);
+      cand_line[p] = rd_req_line[p].line;
+      cand_kid[p] = rd_req_line[p].kid;
+      cand_valid[NUM_PORTS+p] = wr_req_valid[p] && (wr_req_line[p].err == ERR_NONE);
+      cand_line[NUM_PORTS+p] = wr_req_line[p].line;
+      cand_kid[NUM_PORTS+p] = wr_req_line[p].kid;
+    end
+  end
 
   ime_intake #(
     .IO_PORT(1'b0)
@@ -461,7 +565,7 @@ module ime_top
     .i_aw_kid_integrity(flag_integrity[3]),
     .i_epoch(epoch),
     .o_rd_open(open_cnt[2]),
-    .o_wr_open(open_cnt[3]),
+    .o_wr_open(io_wr_open),
     .o_rd_valid(rd_req_valid[1]),
     .o_rd_line(rd_req_line[1]),
     .i_rd_grant(rd_grant[1]),
@@ -497,7 +601,7 @@ module ime_top
     .o_rd_grant(rd_grant),
     .o_rd_adm_valid(rd_adm_valid),
     .o_rd_adm_port(rd_adm_port),
-    .o_rd_adm_line(rd_adm_line),
+    .o_rd_adm_line(rd_adm_served),
     .i_wr_valid(wr_req_valid),
     .i_wr_line(wr_req_line),
     .i_wr_data(wr_req_data),
@@ -505,12 +609,80 @@ module ime_top
     .o_wr_grant(wr_grant),
     .o_wr_adm_valid(wr_adm_valid),
     .o_wr_adm_port(wr_adm_port),
-    .o_wr_adm_line(wr_adm_line),
+    .o_wr_adm_job(wr_adm_job),
+    .o_wr_adm_line(wr_adm_served),
     .o_wr_adm_data(wr_adm_data),
     .o_wr_adm_mask(wr_adm_mask),
+    .i_job_valid(job_valid),
+    .i_job_line(job_line),
+    .i_job_share(rekey_share),
+    .o_job_grant(job_grant),
+    .i_remap(cand_remap),
+    .i_remap_dst(cand_dst),
+    .i_remap_wait(cand_wait),
+    .i_rekey_src(rekey_src),
+    .i_rekey_dst(rekey_dst),
+    .i_src_cipher(rekey_src_cipher),
+    .i_src_integrity(rekey_src_integrity),
+    .i_src_epoch(rekey_src_epoch),
+    .i_dst_cipher(rekey_dst_cipher),
+    .i_dst_integrity(rekey_dst_integrity),
+    .i_dst_epoch(rekey_dst_epoch),
     .i_rd_rel(rd_free_valid),
     .i_wr_rel_cnt(wr_rel_cnt),
-    .i_rmw_rel_cnt(rmw_rel_cnt)
+    .i_rmw_rel_cnt(rmw_rel_cnt),
+    .i_job_rel_cnt(job_rel_cnt)
+  );
+
+  ime_rekey u_rekey (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cfg(rekey_cfg),
+    .i_share(rekey_share),
+    .i_ctrl_valid(rekey_ctrl_valid),
+    .i_ctrl(rekey_ctrl),
+    .i_hole_index(rekey_hole_index),
+    .o_status(rekey_status),
+    .o_ptr(rekey_ptr),
+    .o_fail_line(rekey_fail_line),
+    .o_hole_valid(rekey_hole_valid),
+    .o_hole_line(rekey_hole_line),
+    .o_written(rekey_written),
+    .o_end(rekey_end),
+    .o_held(rekey_held),
+    .o_src(rekey_src),
+    .o_dst(rekey_dst),
+    .i_key_busy(key_sts.busy),
+    .i_key_busy_kid(key_sts.kid),
+    .i_src_valid(flag_valid[FLAG_SRC]),
+    .i_src_cipher(cipher_of(rekey_cfg.src, flag_xts256[FLAG_SRC])),
+    .i_src_integrity(flag_integrity[FLAG_SRC]),
+    .i_src_epoch(epoch),
+    .i_dst_valid(flag_valid[FLAG_DST]),
+    .i_dst_cipher(cipher_of(rekey_cfg.dst, flag_xts256[FLAG_DST])),
+    .i_dst_integrity(flag_integrity[FLAG_DST]),
+    .i_dst_epoch(epoch),
+    .o_req_valid(job_req_valid),
+    .o_req_line(job_req_line),
+    .i_grant(job_grant),
+    .i_grant_tag(rmw_adm_tag),
+    .i_done_valid(job_done_valid),
+    .i_done_tag(job_tag),
+    .i_done_err(job_done_err),
+    .i_fail_valid(job_fail_valid),
+    .i_fail_tag(job_tag),
+    .i_cand_valid(cand_valid),
+    .i_cand_line(cand_line),
+    .i_cand_kid(cand_kid),
+    .o_cand_remap(cand_remap),
+    .o_cand_dst(cand_dst),
+    .o_cand_wait(cand_wait),
+    .o_src_cipher(rekey_src_cipher),
+    .o_src_integrity(rekey_src_integrity),
+    .o_src_epoch(rekey_src_epoch),
+    .o_dst_cipher(rekey_dst_cipher),
+    .o_dst_integrity(rekey_dst_integrity),
+    .o_dst_epoch(rekey_dst_epoch)
   );
 
   ime_tracker u_tracker (
@@ -561,10 +733,15 @@ module ime_top
     .o_wr_done_port(wr_done_port),
     .o_wr_done_bslot(wr_done_bslot),
     .o_wr_done_err(wr_done_err),
+    .o_job_done_valid(job_done_valid),
+    .o_job_done_err(job_done_err),
+    .o_job_fail_valid(job_fail_valid),
+    .o_job_tag(job_tag),
     .i_rd_free_valid(rd_free_valid),
     .i_rd_free_tag(rd_free_tag),
     .o_wr_rel_cnt(wr_rel_cnt),
     .o_rmw_rel_cnt(rmw_rel_cnt),
+    .o_job_rel_cnt(job_rel_cnt),
     .o_close_valid(close_valid),
     .o_close_epoch(close_epoch),
     .o_err_valid(trk_err_valid),
@@ -582,10 +759,14 @@ module ime_top
     .i_rd_line(rd_adm_line.line),
     .i_wr_valid(wr_adm_live),
     .i_wr_tag(wr_adm_tag),
-    .i_wr_kid(wr_adm_line.kid),
-    .i_wr_epoch(wr_adm_line.epoch),
-    .i_wr_cipher(wr_adm_line.cipher),
+    .i_wr_kid(wr_adm_line.src_kid),
+    .i_wr_epoch(wr_adm_line.src_epoch),
+    .i_wr_cipher(wr_adm_line.src_cipher),
     .i_wr_line(wr_adm_line.line),
+    .i_wr_job(wr_adm_line.job),
+    .i_wr_dst_kid(wr_adm_line.kid),
+    .i_wr_dst_epoch(wr_adm_line.epoch),
+    .i_wr_dst_cipher(wr_adm_line.cipher),
     .o_rk2_req(lk_req[BANK_RK2]),
     .o_rk2_kid(lk_kid[BANK_RK2]),
     .o_rk2_epoch(lk_epoch[BANK_RK2]),
@@ -609,7 +790,8 @@ module ime_top
     .o_wt_valid(wt_valid),
     .o_wt_tag(wt_tag),
     .o_wt_tweak(wt_tweak),
-    .o_wt_ue(wt_ue)
+    .o_wt_ue(wt_ue),
+    .o_wt_pass(wt_pass)
   );
   assign lk_close[BANK_RK2] = 1'b0;
   assign lk_close[BANK_WK2] = 1'b0;
@@ -711,10 +893,11 @@ module ime_top
     .i_rt_t0(rt_t0),
     .i_rmw_adm_valid(rmw_adm_live),
     .i_rmw_adm_tag(rmw_adm_tag),
-    .i_rmw_adm_kid(wr_adm_line.kid),
-    .i_rmw_adm_epoch(wr_adm_line.epoch),
-    .i_rmw_adm_cipher(wr_adm_line.cipher),
-    .i_rmw_adm_integrity(wr_adm_line.integrity),
+    .i_rmw_adm_job(wr_adm_line.job),
+    .i_rmw_adm_kid(wr_adm_line.src_kid),
+    .i_rmw_adm_epoch(wr_adm_line.src_epoch),
+    .i_rmw_adm_cipher(wr_adm_line.src_cipher),
+    .i_rmw_adm_integrity(wr_adm_line.src_integrity),
     .i_r_valid(ds_r_valid && (ds_r_kind inside {DS_KIND_READ, DS_KIND_RMW})),
     .i_r_fetch(ds_r_kind == DS_KIND_RMW),
     .i_r_tag(ds_r_id[RD_TAG_W-1:0]),
@@ -802,10 +985,12 @@ module ime_top
     .i_adm_line(wr_adm_line.line),
     .i_adm_data(wr_adm_data),
     .i_adm_mask(wr_adm_mask),
+    .i_adm_job(wr_adm_line.job),
     .i_wt_valid(wt_valid),
     .i_wt_tag(wt_tag),
     .i_wt_t0(wt_tweak[BLOCK_W-1:0]),
     .i_wt_ue(wt_ue),
+    .i_wt_pass(wt_pass),
     .i_go(rmw_go),
     .o_fetch_valid(fetch_valid),
     .o_fetch_tag(fetch_tag),
@@ -888,7 +1073,9 @@ module ime_top
     .o_err(err[ERR_SRC_DS])
   );
 
-  ime_key_store u_key_store (
+  ime_key_store #(
+    .FLAGS(FLAGS)
+  ) u_key_store (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .o_scrub_done(scrub_done),
@@ -943,6 +1130,9 @@ module ime_top
     .o_cmd_allowed(cmd_allowed),
     .o_sts(key_sts),
     .o_done_pulse(key_done),
+    .i_rekey_held(rekey_held),
+    .i_rekey_src(rekey_src),
+    .i_rekey_dst(rekey_dst),
     .i_ent_valid(i_ent_valid),
     .i_ent_data(i_ent_data),
     .o_ent_ready(o_ent_ready),
@@ -997,7 +1187,20 @@ module ime_top
     .i_ecc_ue(ecc_ue),
     .i_rd_line(rd_grant),
     .i_wr_line(wr_grant),
-    .i_mac_fail(mac_fail)
+    .i_mac_fail(mac_fail),
+    .o_rekey_cfg(rekey_cfg),
+    .o_rekey_share(rekey_share),
+    .o_rekey_ctrl_valid(rekey_ctrl_valid),
+    .o_rekey_ctrl(rekey_ctrl),
+    .o_rekey_hole_index(rekey_hole_index),
+    .i_rekey_status(rekey_status),
+    .i_rekey_ptr(rekey_ptr),
+    .i_rekey_fail_line(rekey_fail_line),
+    .i_rekey_hole_valid(rekey_hole_valid),
+    .i_rekey_hole_line(rekey_hole_line),
+    .i_rekey_written(rekey_written),
+    .i_rekey_end(rekey_end),
+    .i_rekey_held(rekey_held)
   );
 
   // ---------------------------------------------------------------------------
@@ -1195,6 +1398,30 @@ module ime_top
     i_psel && !i_penable |=> i_psel && i_penable && $stable(i_paddr) && $stable(i_pwrite)
         && $stable(i_pwdata))
   else $error("APB access phase does not follow its setup phase");
+
+  // RE-KEY JOB LINES
+  a_job_grant_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_grant |-> !bank_stall_early && !bank_stall)
+  else $error("job line granted next to a switch stall");
+  a_job_open_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_open_r |-> $stable(epoch))
+  else $error("epoch flipped between a job grant and its count");
+  a_job_open_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_open_r |-> io_wr_open != '1)
+  else $error("open count of port 1 overflows with a job line");
+  a_job_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_adm_valid && wr_adm_job |-> wr_adm_line.job && wr_adm_line.rmw && !wr_adm_line.noop
+        && (wr_adm_line.err == ERR_NONE) && wr_adm_line.counted)
+  else $error("job line admitted without its RMW fields");
+  a_host_line_one_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_adm_valid && !wr_adm_job |-> !wr_adm_line.job && (wr_adm_line.src_kid == wr_adm_line.kid)
+        && (wr_adm_line.src_cipher == wr_adm_line.cipher)
+        && (wr_adm_line.src_integrity == wr_adm_line.integrity)
+        && (wr_adm_line.src_epoch == wr_adm_line.epoch))
+  else $error("host line with a fetch key of its own");
 `endif
 
 endmodule

@@ -66,11 +66,18 @@ module ime_tracker
     output bslot_t  [1:0] o_wr_done_bslot,
     output logic    [1:0] o_wr_done_err,
 
+    // RE-KEY LINE ENDS (one per cycle)
+    output logic     o_job_done_valid,  // controller B of the line's write
+    output logic     o_job_done_err,    // that B was an error
+    output logic     o_job_fail_valid,  // the line failed and wrote nothing
+    output rmw_tag_t o_job_tag,
+
     // TAG RELEASES
     input  logic    [NUM_PORTS-1:0]      i_rd_free_valid,
     input  rd_tag_t [NUM_PORTS-1:0]      i_rd_free_tag,
     output logic    [NUM_PORTS-1:0][1:0] o_wr_rel_cnt,
     output logic    [NUM_PORTS-1:0][1:0] o_rmw_rel_cnt,
+    output logic    [          1:0]      o_job_rel_cnt,  // RMW tags of re-key lines
 
     // CLOSES OF FAILED OPS
     output logic [1:0] o_close_valid,
@@ -146,6 +153,14 @@ module ime_tracker
   logic          [ RMW_TAGS-1:0]   rmw_go_nxt;
   logic          [ RMW_TAGS-1:0]   rmw_go_r;
 
+  // RE-KEY TWEAK PASSES
+  logic          [ RMW_TAGS-1:0]   job_r;
+  logic          [ RMW_TAGS-1:0]   pass_seen_r;  // one of the two passes has left the pipe
+  logic          [ RMW_TAGS-1:0]   pass_ue_r;  // and its k2 word was uncorrectable
+  logic                            wt_rmw;
+  rmw_tag_t                        wt_rmw_tag;
+  logic                            wt_job;
+
   // CAM
   logic          [  NUM_CPL-1:0]   cam_cpl_valid;
   cam_tag_t      [  NUM_CPL-1:0]   cam_cpl_tag;
@@ -163,6 +178,7 @@ module ime_tracker
   logic                            b_write;
   logic          [     WT_W-1:0]   b_wt;
   logic          [     WT_W-1:0]   wt_ue_wt;
+  logic                            wt_fail;
   logic          [     WT_W-1:0]   wk1_ue_wt;
   logic          [     WT_W-1:0]   rmw_fail_wt;
 
@@ -275,7 +291,7 @@ module ime_tracker
 
   assign cam_fail_valid[0] = i_rt_valid && i_rt_ue;
   assign cam_fail_tag[0] = cam_tag_t'(i_rt_tag);
-  assign cam_fail_valid[1] = i_wt_valid && i_wt_ue;
+  assign cam_fail_valid[1] = wt_fail;
   assign cam_fail_tag[1] = wt_cam_tag(wt_ue_wt);
 
   ime_hazard_cam #(
@@ -298,6 +314,37 @@ module ime_tracker
       .o_drop_valid(cam_drop_valid),
       .o_drop_tag(cam_drop_tag)
   );
+
+  // ---------------------------------------------------------------------------
+  // RE-KEY TWEAK PASSES
+  // ---------------------------------------------------------------------------
+
+  // A re-key line leaves the tweak pipe twice under one tag, and either pass may come first or
+  // carry a bad k2. Its failure waits for the second pass, so that the line fails and closes its
+  // count once and its tag is never freed with a pass still in the pipe.
+  assign wt_rmw = i_wt_valid && (i_wt_tag >= wr_tag_t'(WR_TAGS));
+  assign wt_rmw_tag = rmw_tag_t'(i_wt_tag - wr_tag_t'(WR_TAGS));
+  assign wt_job = wt_rmw && job_r[wt_rmw_tag];
+  assign wt_fail = i_wt_valid &&
+      (wt_job ? pass_seen_r[wt_rmw_tag] && (i_wt_ue || pass_ue_r[wt_rmw_tag]) : i_wt_ue);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r       <= '0;
+      pass_seen_r <= '0;
+      pass_ue_r   <= '0;
+    end else begin
+      if (wt_job) begin
+        pass_seen_r[wt_rmw_tag] <= 1'b1;
+        pass_ue_r[wt_rmw_tag]   <= i_wt_ue;
+      end
+      if (rmw_live) begin
+        job_r[rmw_head]       <= i_wr_adm_line.job;
+        pass_seen_r[rmw_head] <= 1'b0;
+        pass_ue_r[rmw_head]   <= 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // READ TAG STATE
@@ -420,7 +467,7 @@ module ime_tracker
       end
 
       // Tweak failure
-      if (i_wt_valid && i_wt_ue && (wt_ue_wt < WT_W'(WR_TAGS))) begin
+      if (wt_fail && (wt_ue_wt < WT_W'(WR_TAGS))) begin
         wt_failed_r[POOL_W'(wt_ue_wt)] <= 1'b1;
       end
 
@@ -533,7 +580,7 @@ module ime_tracker
       .i_wr_adm_wt(adm_wt),
       .i_rt_ue_valid(i_rt_valid && i_rt_ue),
       .i_rt_tag(i_rt_tag),
-      .i_wt_ue_valid(i_wt_valid && i_wt_ue),
+      .i_wt_ue_valid(wt_fail),
       .i_wt_ue_wt(wt_ue_wt),
       .i_drop_valid(cam_drop_valid),
       .i_drop_tag(cam_drop_tag),
@@ -554,6 +601,10 @@ module ime_tracker
       .o_wr_done_port(o_wr_done_port),
       .o_wr_done_bslot(o_wr_done_bslot),
       .o_wr_done_err(o_wr_done_err),
+      .o_job_done_valid(o_job_done_valid),
+      .o_job_done_err(o_job_done_err),
+      .o_job_fail_valid(o_job_fail_valid),
+      .o_job_tag(o_job_tag),
       .o_wr_free_valid(wr_free_valid),
       .o_wr_free_tag(wr_free_tag),
       .o_rmw_free_valid(rmw_free_valid),
@@ -561,6 +612,7 @@ module ime_tracker
       .o_wt_freed(freed_wt),
       .o_wr_rel_cnt(o_wr_rel_cnt),
       .o_rmw_rel_cnt(o_rmw_rel_cnt),
+      .o_job_rel_cnt(o_job_rel_cnt),
       .o_close_valid(o_close_valid),
       .o_close_epoch(o_close_epoch),
       .o_err_valid(o_err_valid),
@@ -635,6 +687,14 @@ module ime_tracker
   else $error("read tweak for an idle tag");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_valid |-> wt_in_cam_r[wt_ue_wt])
   else $error("write tweak for an idle tag");
+
+  // Re-key lines
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_adm_valid && i_wr_adm_line.job |-> rmw_live)
+  else $error("re-key line admitted without an RMW tag");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fetch_take |-> !job_r[i_fetch_tag] || (pass_seen_r[i_fetch_tag] && !pass_ue_r[i_fetch_tag]))
+  else $error("fetch of a re-key line before both tweak passes");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_r_valid |-> r_id_fields.kind inside {DS_KIND_READ, DS_KIND_RMW})
   else $error("R beat of a kind the tracker does not issue");

@@ -1,4 +1,4 @@
-// Per-tag records of the tracker, completions to the intakes, error log entries, tag frees and closes.
+// Tracker records, completions to the intakes and the re-key job, log entries, tag frees and closes.
 module ime_tracker_done
   import ime_pkg::*;
 #(
@@ -56,6 +56,12 @@ module ime_tracker_done
     output bslot_t  [        1:0] o_wr_done_bslot,
     output logic    [        1:0] o_wr_done_err,
 
+    // RE-KEY LINE ENDS
+    output logic                  o_job_done_valid,
+    output logic                  o_job_done_err,
+    output logic                  o_job_fail_valid,
+    output rmw_tag_t              o_job_tag,
+
     // TAG FREES
     output logic     [ WR_FREES-1:0]      o_wr_free_valid,
     output logic     [ WR_FREES-1:0][POOL_W-1:0] o_wr_free_tag,
@@ -64,6 +70,7 @@ module ime_tracker_done
     output logic     [  WT_TAGS-1:0]      o_wt_freed,
     output logic     [NUM_PORTS-1:0][1:0] o_wr_rel_cnt,
     output logic     [NUM_PORTS-1:0][1:0] o_rmw_rel_cnt,
+    output logic     [          1:0]      o_job_rel_cnt,
 
     // CLOSES OF FAILED OPS
     output logic [1:0] o_close_valid,
@@ -104,8 +111,9 @@ module ime_tracker_done
   logic          [    WT_TAGS-1:0]      wt_port_r;
   logic          [    WT_TAGS-1:0]      wt_epoch_r;
   logic          [    WT_TAGS-1:0]      wt_counted_r;
-  logic          [    WT_TAGS-1:0]      wt_done_r;  // completion owed to the intake
+  logic          [    WT_TAGS-1:0]      wt_done_r;  // completion owed to the intake or the job
   logic          [    WT_TAGS-1:0]      wt_log_r;  // error log entry owed
+  logic          [    WT_TAGS-1:0]      wt_job_r;  // re-key line, ends go to the job
 
   // READ COMPLETIONS
   logic                                 rd_pick_valid;
@@ -118,7 +126,9 @@ module ime_tracker_done
 
   // WRITE COMPLETIONS
   logic                                 wr_no_tag;
+  logic          [    WT_TAGS-1:0]      host_done;
   logic                                 done0_valid;
+  logic                                 done0_job;
   logic          [    WT_TAGS-1:0]      done0_onehot;
   logic          [       WT_W-1:0]      done0_wt;
   logic          [    WT_TAGS-1:0]      top_onehot;  // highest owed tag
@@ -157,6 +167,11 @@ module ime_tracker_done
   err_entry_t                           wr_err_r;
   logic          [  NUM_PORTS-1:0][1:0] wr_rel;
   logic          [  NUM_PORTS-1:0][1:0] rmw_rel;
+  logic          [            1:0]      job_rel;
+  logic                                 job_done_valid_r;
+  logic                                 job_done_err_r;
+  logic                                 job_fail_valid_r;
+  rmw_tag_t                             job_tag_r;
 
   // CLOSES
   logic          [CLOSE_CNT_W-1:0]      close_cnt_r                     [       2];
@@ -209,12 +224,13 @@ module ime_tracker_done
   // WRITE RECORDS
   // ---------------------------------------------------------------------------
 
+  // A re-key line is logged with SRC on port 0
   always_ff @(posedge i_clk) begin
     if (i_wr_takes_tag) begin
       wt_line_r[i_wr_adm_wt]    <= i_wr_adm_line.line;
-      wt_kid_r[i_wr_adm_wt]     <= i_wr_adm_line.kid;
+      wt_kid_r[i_wr_adm_wt]     <= i_wr_adm_line.job ? i_wr_adm_line.src_kid : i_wr_adm_line.kid;
       wt_bslot_r[i_wr_adm_wt]   <= i_wr_adm_line.bslot;
-      wt_port_r[i_wr_adm_wt]    <= i_wr_adm_port;
+      wt_port_r[i_wr_adm_wt]    <= i_wr_adm_port && !i_wr_adm_line.job;
       wt_epoch_r[i_wr_adm_wt]   <= i_wr_adm_line.epoch;
       wt_counted_r[i_wr_adm_wt] <= i_wr_adm_line.counted;
       wt_cause_r[i_wr_adm_wt]   <= ERR_NONE;
@@ -233,7 +249,10 @@ module ime_tracker_done
     if (!i_rst_n) begin
       wt_done_r <= '0;
       wt_log_r  <= '0;
+      wt_job_r  <= '0;
     end else begin
+      if (i_wr_takes_tag) wt_job_r[i_wr_adm_wt] <= i_wr_adm_line.job;
+
       wt_done_r <= wt_done_r & ~(done0_valid ? done0_onehot : '0) &
           ~(done1_valid ? done1_onehot : '0);
       wt_log_r <= wt_log_r & ~(log_take ? log_onehot : '0);
@@ -296,6 +315,7 @@ module ime_tracker_done
     rd_err_r.kid   <= rd_kid_r[rd_pick];
     rd_err_r.port  <= rd_port_r[rd_pick];
     rd_err_r.write <= 1'b0;
+    rd_err_r.rekey <= 1'b0;
     rd_err_r.cause <= rd_cause_r[rd_pick];
   end
 
@@ -321,23 +341,25 @@ module ime_tracker_done
       .o_idx(done0_wt)
   );
 
-  // Slot 1 takes the highest owed tag that slot 0 left. The two highest owed tags and their
-  // records are found from wt_done_r in parallel with the round-robin pick, which then only
-  // chooses between them. This keeps a second prefix chain and the record mux off the end of the
-  // round-robin pick.
+  // Slot 1 takes the highest owed tag of a host line that slot 0 left. The two highest owed tags
+  // and their records are found from wt_done_r in parallel with the round-robin pick, which then
+  // only chooses between them. This keeps a second prefix chain and the record mux off the end of
+  // the round-robin pick. Re-key lines end on slot 0 only, so the job sees one end per cycle.
+  assign host_done = wt_done_r & ~wt_job_r;
+  assign done0_job = |(done0_onehot & wt_job_r);
 
   // Highest two owed tags
   always_comb begin
     logic [WT_TAGS-1:0] seen_one;  // at least one owed tag at or above
     logic [WT_TAGS-1:0] seen_two;  // at least two owed tags at or above
-    seen_one = wt_done_r;
+    seen_one = host_done;
     seen_two = '0;
     for (int s = 1; s < WT_TAGS; s = s * 2) begin
       seen_two = seen_two | (seen_two >> s) | (seen_one & (seen_one >> s));
       seen_one = seen_one | (seen_one >> s);
     end
-    top_onehot  = wt_done_r & ~(seen_one >> 1);
-    next_onehot = wt_done_r & (seen_one >> 1) & ~(seen_two >> 1);
+    top_onehot  = host_done & ~(seen_one >> 1);
+    next_onehot = host_done & (seen_one >> 1) & ~(seen_two >> 1);
     top_found   = seen_one[0];
     next_found  = seen_two[0];
   end
@@ -431,6 +453,7 @@ module ime_tracker_done
     o_wt_freed = '0;
     wr_rel = '0;
     rmw_rel = '0;
+    job_rel = '0;
     for (int k = 0; k < WR_FREES; k++) begin
       logic is_rmw;
       logic port;
@@ -442,20 +465,33 @@ module ime_tracker_done
       o_rmw_free_tag[k] = rmw_tag_t'(free_wt_r[k] - WT_W'(WR_TAGS));
       if (frees_r[k]) begin
         o_wt_freed[free_wt_r[k]] = 1'b1;
-        if (is_rmw) rmw_rel[port] = rmw_rel[port] + 2'd1;
+        if (wt_job_r[free_wt_r[k]]) job_rel = job_rel + 2'd1;
+        else if (is_rmw) rmw_rel[port] = rmw_rel[port] + 2'd1;
         else wr_rel[port] = wr_rel[port] + 2'd1;
       end
     end
   end
 
+  // A re-key line that failed wrote nothing. One whose B came back, error or not, is done.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_done_valid_r <= '0;
-      wr_err_valid_r  <= 1'b0;
+      wr_done_valid_r  <= '0;
+      wr_err_valid_r   <= 1'b0;
+      job_done_valid_r <= 1'b0;
+      job_fail_valid_r <= 1'b0;
     end else begin
-      wr_done_valid_r <= {done1_valid || wr_no_tag, done0_valid};
-      wr_err_valid_r  <= adm_log || log_valid;
+      wr_done_valid_r  <= {done1_valid || wr_no_tag, done0_valid && !done0_job};
+      wr_err_valid_r   <= adm_log || log_valid;
+      job_done_valid_r <= done0_valid && done0_job &&
+          (wt_cause_r[done0_wt] inside {ERR_NONE, ERR_DS_WR});
+      job_fail_valid_r <= done0_valid && done0_job &&
+          !(wt_cause_r[done0_wt] inside {ERR_NONE, ERR_DS_WR});
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    job_done_err_r <= (wt_cause_r[done0_wt] == ERR_DS_WR);
+    job_tag_r      <= rmw_tag_t'(done0_wt - WT_W'(WR_TAGS));
   end
 
   always_ff @(posedge i_clk) begin
@@ -480,11 +516,13 @@ module ime_tracker_done
       wr_err_r.addr  <= line_addr(i_wr_adm_line.line);
       wr_err_r.kid   <= i_wr_adm_line.kid;
       wr_err_r.port  <= i_wr_adm_port;
+      wr_err_r.rekey <= 1'b0;
       wr_err_r.cause <= i_wr_adm_line.err;
     end else begin
       wr_err_r.addr  <= line_addr(wt_line_r[log_wt]);
       wr_err_r.kid   <= wt_kid_r[log_wt];
       wr_err_r.port  <= wt_port_r[log_wt];
+      wr_err_r.rekey <= wt_job_r[log_wt];
       wr_err_r.cause <= wt_cause_r[log_wt];
     end
     wr_err_r.write <= 1'b1;
@@ -496,6 +534,12 @@ module ime_tracker_done
   assign o_wr_done_err   = wr_done_err_r;
   assign o_wr_rel_cnt    = wr_rel;
   assign o_rmw_rel_cnt   = rmw_rel;
+  assign o_job_rel_cnt   = job_rel;
+
+  assign o_job_done_valid = job_done_valid_r;
+  assign o_job_done_err   = job_done_err_r;
+  assign o_job_fail_valid = job_fail_valid_r;
+  assign o_job_tag        = job_tag_r;
 
   assign o_err_valid     = {wr_err_valid_r, rd_err_valid_r};
   assign o_err           = {wr_err_r, rd_err_r};
@@ -586,6 +630,20 @@ module ime_tracker_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rmw_fail_valid |-> i_rmw_fail_wt >= WT_W'(WR_TAGS) && !wt_done_r[i_rmw_fail_wt])
   else $error("RMW failure for a write tag or a completed op");
+
+  // Re-key lines hold RMW tags, and their ends never reach an intake
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wt_job_r[WR_TAGS-1:0] == '0)
+  else $error("re-key line on a write tag");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done1_valid |-> !(|(done1_onehot & wt_job_r)))
+  else $error("re-key line completed on slot 1");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_adm_valid && i_wr_adm_line.job |-> i_wr_takes_tag && !i_wr_adm_port)
+  else $error("re-key line admitted without a tag or on port 1");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_job_done_valid && o_job_fail_valid))
+  else $error("two re-key line ends in a cycle");
 `endif
 
 endmodule

@@ -17,10 +17,14 @@ module ime_tweak_engine
     // WRITE ADMISSION (admission cycle, failed and empty lines excluded)
     input logic      i_wr_valid,
     input wr_tag_t   i_wr_tag,
-    input kid_t      i_wr_kid,
+    input kid_t      i_wr_kid,        // first pass, SRC of a re-key line
     input logic      i_wr_epoch,
     input cipher_e   i_wr_cipher,
     input line_idx_t i_wr_line,
+    input logic      i_wr_job,        // re-key line, second pass under DST in the next cycle
+    input kid_t      i_wr_dst_kid,
+    input logic      i_wr_dst_epoch,
+    input cipher_e   i_wr_dst_cipher,
 
     // K2 LOOKUPS (R-K2 and W-K2 banks, result two cycles later)
     output logic o_rk2_req,
@@ -50,7 +54,8 @@ module ime_tweak_engine
     output logic o_wt_valid,
     output wr_tag_t o_wt_tag,
     output line_data_t o_wt_tweak,  // T0 to T3, T0 on bits [127:0]
-    output logic o_wt_ue
+    output logic o_wt_ue,
+    output logic o_wt_pass  // second pass of a re-key line
 );
 
   localparam int LOOKUP_CYCLES = 2;
@@ -68,6 +73,7 @@ module ime_tweak_engine
 
   typedef struct packed {
     wr_tag_t   tag;
+    logic      pass;
     cipher_e   cipher;
     line_idx_t line;
   } wr_op_t;
@@ -79,8 +85,18 @@ module ime_tweak_engine
 
   typedef struct packed {
     wr_tag_t tag;
+    logic    pass;
     logic    ue;
   } wr_side_t;
+
+  // SECOND PASS
+  logic                           pass1_valid_r;
+  wr_op_t                         pass1_op_r;
+  kid_t                           pass1_kid_r;
+  logic                           pass1_epoch_r;
+  wr_op_t                         wr_first_op;
+  logic                           wr_lookup;
+  wr_op_t                         wr_lookup_op;
 
   // LOOKUP WAIT
   logic       [LOOKUP_CYCLES-1:0] rd_wait_valid_r;
@@ -132,14 +148,33 @@ module ime_tweak_engine
   wr_tag_t                        wt_tag_r;
   line_data_t                     wt_tweak_r;
   logic                           wt_ue_r;
+  logic                           wt_pass_r;
+
+  // SECOND PASS
+  // A re-key line looks up DST's k2 in the cycle after its admission. That cycle carries no
+  // write admission, so the held pass takes the lookup port and the wait pipe.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pass1_valid_r <= 1'b0;
+    else pass1_valid_r <= i_wr_valid && i_wr_job;
+  end
+
+  always_ff @(posedge i_clk) begin
+    pass1_op_r    <= '{tag: i_wr_tag, pass: 1'b1, cipher: i_wr_dst_cipher, line: i_wr_line};
+    pass1_kid_r   <= i_wr_dst_kid;
+    pass1_epoch_r <= i_wr_dst_epoch;
+  end
+
+  assign wr_first_op = '{tag: i_wr_tag, pass: 1'b0, cipher: i_wr_cipher, line: i_wr_line};
+  assign wr_lookup = i_wr_valid || pass1_valid_r;
+  assign wr_lookup_op = pass1_valid_r ? pass1_op_r : wr_first_op;
 
   // K2 LOOKUPS
-  assign o_rk2_req   = i_rd_valid;
-  assign o_rk2_kid   = i_rd_kid;
+  assign o_rk2_req = i_rd_valid;
+  assign o_rk2_kid = i_rd_kid;
   assign o_rk2_epoch = i_rd_epoch;
-  assign o_wk2_req   = i_wr_valid;
-  assign o_wk2_kid   = i_wr_kid;
-  assign o_wk2_epoch = i_wr_epoch;
+  assign o_wk2_req = wr_lookup;
+  assign o_wk2_kid = pass1_valid_r ? pass1_kid_r : i_wr_kid;
+  assign o_wk2_epoch = pass1_valid_r ? pass1_epoch_r : i_wr_epoch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,13 +182,13 @@ module ime_tweak_engine
       wr_wait_valid_r <= '0;
     end else begin
       rd_wait_valid_r <= {rd_wait_valid_r[0], i_rd_valid};
-      wr_wait_valid_r <= {wr_wait_valid_r[0], i_wr_valid};
+      wr_wait_valid_r <= {wr_wait_valid_r[0], wr_lookup};
     end
   end
 
   always_ff @(posedge i_clk) begin
     rd_wait_r <= {rd_wait_r[0], rd_op_t'{tag: i_rd_tag, cipher: i_rd_cipher, line: i_rd_line}};
-    wr_wait_r <= {wr_wait_r[0], wr_op_t'{tag: i_wr_tag, cipher: i_wr_cipher, line: i_wr_line}};
+    wr_wait_r <= {wr_wait_r[0], wr_lookup_op};
   end
 
   // WHITENING
@@ -167,7 +202,7 @@ module ime_tweak_engine
   assign wr_enter = wr_wait_valid_r[LOOKUP_CYCLES-1];
   assign wr_op = wr_wait_r[LOOKUP_CYCLES-1];
   assign wr_whitened = i_wk2_key[BLOCK_W-1:0] ^ BLOCK_W'(wr_op.line);
-  assign wr_entry_side = '{tag: wr_op.tag, ue: i_wk2_ue};
+  assign wr_entry_side = '{tag: wr_op.tag, pass: wr_op.pass, ue: i_wk2_ue};
 
   // READ PIPE
   ime_aes_enc_pipe #(
@@ -266,6 +301,7 @@ module ime_tweak_engine
     wt_tag_r   <= wr_exit_side.tag;
     wt_tweak_r <= wr_tweaks;
     wt_ue_r    <= wr_exit_side.ue;
+    wt_pass_r  <= wr_exit_side.pass;
   end
 
   assign o_rt_valid    = rt_valid_r;
@@ -279,6 +315,7 @@ module ime_tweak_engine
   assign o_wt_tag      = wt_tag_r;
   assign o_wt_tweak    = wt_tweak_r;
   assign o_wt_ue       = wt_ue_r;
+  assign o_wt_pass     = wt_pass_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -286,6 +323,8 @@ module ime_tweak_engine
   rd_side_t [1:0] rd_soon_side_r;
   logic     [2:0] soon_seen_r;
   wr_tag_t  [2:0] soon_tag_seen_r;
+  logic           soon_pass_r;
+  logic     [2:0] soon_pass_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,8 +334,10 @@ module ime_tweak_engine
       rd_soon_valid_r <= {rd_soon_valid_r[0], rd_soon_valid};
       soon_seen_r <= {soon_seen_r[1:0], o_wt_soon};
     end
-    rd_soon_side_r  <= {rd_soon_side_r[0], rd_soon_side};
-    soon_tag_seen_r <= {soon_tag_seen_r[1:0], o_wt_soon_tag};
+    rd_soon_side_r   <= {rd_soon_side_r[0], rd_soon_side};
+    soon_tag_seen_r  <= {soon_tag_seen_r[1:0], o_wt_soon_tag};
+    soon_pass_r      <= notice_side.pass;
+    soon_pass_seen_r <= {soon_pass_seen_r[1:0], soon_pass_r};
   end
 
   a_rk2_returns :
@@ -312,11 +353,15 @@ module ime_tweak_engine
 
   a_wt_soon_three_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      soon_seen_r[2] |-> o_wt_valid && !o_wt_ue && (o_wt_tag == soon_tag_seen_r[2]));
+      soon_seen_r[2] |-> o_wt_valid && !o_wt_ue && (o_wt_tag == soon_tag_seen_r[2])
+                         && (o_wt_pass == soon_pass_seen_r[2]));
 
   a_wt_valid_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wt_valid && !o_wt_ue |-> soon_seen_r[2] && (o_wt_tag == soon_tag_seen_r[2]));
+
+  a_pass1_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass1_valid_r |-> !i_wr_valid);
 
   a_copy_follows_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,8 +25,24 @@
 #define IME_PORT_WR_LINES_OFS(p)  (0x144u + 0x10u * (uint32_t)(p))
 #define IME_PORT_ERR_LINES_OFS(p) (0x148u + 0x10u * (uint32_t)(p))
 #define IME_PORT_MAC_FAIL_OFS(p)  (0x14Cu + 0x10u * (uint32_t)(p))
+#define IME_REKEY_SRC_OFS        0x180u
+#define IME_REKEY_DST_OFS        0x184u
+#define IME_REKEY_BASE_LO_OFS    0x188u
+#define IME_REKEY_BASE_HI_OFS    0x18Cu
+#define IME_REKEY_LINES_OFS      0x190u
+#define IME_REKEY_SHARE_OFS      0x194u
+#define IME_REKEY_CTRL_OFS       0x198u
+#define IME_REKEY_STATUS_OFS     0x19Cu
+#define IME_REKEY_PTR_LO_OFS     0x1A0u
+#define IME_REKEY_PTR_HI_OFS     0x1A4u
+#define IME_REKEY_FAIL_LO_OFS    0x1A8u
+#define IME_REKEY_FAIL_HI_OFS    0x1ACu
+#define IME_REKEY_HOLE_IDX_OFS   0x1B0u
+#define IME_REKEY_HOLE_LO_OFS    0x1B4u
+#define IME_REKEY_HOLE_HI_OFS    0x1B8u
+#define IME_REKEY_WRITTEN_OFS    0x1BCu
 
-#define IME_VERSION_VALUE 0x00010100u
+#define IME_VERSION_VALUE 0x00010200u
 #define IME_KEY_DATA_WORDS 16u
 #define IME_NUM_PORTS 2u
 #define IME_ERR_LOG_DEPTH 16u
@@ -41,7 +57,8 @@
 #define IME_IRQ_ECC_CE   (1u << 2)
 #define IME_IRQ_ECC_UE   (1u << 3)
 #define IME_IRQ_ERR_OVF  (1u << 4)
-#define IME_IRQ_ALL      0x1Fu
+#define IME_IRQ_REKEY    (1u << 5)
+#define IME_IRQ_ALL      0x3Fu
 
 /* KEY_CMD */
 #define IME_KEY_CMD_OP_SHIFT   0
@@ -78,6 +95,7 @@
 #define IME_KEY_ERR_K1_EQ_K2      1u
 #define IME_KEY_ERR_WORDS_MISSING 2u
 #define IME_KEY_ERR_CANCELLED     3u
+#define IME_KEY_ERR_REKEY_HELD    4u
 
 /* KEY_INFO */
 #define IME_KEY_INFO_VALID      (1u << 0)
@@ -113,6 +131,7 @@
 #define IME_ERR_INFO_KID_MASK    (0x1FFu << IME_ERR_INFO_KID_SHIFT)
 #define IME_ERR_INFO_PORT        (1u << 12)
 #define IME_ERR_INFO_WRITE       (1u << 13)
+#define IME_ERR_INFO_REKEY       (1u << 14)
 #define IME_ERR_INFO_CAUSE_SHIFT 16
 #define IME_ERR_INFO_CAUSE_MASK  (0xFu << IME_ERR_INFO_CAUSE_SHIFT)
 #define IME_ERR_INFO_VALID       (1u << 31)
@@ -127,6 +146,60 @@
 #define IME_CAUSE_UNSUPPORTED 7u
 #define IME_CAUSE_STRAY       8u
 #define IME_CAUSE_MAC         9u
+
+/* REKEY_SRC AND REKEY_DST */
+#define IME_REKEY_KID_SHIFT 0
+#define IME_REKEY_KID_MASK  (0x1FFu << IME_REKEY_KID_SHIFT)
+
+/* LINE INDEX BITS [33:32] IN REKEY_BASE_HI, REKEY_PTR_HI, REKEY_FAIL_HI AND REKEY_HOLE_HI */
+#define IME_REKEY_LINE_HI_MASK 0x3u
+
+/* REKEY_SHARE */
+#define IME_REKEY_SHARE_WEIGHT_SHIFT   0
+#define IME_REKEY_SHARE_WEIGHT_MASK    (0xFu << IME_REKEY_SHARE_WEIGHT_SHIFT)
+#define IME_REKEY_SHARE_CONTEXTS_SHIFT 4
+#define IME_REKEY_SHARE_CONTEXTS_MASK  (0x1Fu << IME_REKEY_SHARE_CONTEXTS_SHIFT)
+#define IME_REKEY_SHARE_CAP_SHIFT      16
+#define IME_REKEY_SHARE_CAP_MASK       (0x1FFFu << IME_REKEY_SHARE_CAP_SHIFT)
+#define IME_REKEY_CONTEXTS_MAX         16u
+
+/* REKEY_CTRL */
+#define IME_REKEY_CTRL_START   (1u << 0)
+#define IME_REKEY_CTRL_STOP    (1u << 1)
+#define IME_REKEY_CTRL_RESUME  (1u << 2)
+#define IME_REKEY_CTRL_RELEASE (1u << 3)
+
+/* REKEY_STATUS */
+#define IME_REKEY_STATUS_STATE_SHIFT 0
+#define IME_REKEY_STATUS_STATE_MASK  (0x3u << IME_REKEY_STATUS_STATE_SHIFT)
+#define IME_REKEY_STATUS_STOPPING    (1u << 2)
+#define IME_REKEY_STATUS_ERROR       (1u << 3)
+#define IME_REKEY_STATUS_REFUSED     (1u << 4)
+#define IME_REKEY_STATUS_CODE_SHIFT  8
+#define IME_REKEY_STATUS_CODE_MASK   (0xFu << IME_REKEY_STATUS_CODE_SHIFT)
+#define IME_REKEY_STATUS_HOLES_SHIFT 16
+#define IME_REKEY_STATUS_HOLES_MASK  (0x1Fu << IME_REKEY_STATUS_HOLES_SHIFT)
+
+#define IME_REKEY_IDLE    0u
+#define IME_REKEY_RUNNING 1u
+#define IME_REKEY_DONE    2u
+#define IME_REKEY_STOPPED 3u
+
+#define IME_REKEY_ERR_NONE        0u
+#define IME_REKEY_ERR_NOT_IDLE    1u
+#define IME_REKEY_ERR_SAME_KID    2u
+#define IME_REKEY_ERR_KID_INVALID 3u
+#define IME_REKEY_ERR_NO_LINES    4u
+#define IME_REKEY_ERR_PAST_TOP    5u
+#define IME_REKEY_ERR_KEY_BUSY    6u
+#define IME_REKEY_ERR_HOLES_FULL  7u
+#define IME_REKEY_ERR_BAD_STATE   8u
+#define IME_REKEY_ERR_BAD_CMD     9u
+
+/* REKEY_HOLE_IDX AND REKEY_HOLE_HI */
+#define IME_REKEY_HOLE_IDX_MASK 0xFu
+#define IME_REKEY_HOLE_HI_VALID (1u << 31)
+#define IME_REKEY_HOLES         16u
 
 /* ACCESS HOOKS */
 /* A testbench or driver may define both hooks before including this header. */
@@ -154,6 +227,20 @@ struct ime_err {
   uint32_t port;
   uint32_t write;
   uint32_t cause;
+};
+
+/* OUTCOME OF A REKEY_CTRL WRITE */
+struct ime_rekey_reply {
+  uint32_t refused;
+  uint32_t code;
+};
+
+/* END OF A RE-KEY RUN */
+struct ime_rekey_end {
+  uint32_t state;
+  uint32_t error;
+  uint32_t holes;
+  uint64_t ptr;
 };
 
 /* FIRMWARE SEQUENCES */
@@ -264,6 +351,84 @@ static inline int ime_err_pop(volatile void *base, struct ime_err *err)
   err->cause = (info & IME_ERR_INFO_CAUSE_MASK) >> IME_ERR_INFO_CAUSE_SHIFT;
   IME_WRITE32(base, IME_ERR_POP_OFS, 1u);
   return 1;
+}
+
+/* A weight of 0 is stored as 1, CONTEXTS 0 as 1 and above 16 as 16, a cap above 4096 as 4096. */
+static inline void ime_rekey_share(volatile void *base, uint32_t weight, uint32_t cap_lines_per_4k,
+                                   uint32_t contexts)
+{
+  /* Clamp here, because the 13-bit and 5-bit fields would wrap a larger value. */
+  if (cap_lines_per_4k > IME_SHARE_CAP_NONE) {
+    cap_lines_per_4k = IME_SHARE_CAP_NONE;
+  }
+  if (contexts > IME_REKEY_CONTEXTS_MAX) {
+    contexts = IME_REKEY_CONTEXTS_MAX;
+  }
+  IME_WRITE32(base, IME_REKEY_SHARE_OFS,
+              ((weight << IME_REKEY_SHARE_WEIGHT_SHIFT) & IME_REKEY_SHARE_WEIGHT_MASK)
+                  | ((contexts << IME_REKEY_SHARE_CONTEXTS_SHIFT) & IME_REKEY_SHARE_CONTEXTS_MASK)
+                  | ((cap_lines_per_4k << IME_REKEY_SHARE_CAP_SHIFT) & IME_REKEY_SHARE_CAP_MASK));
+}
+
+/* One REKEY_CTRL command and its outcome, which REKEY_STATUS shows from the next cycle */
+static inline struct ime_rekey_reply ime_rekey_ctrl(volatile void *base, uint32_t command)
+{
+  struct ime_rekey_reply reply;
+  uint32_t status;
+
+  IME_WRITE32(base, IME_REKEY_CTRL_OFS, command);
+  status = IME_READ32(base, IME_REKEY_STATUS_OFS);
+  reply.refused = ((status & IME_REKEY_STATUS_REFUSED) != 0u) ? 1u : 0u;
+  reply.code = (status & IME_REKEY_STATUS_CODE_MASK) >> IME_REKEY_STATUS_CODE_SHIFT;
+  return reply;
+}
+
+/* base_line is a line index, byte address bits [39:6]. */
+static inline struct ime_rekey_reply ime_rekey_start(volatile void *base, uint32_t src,
+                                                     uint32_t dst, uint64_t base_line,
+                                                     uint32_t lines)
+{
+  IME_WRITE32(base, IME_REKEY_SRC_OFS, (src << IME_REKEY_KID_SHIFT) & IME_REKEY_KID_MASK);
+  IME_WRITE32(base, IME_REKEY_DST_OFS, (dst << IME_REKEY_KID_SHIFT) & IME_REKEY_KID_MASK);
+  IME_WRITE32(base, IME_REKEY_BASE_LO_OFS, (uint32_t)base_line);
+  IME_WRITE32(base, IME_REKEY_BASE_HI_OFS, (uint32_t)(base_line >> 32) & IME_REKEY_LINE_HI_MASK);
+  IME_WRITE32(base, IME_REKEY_LINES_OFS, lines);
+  return ime_rekey_ctrl(base, IME_REKEY_CTRL_START);
+}
+
+static inline struct ime_rekey_end ime_rekey_wait(volatile void *base)
+{
+  struct ime_rekey_end end;
+  uint32_t status;
+  uint32_t lo;
+  uint32_t hi;
+
+  do {
+    status = IME_READ32(base, IME_REKEY_STATUS_OFS);
+    end.state = (status & IME_REKEY_STATUS_STATE_MASK) >> IME_REKEY_STATUS_STATE_SHIFT;
+  } while (end.state != IME_REKEY_DONE && end.state != IME_REKEY_STOPPED);
+
+  lo = IME_READ32(base, IME_REKEY_PTR_LO_OFS);
+  hi = IME_READ32(base, IME_REKEY_PTR_HI_OFS);
+  end.error = ((status & IME_REKEY_STATUS_ERROR) != 0u) ? 1u : 0u;
+  end.holes = (status & IME_REKEY_STATUS_HOLES_MASK) >> IME_REKEY_STATUS_HOLES_SHIFT;
+  end.ptr = ((uint64_t)(hi & IME_REKEY_LINE_HI_MASK) << 32) | lo;
+  return end;
+}
+
+static inline struct ime_rekey_reply ime_rekey_stop(volatile void *base)
+{
+  return ime_rekey_ctrl(base, IME_REKEY_CTRL_STOP);
+}
+
+static inline struct ime_rekey_reply ime_rekey_resume(volatile void *base)
+{
+  return ime_rekey_ctrl(base, IME_REKEY_CTRL_RESUME);
+}
+
+static inline struct ime_rekey_reply ime_rekey_release(volatile void *base)
+{
+  return ime_rekey_ctrl(base, IME_REKEY_CTRL_RELEASE);
 }
 
 #endif

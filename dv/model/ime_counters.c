@@ -46,12 +46,17 @@ extern "C" {
 #define IRQ_ECC_CE   2
 #define IRQ_ECC_UE   3
 #define IRQ_ERR_OVF  4
-#define IRQ_BITS     5
+#define IRQ_REKEY    5
+#define IRQ_BITS     6
 
 #define OP_RANDOM      2
 #define OP_ZEROIZE     3
 #define CODE_CANCELLED 3
 #define CAUSE_STRAY    8
+
+#define REG_VERSION      0x000
+#define REG_REKEY_FIRST  0x180
+#define REG_REKEY_LAST   0x1BC
 
 /* counters, each with a known flag and the reason it was lost */
 enum {
@@ -387,6 +392,13 @@ int count_request(int port, int write, unsigned long long addr, int len, int siz
   else
     value[counter] += (uint32_t)request->lines;
 
+  /* a remapped line reads the banks of the key ID that serves it, SRC or DST */
+  if (supported && in_range && model_rekey_holds(kid)) {
+    for (int other = 0; other < KIDS; other++)
+      if (other != kid && model_rekey_holds(other) && kid_flipped(other))
+        lose_ecc("a request of a key ID under the remap may read the banks of a key ID with flipped bits");
+  }
+
   /* bank reads, which only matter for a key ID with flipped bits */
   if (!supported || !in_range || !kid_flipped(kid)) return handle;
   if (command.active && command.kid == kid) {
@@ -451,6 +463,19 @@ void count_ds_read_error(unsigned long long addr) {
 
 /* A line of the port failed its MAC check */
 void count_mac_fail(int port) { value[CNT_MAC + (port & 1)]++; }
+
+/* RE-KEY JOB */
+
+void count_rekey_mac_fail(void) {
+  lose(CNT_MAC, "a job line failed its MAC check, and no port counter is specified to count it");
+}
+
+void count_rekey_line(int src, int dst) {
+  if (kid_flipped(src & (KIDS - 1)) || kid_flipped(dst & (KIDS - 1)))
+    lose_ecc("a job line read key words of a key ID with flipped bits");
+}
+
+void count_rekey_end(void) { set_irq(IRQ_REKEY); }
 
 /* ERROR LOG EVENTS */
 
@@ -610,7 +635,7 @@ void count_csr_read(int addr, int data) {
   if (addr != REG_KEY_STS || !command.active) return;
   if (((data >> 1) & 1) && !command.switched) key_switch();
   if (data & 1) return;
-  if (!command.switched && ((data >> 4) & 15) == CODE_CANCELLED) key_switch();
+  if (!command.switched && ((data >> 4) & 15) == CODE_CANCELLED && !model_rekey_holds(command.kid)) key_switch();
   command_ended();
 }
 
@@ -649,6 +674,11 @@ int count_expect(int addr, int *expected) {
   } else if (addr == REG_PORT0_MAC || addr == REG_PORT1_MAC) {
     counter = CNT_MAC + (addr == REG_PORT1_MAC);
     result = value[counter];
+  } else if (addr == REG_VERSION || (addr >= REG_REKEY_FIRST && addr <= REG_REKEY_LAST)) {
+    int predicted;
+
+    mask = (uint32_t)model_rekey_expect(addr, &predicted);
+    result = (uint32_t)predicted;
   } else {
     mask = 0;
   }
@@ -671,6 +701,8 @@ const char *count_reason(int addr) {
   if (addr == REG_ECC_UE_COUNT) return why[CNT_UE];
   if (line_register(addr)) return why[lines_counter(addr >= REG_PORT1_RD, (addr & 0xf) / 4)];
   if (addr == REG_PORT0_MAC || addr == REG_PORT1_MAC) return why[CNT_MAC + (addr == REG_PORT1_MAC)];
+  if (addr >= REG_REKEY_FIRST && addr <= REG_REKEY_LAST)
+    return "a START may be refused with KEY_BUSY, or a job write failed at the controller";
   return "not predicted";
 }
 

@@ -17,7 +17,10 @@
 #define MAX_LINES    5
 #define KEY_WORDS    16
 #define MAX_CANDIDATES 3
+#define MAX_CHOICES  4
+#define LOG_OPTIONS  6
 #define MAX_MESSAGES 50
+#define NEVER        (~0ull)
 
 #define RESP_OKAY   0
 #define RESP_SLVERR 2
@@ -45,6 +48,7 @@
 #define CODE_K1_EQ_K2      1
 #define CODE_WORDS_MISSING 2
 #define CODE_CANCELLED     3
+#define CODE_REKEY_HELD    4
 
 #define CAUSE_NONE        0
 #define CAUSE_KID_INVALID 1
@@ -67,6 +71,56 @@
 #define BANK_WK1  3
 #define BANK_RMAC 4
 #define BANK_WMAC 5
+#define READ_BANKS  (1u << BANK_RK2 | 1u << BANK_RK1D | 1u << BANK_RMAC)
+#define WRITE_BANKS (1u << BANK_WK2 | 1u << BANK_WK1 | 1u << BANK_WMAC)
+
+/* banks a job line reads, of SRC and of DST */
+#define JOB_SRC_BANKS (1u << BANK_WK2 | 1u << BANK_RK1D | 1u << BANK_RMAC)
+#define JOB_DST_BANKS (1u << BANK_WK2 | 1u << BANK_WK1 | 1u << BANK_WMAC)
+
+/* re-key registers */
+#define REG_VERSION        0x000
+#define REG_REKEY_SRC      0x180
+#define REG_REKEY_DST      0x184
+#define REG_REKEY_BASE_LO  0x188
+#define REG_REKEY_BASE_HI  0x18C
+#define REG_REKEY_LINES    0x190
+#define REG_REKEY_SHARE    0x194
+#define REG_REKEY_CTRL     0x198
+#define REG_REKEY_STATUS   0x19C
+#define REG_REKEY_PTR_LO   0x1A0
+#define REG_REKEY_PTR_HI   0x1A4
+#define REG_REKEY_FAIL_LO  0x1A8
+#define REG_REKEY_FAIL_HI  0x1AC
+#define REG_REKEY_HOLE_IDX 0x1B0
+#define REG_REKEY_HOLE_LO  0x1B4
+#define REG_REKEY_HOLE_HI  0x1B8
+#define REG_REKEY_WRITTEN  0x1BC
+#define VERSION_VALUE      0x00010200u
+#define SHARE_RESET        0x10000081u
+
+#define JOB_IDLE    0
+#define JOB_RUNNING 1
+#define JOB_DONE    2
+#define JOB_STOPPED 3
+
+#define CMD_START   1
+#define CMD_STOP    2
+#define CMD_RESUME  4
+#define CMD_RELEASE 8
+
+#define REFUSE_NOT_IDLE    1
+#define REFUSE_SAME_KID    2
+#define REFUSE_KID_INVALID 3
+#define REFUSE_NO_LINES    4
+#define REFUSE_PAST_TOP    5
+#define REFUSE_KEY_BUSY    6
+#define REFUSE_HOLES_FULL  7
+#define REFUSE_BAD_STATE   8
+#define REFUSE_BAD_CMD     9
+
+#define HOLES_MAX   16
+#define LINE_TOP    (1ull << 34)
 
 /* line operation states */
 #define LINE_WAIT    0 /* no W beat yet, or a read not answered */
@@ -81,10 +135,12 @@
 typedef struct {
   int valid;
   int cipher;
-  int dead; /* refused or cancelled, never took effect */
+  int owner; /* key ID the key state belongs to, -1 for the shared invalid state */
+  int dead;  /* refused or cancelled, never took effect */
   int read_fault;
   int write_fault;
   int rmw_fault; /* R-K1D, or a read-side bank that was not named */
+  unsigned bank_faults; /* banks with an uncorrectable word, one bit per bank */
   int integrity;
   uint8_t k1[IME_KEY_BYTES];
   uint8_t k2[IME_KEY_BYTES];
@@ -105,6 +161,9 @@ typedef struct {
   int served; /* a read line answered by its first beat */
   int r_resp;
   uint8_t r_data[IME_LINE_BYTES];
+  int log_count; /* key ID and cause pairs its log entry may carry, 0 for the request's key ID and cause */
+  int log_kid[LOG_OPTIONS];
+  int log_cause[LOG_OPTIONS];
 } line_op_t;
 
 typedef struct {
@@ -141,6 +200,18 @@ typedef struct {
   uint8_t data[IME_LINE_BYTES];
 } ds_read_t;
 
+/* The job line of one line in one run */
+typedef struct {
+  int run; /* serial of the run, 0 for none */
+  uint64_t admit;
+  uint64_t write; /* its write at the controller, NEVER before */
+  uint64_t end;
+  int in_flight;
+  int failed;      /* ended without a write, so a hole */
+  int write_error; /* the controller answered its write with an error */
+  int ds_b;
+} job_line_t;
+
 typedef struct {
   uint64_t line;
   int stored;
@@ -149,15 +220,22 @@ typedef struct {
   ds_read_t *reads; /* controller reads not yet matched to an R beat */
   int read_count;
   int read_capacity;
+  int writer;  /* key state of the last write, -1 when not known */
+  int by_job;  /* the last write was a job line's */
+  int plain_known;
+  uint8_t plain[IME_LINE_BYTES]; /* plaintext of the last write */
+  job_line_t job;
 } line_t;
 
 typedef struct {
   uint64_t addr;
   uint64_t alt_addr;
-  int kid;
   int port; /* -1 for any */
   int write;
-  int cause;
+  int rekey;
+  int count; /* key ID and cause pairs that are allowed */
+  int kid[LOG_OPTIONS];
+  int cause[LOG_OPTIONS];
 } log_entry_t;
 
 typedef struct {
@@ -193,6 +271,59 @@ static void array_remove(array_t *array, int index, size_t item_size) {
   array->count--;
 }
 
+/* RE-KEY JOB TYPES */
+
+typedef struct {
+  uint64_t seq;
+  int issuing; /* RUNNING with a line to issue from here on */
+} phase_t;
+
+/* One job from its START to its RELEASE, which is the remap's window */
+typedef struct {
+  int serial;
+  int tentative; /* the START may still turn out refused with KEY_BUSY */
+  uint64_t start;
+  uint64_t release; /* NEVER while the job holds its key IDs */
+  int src;
+  int dst;
+  uint64_t base;
+  uint64_t count;
+  array_t phases; /* phase_t */
+} run_t;
+
+/* Everything the re-key registers show, and the job lines in flight */
+typedef struct {
+  int src;
+  int dst;
+  uint64_t base;
+  uint32_t count;
+  uint32_t share;
+  int hole_index;
+  int state;
+  int stopping;
+  int error;
+  int write_errors; /* job writes the controller failed, which may or may not count as failed lines */
+  int refused;
+  int code;
+  uint64_t ptr;
+  int fail_valid;
+  uint64_t fail_line;
+  int fail_other_valid; /* FAIL may also show the first job write the controller failed */
+  uint64_t fail_other;
+  int holes;
+  uint64_t hole[HOLES_MAX];
+  uint32_t written;     /* lines ended with their write */
+  uint32_t written_max; /* lines whose write has reached the controller */
+  int in_flight;
+  int run; /* index into runs, -1 between RELEASE and START */
+} job_t;
+
+typedef struct {
+  uint64_t seq;
+  int lo;
+  int hi;
+} allow_t;
+
 /* STATE */
 
 static int started;
@@ -216,6 +347,7 @@ static struct {
   int window;  /* requests of the key ID may take either key */
   int committed;
   int code;
+  int alt_code; /* another code KEY_STS may show, 0 for none */
   int entropy_needed;
   int entropy_taken;
 } command;
@@ -236,10 +368,25 @@ static int *line_table;
 static int line_table_size;
 
 static struct {
-  int slot;
+  int slot; /* request, -1 when free, -2 for a job line */
   int number;
   int beat;
-} ds_write_by_id[DS_IDS]; /* controller writes waiting for their B, slot -1 when free */
+  uint64_t line;
+} ds_write_by_id[DS_IDS]; /* controller writes waiting for their B */
+
+static job_t job;
+static job_t job_refused; /* the job as it is if a START that KEY_BUSY may refuse was refused */
+static int start_unsure;
+static job_t job_view; /* as registers read it before the first event of the cycle */
+static job_t job_view_refused;
+static int view_unsure;
+static unsigned long long view_cycle;
+static int view_valid;
+static array_t runs; /* run_t */
+static int run_serial;
+static int contexts_previous;
+static unsigned long long share_cycle;
+static array_t allow_history[PORTS]; /* allow_t */
 
 static array_t expected_log;  /* log_entry_t */
 static array_t unexplained_log; /* log_entry_t */
@@ -351,6 +498,7 @@ static int new_version(int valid, int cipher) {
   memset(version, 0, sizeof(*version));
   version->valid = valid;
   version->cipher = cipher;
+  version->owner = -1;
   return versions.count - 1;
 }
 
@@ -382,6 +530,12 @@ static uint32_t mac_of(int index, uint64_t line, int kid, const uint8_t *data) {
 
 static int mac_checked(int index) {
   return version_at(index)->integrity && version_at(index)->cipher != CIPHER_BYPASS;
+}
+
+/* Key ID that a key state serves a request with: its owner, which differs from the request's key ID
+   only when the remap serves the line */
+static int version_kid(const request_t *request, int index) {
+  return version_at(index)->owner >= 0 ? version_at(index)->owner : request->kid;
 }
 
 static void line_crypt(int index, uint64_t line, const uint8_t *in, uint8_t *out, int decrypt) {
@@ -537,10 +691,13 @@ static int may_issue(const request_t *request) {
   return 0;
 }
 
+static int request_may_remap(const request_t *request);
+
 static int may_fail_silently(const request_t *request) {
   int list[MAX_CANDIDATES];
   int count = candidate_list(request, list);
 
+  if (request_may_remap(request)) return 1;
   for (int i = 0; i < count; i++) {
     if (cause_under(request, list[i]) != CAUSE_NONE) return 1;
     if (request->write ? version_at(list[i])->write_fault : version_at(list[i])->read_fault) return 1;
@@ -562,6 +719,7 @@ static void fifo_push(int slot) {
 }
 
 static void log_expect(uint64_t addr, uint64_t alt_addr, int kid, int port, int write, int cause);
+static void log_expect_op(const line_op_t *op, uint64_t addr, int port, int write);
 
 /* Response has left: push the expected log entries and free the slot */
 static void close_request(int slot) {
@@ -579,7 +737,9 @@ static void close_request(int slot) {
       const line_op_t *op = &request->op[i];
       uint64_t line_addr = (request->first_line + (uint64_t)i) << 6;
 
-      if (op->state == LINE_FAILED)
+      if (op->state == LINE_FAILED && op->log_count)
+        log_expect_op(op, line_addr, request->port, request->write);
+      else if (op->state == LINE_FAILED)
         log_expect(line_addr, line_addr, request->kid, request->port, request->write, op->cause);
       if (op->state == LINE_FAILED && op->cause == CAUSE_MAC) {
         mac_failures[request->port]++;
@@ -616,20 +776,17 @@ static int static_cause(int port, unsigned long long addr, int len, int size, in
 /* ERROR LOG */
 
 static int log_matches(const log_entry_t *expected, const log_entry_t *popped) {
-  return (popped->addr == expected->addr || popped->addr == expected->alt_addr) && popped->kid == expected->kid &&
-         (expected->port < 0 || popped->port == expected->port) && popped->write == expected->write &&
-         popped->cause == expected->cause;
+  if ((popped->addr != expected->addr && popped->addr != expected->alt_addr) ||
+      (expected->port >= 0 && popped->port != expected->port) || popped->write != expected->write ||
+      popped->rekey != expected->rekey)
+    return 0;
+  for (int i = 0; i < expected->count; i++)
+    if (popped->kid[0] == expected->kid[i] && popped->cause[0] == expected->cause[i]) return 1;
+  return 0;
 }
 
-static void log_expect(uint64_t addr, uint64_t alt_addr, int kid, int port, int write, int cause) {
-  log_entry_t entry;
-
-  entry.addr = addr;
-  entry.alt_addr = alt_addr;
-  entry.kid = kid;
-  entry.port = port;
-  entry.write = write;
-  entry.cause = cause;
+static void log_expect_entry(const log_entry_t *expected) {
+  log_entry_t entry = *expected;
 
   /* an entry popped before its request answered is matched now */
   for (int i = 0; i < unexplained_log.count; i++) {
@@ -641,16 +798,56 @@ static void log_expect(uint64_t addr, uint64_t alt_addr, int kid, int port, int 
   *(log_entry_t *)array_push(&expected_log, sizeof(log_entry_t)) = entry;
 }
 
-int model_err_entry(unsigned long long addr, int kid, int port, int write, int cause) {
+static void log_expect(uint64_t addr, uint64_t alt_addr, int kid, int port, int write, int cause) {
+  log_entry_t entry;
+
+  memset(&entry, 0, sizeof(entry));
+  entry.addr = addr;
+  entry.alt_addr = alt_addr;
+  entry.port = port;
+  entry.write = write;
+  entry.count = 1;
+  entry.kid[0] = kid;
+  entry.cause[0] = cause;
+  log_expect_entry(&entry);
+}
+
+/* Failed line op whose key ID and cause may be one of several pairs */
+static void log_expect_op(const line_op_t *op, uint64_t addr, int port, int write) {
+  log_entry_t entry;
+
+  memset(&entry, 0, sizeof(entry));
+  entry.addr = addr;
+  entry.alt_addr = addr;
+  entry.port = port;
+  entry.write = write;
+  entry.count = op->log_count;
+  memcpy(entry.kid, op->log_kid, sizeof(entry.kid));
+  memcpy(entry.cause, op->log_cause, sizeof(entry.cause));
+  log_expect_entry(&entry);
+}
+
+static void log_option(line_op_t *op, int kid, int cause) {
+  for (int i = 0; i < op->log_count; i++)
+    if (op->log_kid[i] == kid && op->log_cause[i] == cause) return;
+  if (op->log_count == LOG_OPTIONS) return;
+  op->log_kid[op->log_count] = kid;
+  op->log_cause[op->log_count++] = cause;
+}
+
+static int pop_entry(unsigned long long addr, int kid, int port, int write, int rekey, int cause) {
   log_entry_t popped;
 
   step();
+  memset(&popped, 0, sizeof(popped));
   popped.addr = addr;
   popped.alt_addr = addr;
-  popped.kid = kid;
+  popped.kid[0] = kid;
   popped.port = port;
   popped.write = write;
-  popped.cause = cause;
+  popped.rekey = rekey != 0;
+  popped.cause[0] = cause;
+  popped.count = 1;
   for (int i = 0; i < expected_log.count; i++) {
     if (log_matches((log_entry_t *)expected_log.items + i, &popped)) {
       array_remove(&expected_log, i, sizeof(log_entry_t));
@@ -661,11 +858,470 @@ int model_err_entry(unsigned long long addr, int kid, int port, int write, int c
   return 0;
 }
 
+int model_err_entry(unsigned long long addr, int kid, int port, int write, int cause) {
+  return pop_entry(addr, kid, port, write, 0, cause);
+}
+
+int model_err_entry_rekey(unsigned long long addr, int kid, int port, int write, int rekey, int cause) {
+  return pop_entry(addr, kid, port, write, rekey, cause);
+}
+
 int model_err_outstanding(void) { return expected_log.count; }
 
 void model_ds_stray(int write) {
   step();
   log_expect(0, 0, 0, 0, write ? 1 : 0, CAUSE_STRAY);
+}
+
+/* RE-KEY JOB */
+
+static run_t *run_at(int index) { return (run_t *)runs.items + index; }
+
+static run_t *current_run(void) { return job.run >= 0 ? run_at(job.run) : NULL; }
+
+static uint64_t end_line(const job_t *state) { return state->base + state->count; }
+
+static int in_region(const run_t *run, uint64_t line) { return line >= run->base && line - run->base < run->count; }
+
+static int holds(const job_t *state, int kid) {
+  return state->state != JOB_IDLE && (kid == state->src || kid == state->dst);
+}
+
+static void add_phase(run_t *run, int issuing) {
+  phase_t *phase = (phase_t *)array_push(&run->phases, sizeof(phase_t));
+
+  phase->seq = now;
+  phase->issuing = issuing;
+}
+
+/* Whether the job had no line to issue at some time in (from, to) */
+static int idle_within(const run_t *run, uint64_t from, uint64_t to) {
+  const phase_t *phases = (const phase_t *)run->phases.items;
+  int issuing = 0;
+
+  for (int i = 0; i < run->phases.count; i++) {
+    if (phases[i].seq <= from)
+      issuing = phases[i].issuing;
+    else if (phases[i].seq < to && !phases[i].issuing)
+      return 1;
+  }
+  return !issuing;
+}
+
+static job_line_t *job_line_of(const run_t *run, uint64_t line) {
+  line_t *entry = find_line(line, 0);
+
+  return entry && entry->job.run == run->serial ? &entry->job : NULL;
+}
+
+/* Job line of the running job that is in flight on the line */
+static job_line_t *job_in_flight(const line_t *entry) {
+  const run_t *run = current_run();
+
+  if (!run || !entry || entry->job.run != run->serial || !entry->job.in_flight) return NULL;
+  return (job_line_t *)&entry->job;
+}
+
+/* SERVED KEY IDS */
+
+typedef struct {
+  int kid;
+  int remapped; /* served under the remap, so the key ID is checked against ALLOW at admission */
+} served_t;
+
+#define MAX_SERVED 8
+
+static int add_served(served_t *list, int count, int kid, int remapped) {
+  for (int i = 0; i < count; i++)
+    if (list[i].kid == kid && list[i].remapped == remapped) return count;
+  if (count == MAX_SERVED) return count;
+  list[count].kid = kid;
+  list[count].remapped = remapped;
+  return count + 1;
+}
+
+/* Key IDs the remap of one job may serve a line with, for an admission in (lo, hi). A host line waits
+   at admission while the job line of its line is in flight, and while its line is at PTR and the job
+   has a line to issue. One admitted ahead of the job line holds back the job's write, so it must reach
+   the controller before that write. */
+static int remap_options(const run_t *run, uint64_t line, uint64_t lo, uint64_t hi, uint64_t controller,
+                         served_t *list, int count) {
+  const job_line_t *record = job_line_of(run, line);
+  uint64_t admit = record ? record->admit : NEVER;
+  uint64_t top = hi < admit ? hi : admit;
+
+  if (lo < top && (!controller || !record || controller < record->write)) {
+    const job_line_t *previous = line == run->base ? NULL : job_line_of(run, line - 1);
+    uint64_t reached = line == run->base ? run->start : previous ? previous->admit : NEVER;
+    uint64_t from = lo > reached ? lo : reached;
+
+    if (lo < (top < reached ? top : reached) || (from < top && idle_within(run, from, top)))
+      count = add_served(list, count, run->src, 1);
+  }
+
+  if (record && record->end != NEVER && (lo > record->end ? lo : record->end) < hi)
+    count = add_served(list, count, record->failed ? run->src : run->dst, 1);
+  return count;
+}
+
+/* Key IDs that may serve a line of the request admitted after its handshake and before limit.
+   controller is when the line reached the controller, 0 when it never did. */
+static int served_options(const request_t *request, uint64_t line, uint64_t limit, uint64_t controller,
+                          served_t *list) {
+  uint64_t cursor = request->seq;
+  int count = 0;
+
+  for (int i = 0; i < runs.count; i++) {
+    const run_t *run = run_at(i);
+    uint64_t lo = run->start > request->seq ? run->start : request->seq;
+    uint64_t hi = run->release < limit ? run->release : limit;
+
+    if (run->start >= limit || run->release <= request->seq) continue;
+    if (run->start > cursor) count = add_served(list, count, request->kid, 0);
+    if (run->release > cursor) cursor = run->release;
+    if (run->tentative || (request->kid != run->src && request->kid != run->dst) || !in_region(run, line))
+      count = add_served(list, count, request->kid, 0);
+    if ((request->kid == run->src || request->kid == run->dst) && in_region(run, line))
+      count = remap_options(run, line, lo, hi, controller, list, count);
+  }
+  if (cursor < limit) count = add_served(list, count, request->kid, 0);
+  return count;
+}
+
+/* Whether some job of the request's lifetime may remap the line */
+static int remap_may_serve(const request_t *request, uint64_t line) {
+  for (int i = 0; i < runs.count; i++) {
+    const run_t *run = run_at(i);
+
+    if (run->release > request->seq && (request->kid == run->src || request->kid == run->dst) &&
+        in_region(run, line))
+      return 1;
+  }
+  return 0;
+}
+
+static int request_may_remap(const request_t *request) {
+  for (int i = 0; i < request->lines; i++)
+    if (remap_may_serve(request, request->first_line + (uint64_t)i)) return 1;
+  return 0;
+}
+
+/* Whether the key ID was inside and whether outside the port's ALLOW range at some time in (from, to) */
+static void allow_options(int port, int kid, uint64_t from, uint64_t to, int *inside, int *outside) {
+  const allow_t *history = (const allow_t *)allow_history[port].items;
+  int count = allow_history[port].count;
+
+  *inside = 0;
+  *outside = 0;
+  for (int i = 0; i < count; i++) {
+    uint64_t until = i + 1 < count ? history[i + 1].seq : NEVER;
+
+    if (until <= from || history[i].seq >= to) continue;
+    if (kid >= history[i].lo && kid <= history[i].hi)
+      *inside = 1;
+    else
+      *outside = 1;
+  }
+}
+
+typedef struct {
+  int version;
+  int inside;  /* the served key ID may have been inside ALLOW at admission */
+  int outside; /* or outside it, which fails the line with KID_RANGE */
+} choice_t;
+
+/* Key states that may serve a remapped line, base standing for the request's own key ID */
+static int line_choices(const request_t *request, uint64_t line, int base, uint64_t limit, uint64_t controller,
+                        choice_t *list) {
+  served_t served[MAX_SERVED];
+  int count = served_options(request, line, limit, controller, served);
+  int choices = 0;
+
+  for (int i = 0; i < count; i++) {
+    int version = served[i].kid == request->kid ? base : kid_version[served[i].kid];
+    int inside = 1;
+    int outside = 0;
+    int c;
+
+    if (served[i].remapped) allow_options(request->port, served[i].kid, request->seq, limit, &inside, &outside);
+    for (c = 0; c < choices && list[c].version != version; c++) continue;
+    if (c == choices) {
+      if (choices == MAX_CHOICES) continue;
+      list[c].version = version;
+      list[c].inside = 0;
+      list[c].outside = 0;
+      choices++;
+    }
+    list[c].inside |= inside;
+    list[c].outside |= outside;
+  }
+  return choices;
+}
+
+/* JOB STATE */
+
+static void job_defaults(job_t *state) {
+  memset(state, 0, sizeof(*state));
+  state->share = SHARE_RESET;
+  state->run = -1;
+}
+
+/* Registers read the job as it was before the first event of the cycle, or as it is after the events
+   passed so far, because a read's access phase and an event at the same edge are not ordered. */
+static void job_touch(void) {
+  if (view_valid && view_cycle == cycle) return;
+  job_view = job;
+  job_view_refused = job_refused;
+  view_unsure = start_unsure;
+  view_cycle = cycle;
+  view_valid = 1;
+}
+
+/* The job ends once no job line is in flight, STOPPED after a STOP or a failed line, else DONE at the end */
+static void job_settle(void) {
+  if (job.state != JOB_RUNNING || job.in_flight) return;
+  if (job.stopping) {
+    job.state = JOB_STOPPED;
+    job.stopping = 0;
+    count_rekey_end();
+  } else if (job.ptr == end_line(&job)) {
+    job.state = JOB_DONE;
+    count_rekey_end();
+  }
+}
+
+static void job_stop(void) {
+  if (!job.stopping && current_run()) add_phase(current_run(), 0);
+  job.stopping = 1;
+}
+
+static int contexts_of(uint32_t share) { return (int)((share >> 4) & 31); }
+
+/* The job may admit a line now. A host line at PTR is held back only then, because only then can the two
+   be admitted together. While CONTEXTS or the hole list is full, or during the two cycles in which a new
+   CONTEXTS takes effect with either value full, a host line at PTR may go first and be served by SRC. */
+static int job_may_issue(void) {
+  int contexts = contexts_of(job.share);
+
+  if (cycle <= share_cycle + 2 && contexts_previous < contexts) contexts = contexts_previous;
+  return job.state == JOB_RUNNING && !job.stopping && job.ptr < end_line(&job) && job.in_flight < contexts &&
+         HOLES_MAX - job.holes > job.in_flight;
+}
+
+static void job_issue_phase(void) {
+  run_t *run = current_run();
+  const phase_t *last;
+
+  if (!run) return;
+  last = run->phases.count ? (const phase_t *)run->phases.items + run->phases.count - 1 : NULL;
+  if (!last || last->issuing != job_may_issue()) add_phase(run, job_may_issue());
+}
+
+/* 0 when no key command on the key ID runs, 1 when one does, 2 when one may have ended unseen */
+static int key_busy(int kid) {
+  if (command.active && command.kid == kid) return command.committed ? 2 : 1;
+  if (kid == 0 && !count_scrub_seen()) return 2;
+  return 0;
+}
+
+static int kid_valid(int kid) { return version_at(kid_version[kid & (KIDS - 1)])->valid; }
+
+/* Refusal code of a START in the order of the interface, with busy set when KEY_BUSY may also apply */
+static int start_code(int *busy) {
+  int src_busy = key_busy(job.src);
+  int dst_busy = key_busy(job.dst);
+
+  *busy = 0;
+  if (job.state != JOB_IDLE) return REFUSE_NOT_IDLE;
+  if (job.src == job.dst) return REFUSE_SAME_KID;
+  if (src_busy == 1 || dst_busy == 1) return REFUSE_KEY_BUSY;
+  *busy = src_busy || dst_busy;
+  if (!kid_valid(job.src) || !kid_valid(job.dst)) return REFUSE_KID_INVALID;
+  if (job.count == 0) return REFUSE_NO_LINES;
+  if (job.base + job.count > LINE_TOP) return REFUSE_PAST_TOP;
+  return 0;
+}
+
+static void refuse(job_t *state, int code) {
+  state->refused = 1;
+  state->code = code;
+}
+
+static void job_start(int busy) {
+  run_t *run;
+
+  if (busy) {
+    job_refused = job;
+    refuse(&job_refused, REFUSE_KEY_BUSY);
+    start_unsure = 1;
+  }
+  job.refused = 0;
+  job.code = 0;
+  job.state = JOB_RUNNING;
+  job.stopping = 0;
+  job.error = 0;
+  job.write_errors = 0;
+  job.ptr = job.base;
+  job.fail_valid = 0;
+  job.fail_line = 0;
+  job.fail_other_valid = 0;
+  job.fail_other = 0;
+  job.holes = 0;
+  job.written = 0;
+  job.written_max = 0;
+  job.in_flight = 0;
+
+  run = (run_t *)array_push(&runs, sizeof(run_t));
+  memset(run, 0, sizeof(*run));
+  run->serial = ++run_serial;
+  run->tentative = busy;
+  run->start = now;
+  run->release = NEVER;
+  run->src = job.src;
+  run->dst = job.dst;
+  run->base = job.base;
+  run->count = job.count;
+  add_phase(run, 1);
+  job.run = runs.count - 1;
+}
+
+/* REKEY_CTRL write, taken or refused in its access phase */
+static void job_command(int data) {
+  int bits = data & 15;
+  int busy;
+  int code;
+
+  if (start_unsure) {
+    fault("REKEY_CTRL written before REKEY_STATUS showed whether the START before it was refused with KEY_BUSY, "
+          "which the model cannot follow");
+    return;
+  }
+  job_touch();
+  if (bits == 0 || (bits & (bits - 1))) {
+    refuse(&job, REFUSE_BAD_CMD);
+    return;
+  }
+
+  if (bits == CMD_START) {
+    code = start_code(&busy);
+    if (code && busy) {
+      job_refused = job;
+      refuse(&job_refused, REFUSE_KEY_BUSY);
+      start_unsure = 1;
+    }
+    if (code)
+      refuse(&job, code);
+    else
+      job_start(busy);
+    return;
+  }
+
+  if (bits == CMD_STOP) {
+    if (job.state != JOB_RUNNING || job.stopping) {
+      refuse(&job, REFUSE_BAD_STATE);
+      return;
+    }
+    job_stop();
+  } else if (bits == CMD_RESUME) {
+    if (job.state != JOB_STOPPED) {
+      refuse(&job, REFUSE_BAD_STATE);
+      return;
+    }
+    if (job.holes == HOLES_MAX) {
+      refuse(&job, REFUSE_HOLES_FULL);
+      return;
+    }
+    job.state = JOB_RUNNING;
+    add_phase(current_run(), job.ptr < end_line(&job));
+  } else {
+    if (job.state != JOB_DONE && job.state != JOB_STOPPED) {
+      refuse(&job, REFUSE_BAD_STATE);
+      return;
+    }
+    job.state = JOB_IDLE;
+    job.holes = 0;
+    if (current_run()) current_run()->release = now;
+    job.run = -1;
+  }
+  job.refused = 0;
+  job.code = 0;
+  job_settle();
+}
+
+/* The START was taken after all, or refused with KEY_BUSY */
+static void resolve_start(int taken) {
+  if (!start_unsure) return;
+  start_unsure = 0;
+  if (taken) {
+    if (current_run()) current_run()->tentative = 0;
+    return;
+  }
+  if (current_run() && job.run == runs.count - 1) {
+    free(current_run()->phases.items);
+    runs.count--;
+  }
+  job = job_refused;
+}
+
+/* REGISTER VALUES */
+
+/* Whether a read of a re-key register can return value with the job in the given state */
+static int register_matches(const job_t *state, int addr, uint32_t value) {
+  uint32_t status = (uint32_t)state->state | (uint32_t)state->stopping << 2 | (uint32_t)state->error << 3 |
+                    (uint32_t)state->refused << 4 | (uint32_t)state->code << 8 | (uint32_t)state->holes << 16;
+  int shown = state->hole_index < state->holes;
+  uint64_t hole = shown ? state->hole[state->hole_index] : 0;
+  uint64_t fail = state->fail_valid ? state->fail_line : 0;
+
+  switch (addr) {
+    case REG_REKEY_SRC: return value == (uint32_t)state->src;
+    case REG_REKEY_DST: return value == (uint32_t)state->dst;
+    case REG_REKEY_BASE_LO: return value == (uint32_t)state->base;
+    case REG_REKEY_BASE_HI: return value == (uint32_t)(state->base >> 32);
+    case REG_REKEY_LINES: return value == state->count;
+    case REG_REKEY_SHARE: return value == state->share;
+    case REG_REKEY_CTRL: return value == 0;
+    case REG_REKEY_STATUS:
+      /* a job write that the controller failed may or may not count as a failed line for ERROR */
+      return value == status || (state->write_errors && value == (status | 1u << 3));
+    case REG_REKEY_PTR_LO: return value == (uint32_t)state->ptr;
+    case REG_REKEY_PTR_HI: return value == (uint32_t)(state->ptr >> 32);
+    case REG_REKEY_FAIL_LO:
+      return value == (uint32_t)fail || (state->fail_other_valid && value == (uint32_t)state->fail_other);
+    case REG_REKEY_FAIL_HI:
+      return value == (uint32_t)(fail >> 32) ||
+             (state->fail_other_valid && value == (uint32_t)(state->fail_other >> 32));
+    case REG_REKEY_HOLE_IDX: return value == (uint32_t)state->hole_index;
+    case REG_REKEY_HOLE_LO: return value == (uint32_t)hole;
+    case REG_REKEY_HOLE_HI: return value == ((uint32_t)(hole >> 32) | (uint32_t)shown << 31);
+    case REG_REKEY_WRITTEN: return value >= state->written && value <= state->written_max;
+    default: return 0;
+  }
+}
+
+/* Value the primary state gives, for messages and quiet-point predictions */
+static uint32_t register_value(const job_t *state, int addr) {
+  switch (addr) {
+    case REG_REKEY_SRC: return (uint32_t)state->src;
+    case REG_REKEY_DST: return (uint32_t)state->dst;
+    case REG_REKEY_BASE_LO: return (uint32_t)state->base;
+    case REG_REKEY_BASE_HI: return (uint32_t)(state->base >> 32);
+    case REG_REKEY_LINES: return state->count;
+    case REG_REKEY_SHARE: return state->share;
+    case REG_REKEY_STATUS:
+      return (uint32_t)state->state | (uint32_t)state->stopping << 2 | (uint32_t)state->error << 3 |
+             (uint32_t)state->refused << 4 | (uint32_t)state->code << 8 | (uint32_t)state->holes << 16;
+    case REG_REKEY_PTR_LO: return (uint32_t)state->ptr;
+    case REG_REKEY_PTR_HI: return (uint32_t)(state->ptr >> 32);
+    case REG_REKEY_FAIL_LO: return state->fail_valid ? (uint32_t)state->fail_line : 0;
+    case REG_REKEY_FAIL_HI: return state->fail_valid ? (uint32_t)(state->fail_line >> 32) : 0;
+    case REG_REKEY_HOLE_IDX: return (uint32_t)state->hole_index;
+    case REG_REKEY_HOLE_LO: return state->hole_index < state->holes ? (uint32_t)state->hole[state->hole_index] : 0;
+    case REG_REKEY_HOLE_HI:
+      return state->hole_index < state->holes ? (uint32_t)(state->hole[state->hole_index] >> 32) | 1u << 31 : 0;
+    case REG_REKEY_WRITTEN: return state->written;
+    default: return 0;
+  }
 }
 
 /* CONTROL */
@@ -694,6 +1350,7 @@ void model_reset(void) {
   versions.count = 0;
   new_version(1, CIPHER_BYPASS);
   new_version(0, CIPHER_BYPASS);
+  version_at(VERSION_BYPASS)->owner = 0;
   for (int kid = 0; kid < KIDS; kid++) kid_version[kid] = kid ? VERSION_INVALID : VERSION_BYPASS;
 
   memset(&command, 0, sizeof(command));
@@ -704,6 +1361,25 @@ void model_reset(void) {
   for (int id = 0; id < DS_IDS; id++) ds_write_by_id[id].slot = -1;
   expected_log.count = 0;
   unexplained_log.count = 0;
+
+  /* a reset ends the job and its remap */
+  for (int i = 0; i < runs.count; i++) free(run_at(i)->phases.items);
+  runs.count = 0;
+  job_defaults(&job);
+  job_defaults(&job_refused);
+  start_unsure = 0;
+  view_valid = 0;
+  contexts_previous = contexts_of(SHARE_RESET);
+  share_cycle = 0;
+  for (int port = 0; port < PORTS; port++) {
+    allow_t *allow;
+
+    allow_history[port].count = 0;
+    allow = (allow_t *)array_push(&allow_history[port], sizeof(allow_t));
+    allow->seq = now;
+    allow->lo = 0;
+    allow->hi = KIDS - 1;
+  }
 }
 
 void model_memory_clear(void) {
@@ -727,6 +1403,9 @@ int model_final_check(void) {
   }
   for (int port = 0; port < PORTS; port++)
     if (early_w[port].count) fault("port %d: %d W beats never met an AW", port, early_w[port].count);
+  for (int i = 0; i < lines.count; i++)
+    if (job_in_flight(line_at(i)))
+      fault("job line of line %09llx was admitted and never ended", (unsigned long long)line_at(i)->line);
   for (int i = 0; i < lines.count; i++) {
     const line_t *entry = line_at(i);
     for (int r = 0; r < entry->read_count; r++)
@@ -735,8 +1414,8 @@ int model_final_check(void) {
   }
   for (int i = 0; i < unexplained_log.count; i++) {
     const log_entry_t *entry = (const log_entry_t *)unexplained_log.items + i;
-    fault("error log entry addr %010llx kid %d port %d write %d cause %d matches no failed line",
-          (unsigned long long)entry->addr, entry->kid, entry->port, entry->write, entry->cause);
+    fault("error log entry addr %010llx kid %d port %d write %d rekey %d cause %d matches no failed line",
+          (unsigned long long)entry->addr, entry->kid[0], entry->port, entry->write, entry->rekey, entry->cause[0]);
   }
   return faults - before;
 }
@@ -767,12 +1446,20 @@ static void open_window(int version) {
 
 int model_key_command(int op, int mode, int kid, int integrity) {
   int cipher = mode ? CIPHER_XTS256 : CIPHER_XTS128;
+  int held;
   int before = faults;
 
   step();
   kid &= KIDS - 1;
   if (op < OP_PROGRAM || op > OP_ZEROIZE || kid == 0) {
     fault("KEY_CMD op %d kid %d was taken, PSLVERR expected", op, kid);
+    return faults - before;
+  }
+
+  held = holds(&job, kid);
+  if (start_unsure && held != holds(&job_refused, kid)) {
+    fault("KEY_CMD for kid %d before REKEY_STATUS showed whether the START that would hold it was taken, "
+          "which the model cannot follow", kid);
     return faults - before;
   }
 
@@ -785,7 +1472,18 @@ int model_key_command(int op, int mode, int kid, int integrity) {
       command.kid = kid;
       command.code = CODE_CANCELLED;
       command.committed = 0;
+
+      /* the zeroize of a key ID the job holds is refused, and either code may be shown */
+      if (held) {
+        command.code = CODE_REKEY_HELD;
+        command.alt_code = CODE_CANCELLED;
+        command.version = -1;
+        command.window = 0;
+        command.committed = 1;
+        return 0;
+      }
       open_window(new_version(0, CIPHER_BYPASS));
+      version_at(command.version)->owner = kid;
       return 0;
     }
     /* once the switch was seen, the command may have ended without KEY_STS being read */
@@ -802,6 +1500,15 @@ int model_key_command(int op, int mode, int kid, int integrity) {
   command.kid = kid;
   command.version = -1;
 
+  /* a key command on a key ID the job holds is taken and refused */
+  if (held) {
+    command.code = CODE_REKEY_HELD;
+    command.committed = 1;
+    memset(staged, 0, sizeof(staged));
+    staged_mask = 0;
+    return 0;
+  }
+
   /* A refused command stays busy for its check cycles and ends at the first KEY_STS read without BUSY.
      It is marked committed so that later commands and KEY_DATA writes are not expected to be refused. */
   if (op == OP_PROGRAM) {
@@ -816,6 +1523,7 @@ int model_key_command(int op, int mode, int kid, int integrity) {
     } else {
       index = new_version(1, cipher);
       version = version_at(index);
+      version->owner = kid;
       version->integrity = integrity != 0;
       for (int b = 0; b < bytes; b++) {
         version->k1[b] = (uint8_t)(staged[b / 4] >> (8 * (b % 4)));
@@ -834,8 +1542,10 @@ int model_key_command(int op, int mode, int kid, int integrity) {
     command.entropy_needed = cipher == CIPHER_XTS256 ? 4 : 2;
     open_window(new_version(1, cipher));
     version_at(command.version)->integrity = integrity != 0;
+    version_at(command.version)->owner = kid;
   } else {
     open_window(new_version(0, CIPHER_BYPASS));
+    version_at(command.version)->owner = kid;
   }
 
   /* KEY_DATA is cleared when the command ends, and no write to it is taken before that */
@@ -918,7 +1628,7 @@ int model_key_status(int value) {
   }
 
   if (!done) fault("KEY_STS %08x: neither BUSY nor DONE after a command", (unsigned)value);
-  if (error != (command.code != CODE_NONE) || code != command.code)
+  if (error != (command.code != CODE_NONE) || (code != command.code && (!command.alt_code || code != command.alt_code)))
     fault("KEY_STS %08x: ERROR %d CODE %d, expected CODE %d", (unsigned)value, error, code, command.code);
   if (!command_refused() && !switched) fault("KEY_STS %08x: command ended without SWITCHED", (unsigned)value);
   if (command_refused() && switched) fault("KEY_STS %08x: refused command shows SWITCHED", (unsigned)value);
@@ -946,10 +1656,16 @@ int model_status(int value) {
 }
 
 void model_port_allow(int port, int lo, int hi) {
+  allow_t *allow;
+
   step();
   if (port < 0 || port >= PORTS) return;
   kid_lo[port] = lo & (KIDS - 1);
   kid_hi[port] = hi & (KIDS - 1);
+  allow = (allow_t *)array_push(&allow_history[port], sizeof(allow_t));
+  allow->seq = now;
+  allow->lo = kid_lo[port];
+  allow->hi = kid_hi[port];
 }
 
 /* KEY_INFO read after KID was written: VALID, MODE and INTEGRITY of the key ID, either key in its window */
@@ -984,9 +1700,11 @@ void model_key_fault(int kid, int side) {
   step();
   if (side) {
     version->write_fault = 1;
+    version->bank_faults |= WRITE_BANKS;
   } else {
     version->read_fault = 1;
     version->rmw_fault = 1;
+    version->bank_faults |= READ_BANKS;
   }
 }
 
@@ -994,6 +1712,7 @@ void model_key_fault_bank(int kid, int bank) {
   version_t *version = version_at(kid_version[kid & (KIDS - 1)]);
 
   step();
+  if (bank >= 0 && bank <= BANK_WMAC) version->bank_faults |= 1u << bank;
   if (bank == BANK_WK2 || bank == BANK_WK1 || bank == BANK_WMAC) {
     version->write_fault = 1;
   } else {
@@ -1140,7 +1859,7 @@ static int find_fetch(const line_t *entry, const request_t *request, int want_er
 
 /* Whether a controller read without error passes the MAC check of a key */
 static int read_mac_ok(const line_t *entry, const ds_read_t *read, const request_t *request, int version) {
-  return !mac_checked(version) || read->mac == mac_of(version, entry->line, request->kid, read->data);
+  return !mac_checked(version) || read->mac == mac_of(version, entry->line, version_kid(request, version), read->data);
 }
 
 /* Oldest fetch without a controller error that fails its MAC under the key */
@@ -1168,10 +1887,11 @@ static int rmw_may_fail(const request_t *request, int index, int version) {
 
 typedef struct {
   int ok;
-  int version;
-  int cause;  /* handshake or line cause on SLVERR */
-  int record; /* controller read used, or -1 */
+  int version; /* the request's own key state */
+  int cause;   /* handshake or line cause on SLVERR */
+  int record;  /* controller read used, or -1 */
   int handshake;
+  line_op_t log; /* key ID and cause pairs of a remapped line's log entry */
 } outcome_t;
 
 static int data_is_zero(const uint8_t *data) {
@@ -1227,7 +1947,7 @@ static void describe_mac(const line_t *entry, const request_t *request, int vers
     if (memcmp(plain, data, IME_LINE_BYTES) == 0)
       printf("ime_model:   the controller read of this line has RUSER %08x, the MAC of its ciphertext is %08x, "
              "so SLVERR with cause MAC is expected\n",
-             read->mac, mac_of(version, entry->line, request->kid, read->data));
+             read->mac, mac_of(version, entry->line, version_kid(request, version), read->data));
   }
 }
 
@@ -1246,6 +1966,67 @@ static void describe_expected(const request_t *request, int version, uint64_t li
   else
     stored_bytes(line, stored);
   line_crypt(version, line, stored, expected, 1);
+}
+
+/* First beat of a line the remap may serve: the key IDs that may serve it are judged at the time of
+   each controller read, and a failure may carry any of them in its log entry. */
+static void remap_read(const request_t *request, int base, const line_t *entry, uint64_t line, const uint8_t *data,
+                       int resp, outcome_t *outcome) {
+  choice_t choices[MAX_CHOICES];
+  uint8_t plain[IME_LINE_BYTES];
+  int count;
+
+  for (int r = 0; entry && r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind != KIND_READ || read->seq <= request->seq) continue;
+    count = line_choices(request, line, base, read->seq, read->seq, choices);
+    for (int c = 0; c < count; c++) {
+      int version = choices[c].version;
+
+      if (!choices[c].inside) continue;
+      if (resp == RESP_OKAY) {
+        if (read->error || !read_mac_ok(entry, read, request, version)) continue;
+        line_crypt(version, line, read->data, plain, 1);
+        if (memcmp(plain, data, IME_LINE_BYTES) != 0) continue;
+        outcome->ok = 1;
+        outcome->record = r;
+        return;
+      }
+      if (read->error) {
+        log_option(&outcome->log, version_kid(request, version), CAUSE_DS_RD);
+        if (outcome->record < 0) outcome->record = r;
+      }
+    }
+  }
+  if (resp == RESP_OKAY) return;
+
+  /* precedence: controller error, bad key word, MAC, and a served key ID outside ALLOW never issues */
+  count = line_choices(request, line, base, now, 0, choices);
+  for (int c = 0; c < count; c++) {
+    if (!choices[c].inside || !version_at(choices[c].version)->read_fault) continue;
+    log_option(&outcome->log, version_kid(request, choices[c].version), CAUSE_KEY_UE);
+    if (outcome->record < 0) outcome->record = find_read(entry, request, choices[c].version, data, 0, 1);
+  }
+  for (int r = 0; entry && r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+    choice_t at_read[MAX_CHOICES];
+    int read_count;
+
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error) continue;
+    read_count = line_choices(request, line, base, read->seq, read->seq, at_read);
+    for (int c = 0; c < read_count; c++) {
+      if (!at_read[c].inside || read_mac_ok(entry, read, request, at_read[c].version)) continue;
+      log_option(&outcome->log, version_kid(request, at_read[c].version), CAUSE_MAC);
+      if (outcome->record < 0) outcome->record = r;
+    }
+  }
+  for (int c = 0; c < count; c++)
+    if (choices[c].outside) log_option(&outcome->log, version_kid(request, choices[c].version), CAUSE_KID_RANGE);
+  if (outcome->log.log_count) {
+    outcome->ok = 1;
+    outcome->cause = outcome->log.log_cause[0];
+  }
 }
 
 int model_r_check(int port, int id, const uint32_t *data_words, int resp, int last) {
@@ -1316,6 +2097,8 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       outcome->ok = resp == RESP_SLVERR;
       outcome->cause = cause;
       outcome->handshake = 1;
+    } else if (op && remap_may_serve(request, line)) {
+      remap_read(request, list[c], entry, line, data, resp, outcome);
     } else if (resp == RESP_OKAY) {
       outcome->record = find_read(entry, request, list[c], data, 0, 0);
       outcome->ok = outcome->record >= 0;
@@ -1344,18 +2127,31 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       for (int r = 0; entry && count && mac_checked(list[0]) && r < entry->read_count && faults <= MAX_MESSAGES; r++)
         if (entry->reads[r].kind == KIND_READ && entry->reads[r].seq > request->seq && !entry->reads[r].error)
           printf("ime_model:   controller read with RUSER %08x, the MAC of its ciphertext is %08x\n", entry->reads[r].mac,
-                 mac_of(list[0], entry->line, request->kid, entry->reads[r].data));
+                 mac_of(list[0], entry->line, version_kid(request, list[0]), entry->reads[r].data));
     } else if (count && cause_under(request, list[0]) != CAUSE_NONE) {
       fault("port %d id %d request %d (kid %d addr %010llx) beat %d: OKAY, expected SLVERR cause %d", port, id,
             request->number, request->kid, (unsigned long long)request->addr, beat, cause_under(request, list[0]));
       leak_scan("R beat", data, NULL);
     } else if (count) {
-      describe_expected(request, list[0], line, expected);
+      int shown = list[0];
+      int choice_count = 0;
+      choice_t choices[MAX_CHOICES];
+
+      /* a remapped line is shown under the first key state that may serve it */
+      if (op && remap_may_serve(request, line)) {
+        choice_count = line_choices(request, line, list[0], now, 0, choices);
+        for (int c = choice_count - 1; c >= 0; c--)
+          if (choices[c].inside) shown = choices[c].version;
+      }
+      describe_expected(request, shown, line, expected);
       fault("port %d id %d request %d (kid %d line %09llx) beat %d: data matches no allowed line", port, id,
             request->number, request->kid, (unsigned long long)line, beat);
+      if (choice_count && faults <= MAX_MESSAGES)
+        printf("ime_model:   the remap may serve the line with kid %d%s\n", version_kid(request, shown),
+               choice_count > 1 ? " among others" : "");
       print_line("got", data);
       print_line("expected", expected);
-      describe_mac(entry, request, list[0], data);
+      describe_mac(entry, request, shown, data);
       leak_scan("R beat", data, expected);
     } else {
       fault("port %d id %d request %d: no key left to explain the beat", port, id, request->number);
@@ -1370,6 +2166,9 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     } else if (op) {
       op->state = outcome->cause ? LINE_FAILED : LINE_DONE;
       op->cause = outcome->cause;
+      op->log_count = outcome->log.log_count;
+      memcpy(op->log_kid, outcome->log.log_kid, sizeof(op->log_kid));
+      memcpy(op->log_cause, outcome->log.log_cause, sizeof(op->log_cause));
     }
   }
   if (op) {
@@ -1384,6 +2183,38 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
 }
 
 /* B RESPONSES */
+
+/* Ways a remapped write line that never reached the controller, or a merge not written, may have failed */
+static void remap_write_failures(const request_t *request, int index, int base, line_op_t *log, int *record) {
+  choice_t choices[MAX_CHOICES];
+  const line_op_t *op = &request->op[index];
+  uint64_t line = request->first_line + (uint64_t)index;
+  const line_t *entry = find_line(line, 0);
+  int count = line_choices(request, line, base, now, 0, choices);
+
+  *record = -1;
+  for (int c = 0; c < count; c++) {
+    int version = choices[c].version;
+    int kid = version_kid(request, version);
+
+    if (choices[c].inside && op->state == LINE_RMW) {
+      int fetch = find_fetch(entry, request, 1);
+
+      if (fetch >= 0) {
+        log_option(log, kid, CAUSE_RMW_FETCH);
+      } else if (version_at(version)->write_fault || version_at(version)->rmw_fault) {
+        log_option(log, kid, CAUSE_KEY_UE);
+        fetch = find_fetch(entry, request, 0);
+      } else if ((fetch = find_fetch_mac_fail(entry, request, version)) >= 0) {
+        log_option(log, kid, CAUSE_MAC);
+      }
+      if (*record < 0) *record = fetch;
+    } else if (choices[c].inside && version_at(version)->write_fault) {
+      log_option(log, kid, CAUSE_KEY_UE);
+    }
+    if (choices[c].outside) log_option(log, kid, CAUSE_KID_RANGE);
+  }
+}
 
 int model_b_check(int port, int id, int resp) {
   int list[MAX_CANDIDATES];
@@ -1424,6 +2255,19 @@ int model_b_check(int port, int id, int resp) {
         int state = request->op[i].state;
 
         if (state == LINE_FAILED) failed = 1;
+        if ((state == LINE_PENDING || state == LINE_WAIT || state == LINE_RMW) &&
+            remap_may_serve(request, request->first_line + (uint64_t)i)) {
+          line_op_t log;
+          int record;
+
+          memset(&log, 0, sizeof(log));
+          remap_write_failures(request, i, list[c], &log, &record);
+          if (log.log_count)
+            failed = 1;
+          else
+            consistent = 0;
+          continue;
+        }
         if (state == LINE_PENDING || state == LINE_WAIT) {
           if (version_at(list[c])->write_fault)
             failed = 1;
@@ -1462,7 +2306,14 @@ int model_b_check(int port, int id, int resp) {
         line_t *entry = find_line(request->first_line + (uint64_t)i, 0);
         int record;
 
-        if (op->state == LINE_PENDING || op->state == LINE_WAIT) {
+        if ((op->state == LINE_PENDING || op->state == LINE_WAIT || op->state == LINE_RMW) &&
+            remap_may_serve(request, request->first_line + (uint64_t)i)) {
+          op->log_count = 0;
+          remap_write_failures(request, i, list[chosen], op, &record);
+          op->state = LINE_FAILED;
+          op->cause = op->log_cause[0];
+          if (record >= 0) drop_reads(entry, record);
+        } else if (op->state == LINE_PENDING || op->state == LINE_WAIT) {
           op->state = LINE_FAILED;
           op->cause = CAUSE_KEY_UE;
         } else if (op->state == LINE_RMW) {
@@ -1504,6 +2355,9 @@ void model_ds_store(unsigned long long addr, const uint32_t *data_words, int mac
   ime_sv_to_bytes(data_words, entry->data, IME_LINE_BYTES);
   entry->mac = (uint32_t)mac;
   entry->stored = 1;
+  entry->writer = -1;
+  entry->by_job = 0;
+  entry->plain_known = 0;
 }
 
 /* WUSER the engine sends with a line of the key ID as the current key has it, 0 without integrity */
@@ -1560,6 +2414,7 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
     op = &request->op[index];
     if (kind == KIND_RMW ? (op->state == LINE_WAIT || op->state == LINE_RMW) : !op->served) waiting += may_issue(request);
   }
+  if (kind == KIND_RMW && job_in_flight(entry) && entry->job.write == NEVER) waiting++;
   for (int r = 0; r < entry->read_count; r++)
     if (entry->reads[r].kind == kind) unmatched++;
   if (unmatched > waiting)
@@ -1604,6 +2459,94 @@ static void merge_line(int version, uint64_t line, const uint8_t *fetched, const
     if ((op->mask >> b) & 1) plain[b] = op->data[b];
 }
 
+/* A merge write of a line with a job line in flight may be the job's: the line's fetch decrypted under
+   SRC and encrypted under DST, with DST's MAC. Returns 1 when the write was the job's. */
+static int job_write(int id, line_t *entry, const uint8_t *data, int resp, uint32_t wuser) {
+  job_line_t *record = job_in_flight(entry);
+  const run_t *run = current_run();
+  uint8_t plain[IME_LINE_BYTES];
+  uint8_t expected[IME_LINE_BYTES];
+  uint8_t stored[IME_LINE_BYTES];
+  int src_version;
+  int dst_version;
+  const version_t *version;
+
+  if (!record || record->write != NEVER) return 0;
+  src_version = kid_version[run->src];
+  dst_version = kid_version[run->dst];
+  for (int r = 0; r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind != KIND_RMW || read->error || read->seq <= record->admit) continue;
+    if (mac_checked(src_version) && read->mac != mac_of(src_version, entry->line, run->src, read->data)) continue;
+    line_crypt(src_version, entry->line, read->data, plain, 1);
+    line_crypt(dst_version, entry->line, plain, expected, 0);
+    if (memcmp(expected, data, IME_LINE_BYTES) != 0) continue;
+    if (mac_of(dst_version, entry->line, run->dst, data) != wuser) {
+      fault("job write of line %09llx: ciphertext as expected under DST %d, WUSER %08x, expected %08x",
+            (unsigned long long)entry->line, run->dst, (unsigned)wuser,
+            mac_of(dst_version, entry->line, run->dst, data));
+      return 1;
+    }
+
+    /* a fetch from before a later write of the line would undo that write */
+    stored_bytes(entry->line, stored);
+    if (memcmp(stored, read->data, IME_LINE_BYTES) != 0) {
+      fault("job line of line %09llx was fetched before a later write of the line, which its write undoes",
+            (unsigned long long)entry->line);
+      print_line("fetched", read->data);
+      print_line("stored", stored);
+    }
+
+    version = version_at(dst_version);
+    if (version->cipher != CIPHER_BYPASS) {
+      if (!ime_ossl_xts_encrypt_line(version->k1, version->k2, nk_for(version->cipher), entry->line, plain, expected))
+        fault("OpenSSL refused the key of DST %d", run->dst);
+      else if (memcmp(expected, data, IME_LINE_BYTES) != 0)
+        fault("line %09llx: OpenSSL ciphertext differs from the model's", (unsigned long long)entry->line);
+    }
+
+    drop_reads(entry, r);
+    job_touch();
+    record->write = now;
+    record->write_error = resp != RESP_OKAY;
+    job.written_max++;
+    if (resp == RESP_OKAY) {
+      memcpy(entry->data, data, IME_LINE_BYTES);
+      entry->mac = wuser;
+      entry->stored = 1;
+      entry->writer = dst_version;
+      entry->by_job = 1;
+      entry->plain_known = 1;
+      memcpy(entry->plain, plain, IME_LINE_BYTES);
+    }
+    ds_write_by_id[id].slot = -2;
+    ds_write_by_id[id].number = 0;
+    ds_write_by_id[id].beat = 0;
+    ds_write_by_id[id].line = entry->line;
+    return 1;
+  }
+  return 0;
+}
+
+/* Ciphertext the job line would write from the line as stored, for a message */
+static void describe_job_write(const line_t *entry) {
+  const run_t *run = current_run();
+  uint8_t stored[IME_LINE_BYTES];
+  uint8_t plain[IME_LINE_BYTES];
+  uint8_t expected[IME_LINE_BYTES];
+
+  if (!job_in_flight(entry) || faults > MAX_MESSAGES) return;
+  stored_bytes(entry->line, stored);
+  line_crypt(kid_version[run->src], entry->line, stored, plain, 1);
+  line_crypt(kid_version[run->dst], entry->line, plain, expected, 0);
+  printf("ime_model:   a job line is in flight on the line, SRC %d DST %d\n", run->src, run->dst);
+  print_line("job", expected);
+  if (mac_checked(kid_version[run->src]) &&
+      stored_mac(entry->line) != mac_of(kid_version[run->src], entry->line, run->src, stored))
+    printf("ime_model:   the stored line fails its MAC under SRC, so the job line must fail with cause MAC\n");
+}
+
 int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, int resp, int wuser) {
   int kind = (id >> DS_TAG_W) & 3;
   uint64_t line = addr >> 6;
@@ -1614,6 +2557,7 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
   uint8_t stored[IME_LINE_BYTES];
   int want_state = kind == KIND_RMW ? LINE_RMW : LINE_PENDING;
   int match_slot = -1;
+  int match_base = -1;
   int match_version = -1;
   int match_record = -1;
   int match_in_order = 0;
@@ -1631,8 +2575,9 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
   if (addr & 63) fault("controller write address %010llx is not line aligned", addr);
   id &= DS_IDS - 1;
   if (kind != KIND_WRITE && kind != KIND_RMW) fault("controller write with ID %03x, kind %d, at %010llx", id, kind, addr);
-  if (ds_write_by_id[id].slot >= 0) fault("controller write ID %03x used again before its B", id);
+  if (ds_write_by_id[id].slot != -1) fault("controller write ID %03x used again before its B", id);
   entry = find_line(line, 0);
+  if (kind == KIND_RMW && job_write(id, entry, data, resp, (uint32_t)wuser)) return faults - before;
 
   /* the oldest pending write of the line whose ciphertext this is, in port order if possible; a merge
      may have been built on any of its line's fetches */
@@ -1652,32 +2597,48 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
 
       if (cause_under(candidate, list[c]) != CAUSE_NONE) continue;
       for (int r = 0; r < records; r++) {
-        int in_order;
+        const ds_read_t *read = kind == KIND_RMW ? &entry->reads[r] : NULL;
+        choice_t choices[MAX_CHOICES];
+        int choice_count = 1;
 
-        if (kind == KIND_RMW) {
-          const ds_read_t *read = &entry->reads[r];
-          if (read->kind != KIND_RMW || read->error || read->seq <= candidate->seq) continue;
-          if (!read_mac_ok(entry, read, candidate, list[c])) continue;
-          merge_line(list[c], line, read->data, &candidate->op[index], plain);
-        } else {
-          memcpy(plain, candidate->op[index].data, IME_LINE_BYTES);
-        }
-        line_crypt(list[c], line, plain, expected, 0);
-        if (memcmp(expected, data, IME_LINE_BYTES) != 0) continue;
-        if (mac_of(list[c], line, candidate->kid, data) != (uint32_t)wuser) {
-          mac_mismatches++;
-          wanted_mac = mac_of(list[c], line, candidate->kid, data);
-          continue;
-        }
+        if (read && (read->kind != KIND_RMW || read->error || read->seq <= candidate->seq)) continue;
 
-        in_order = !older_pending(candidate, line);
-        if (match_slot < 0 || in_order > match_in_order ||
-            (in_order == match_in_order && candidate->seq < request_at(match_slot)->seq)) {
-          match_slot = slot;
-          match_version = list[c];
-          match_record = kind == KIND_RMW ? r : -1;
-          match_in_order = in_order;
-          memcpy(match_plain, plain, IME_LINE_BYTES);
+        /* a remapped line may be served by SRC or DST, admitted before its fetch and written after it */
+        choices[0].version = list[c];
+        choices[0].inside = 1;
+        if (remap_may_serve(candidate, line))
+          choice_count = line_choices(candidate, line, list[c], read ? read->seq : now, now, choices);
+        for (int v = 0; v < choice_count; v++) {
+          int version = choices[v].version;
+          uint32_t mac;
+          int in_order;
+
+          if (!choices[v].inside) continue;
+          if (read) {
+            if (!read_mac_ok(entry, read, candidate, version)) continue;
+            merge_line(version, line, read->data, &candidate->op[index], plain);
+          } else {
+            memcpy(plain, candidate->op[index].data, IME_LINE_BYTES);
+          }
+          line_crypt(version, line, plain, expected, 0);
+          if (memcmp(expected, data, IME_LINE_BYTES) != 0) continue;
+          mac = mac_of(version, line, version_kid(candidate, version), data);
+          if (mac != (uint32_t)wuser) {
+            mac_mismatches++;
+            wanted_mac = mac;
+            continue;
+          }
+
+          in_order = !older_pending(candidate, line);
+          if (match_slot < 0 || in_order > match_in_order ||
+              (in_order == match_in_order && candidate->seq < request_at(match_slot)->seq)) {
+            match_slot = slot;
+            match_base = list[c];
+            match_version = version;
+            match_record = read ? r : -1;
+            match_in_order = in_order;
+            memcpy(match_plain, plain, IME_LINE_BYTES);
+          }
         }
       }
     }
@@ -1692,6 +2653,7 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
     fault("controller %s of line %09llx matches none of its %d pending %s", kind == KIND_RMW ? "merge write" : "write",
           (unsigned long long)line, pending, kind == KIND_RMW ? "merges with their fetches" : "writes");
     print_line("got", data);
+    describe_job_write(entry);
     leak_scan("controller write", data, NULL);
     return faults - before;
   }
@@ -1701,7 +2663,7 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
   if (!match_in_order)
     fault("line %09llx of request %d reached the controller before request %d of the same port",
           (unsigned long long)line, request->number, older_pending(request, line));
-  request->pinned = match_version;
+  request->pinned = match_base;
 
   /* a merge built on a line that has been written since would lose that write */
   if (kind == KIND_RMW) {
@@ -1729,10 +2691,18 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
     memcpy(entry->data, data, IME_LINE_BYTES);
     entry->mac = (uint32_t)wuser;
     entry->stored = 1;
+    entry->writer = match_version;
+    entry->by_job = 0;
+    entry->plain_known = 1;
+    memcpy(entry->plain, match_plain, IME_LINE_BYTES);
     op->state = LINE_DONE;
   } else {
     op->state = LINE_FAILED;
     op->cause = CAUSE_DS_WR;
+    if (version_kid(request, match_version) != request->kid) {
+      op->log_count = 0;
+      log_option(op, version_kid(request, match_version), CAUSE_DS_WR);
+    }
   }
   ds_write_by_id[id].slot = match_slot;
   ds_write_by_id[id].number = request->number;
@@ -1747,6 +2717,13 @@ int model_ds_b(int id) {
   step();
   id &= DS_IDS - 1;
   slot = ds_write_by_id[id].slot;
+  if (slot == -2) {
+    line_t *entry = find_line(ds_write_by_id[id].line, 0);
+
+    if (job_in_flight(entry)) entry->job.ds_b = 1;
+    ds_write_by_id[id].slot = -1;
+    return 0;
+  }
   if (slot < 0) {
     fault("controller B for ID %03x with no write of that ID", id);
     return faults - before;
@@ -1755,4 +2732,377 @@ int model_ds_b(int id) {
     request_at(slot)->op[ds_write_by_id[id].beat].ds_b = 1;
   ds_write_by_id[id].slot = -1;
   return 0;
+}
+
+/* RE-KEY JOB EVENTS */
+
+static void log_expect_rekey(uint64_t addr, int kid, int count, const int *causes) {
+  log_entry_t entry;
+
+  memset(&entry, 0, sizeof(entry));
+  entry.addr = addr;
+  entry.alt_addr = addr;
+  entry.port = 0;
+  entry.write = 1;
+  entry.rekey = 1;
+  entry.count = count;
+  for (int i = 0; i < count; i++) {
+    entry.kid[i] = kid;
+    entry.cause[i] = causes[i];
+  }
+  log_expect_entry(&entry);
+}
+
+int model_rekey_admit(unsigned long long line) {
+  run_t *run;
+  line_t *entry;
+  int contexts;
+  int before = faults;
+
+  step();
+  resolve_start(1);
+  job_touch();
+  run = current_run();
+  if (job.state != JOB_RUNNING || !run) {
+    fault("job admitted line %09llx while REKEY_STATUS.STATE is %d", line, job.state);
+    return faults - before;
+  }
+  if (!in_region(run, line)) {
+    fault("job admitted line %09llx, outside its region of %llu lines from %09llx", line,
+          (unsigned long long)run->count, (unsigned long long)run->base);
+    return faults - before;
+  }
+  if (job.stopping) fault("job admitted line %09llx after a STOP or a failed line", line);
+  if (line != job.ptr) fault("job admitted line %09llx, PTR is %09llx", line, (unsigned long long)job.ptr);
+
+  /* a new CONTEXTS applies from the second cycle after its write */
+  contexts = contexts_of(job.share);
+  if (cycle <= share_cycle + 2 && contexts_previous > contexts) contexts = contexts_previous;
+  if (job.in_flight >= contexts)
+    fault("job admitted line %09llx with %d job lines in flight, CONTEXTS is %d", line, job.in_flight, contexts);
+  if (HOLES_MAX - job.holes <= job.in_flight)
+    fault("job admitted line %09llx with %d holes and %d job lines in flight", line, job.holes, job.in_flight);
+
+  entry = find_line(line, 1);
+  if (entry->job.run == run->serial) {
+    fault("job admitted line %09llx a second time", line);
+    return faults - before;
+  }
+  memset(&entry->job, 0, sizeof(entry->job));
+  entry->job.run = run->serial;
+  entry->job.admit = now;
+  entry->job.write = NEVER;
+  entry->job.end = NEVER;
+  entry->job.in_flight = 1;
+  job.in_flight++;
+  if (line >= job.ptr) job.ptr = line + 1;
+  if (job.ptr == end_line(&job)) add_phase(run, 0);
+  job_issue_phase();
+  count_rekey_line(run->src, run->dst);
+  return faults - before;
+}
+
+/* Cause of a job line that ended without a write, in the precedence of a read-modify-write: controller
+   error on the fetch, then a bad key word, then a MAC failure under SRC. The fetch used is dropped. */
+static int job_failure(line_t *entry, const job_line_t *record, const run_t *run) {
+  int src_version = kid_version[run->src];
+  int dst_version = kid_version[run->dst];
+  int fetch = -1;
+  int cause = CAUSE_NONE;
+
+  for (int r = 0; r < entry->read_count && !cause; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind == KIND_RMW && read->seq > record->admit && read->error) {
+      fetch = r;
+      cause = CAUSE_RMW_FETCH;
+    }
+  }
+  if (!cause && ((version_at(src_version)->bank_faults & JOB_SRC_BANKS) ||
+                 (version_at(dst_version)->bank_faults & JOB_DST_BANKS))) {
+    cause = CAUSE_KEY_UE;
+    for (int r = 0; r < entry->read_count && fetch < 0; r++)
+      if (entry->reads[r].kind == KIND_RMW && entry->reads[r].seq > record->admit) fetch = r;
+  }
+  for (int r = 0; r < entry->read_count && !cause; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind == KIND_RMW && read->seq > record->admit && mac_checked(src_version) &&
+        read->mac != mac_of(src_version, entry->line, run->src, read->data)) {
+      fetch = r;
+      cause = CAUSE_MAC;
+    }
+  }
+  if (fetch >= 0) drop_reads(entry, fetch);
+  return cause;
+}
+
+int model_rekey_line_end(unsigned long long line, int written) {
+  static const int any_cause[3] = {CAUSE_RMW_FETCH, CAUSE_KEY_UE, CAUSE_MAC};
+  line_t *entry;
+  job_line_t *record;
+  run_t *run;
+  int before = faults;
+
+  step();
+  entry = find_line(line, 0);
+  record = job_in_flight(entry);
+  run = current_run();
+  if (!record) {
+    fault("job line of line %09llx ended, but none is in flight", line);
+    return faults - before;
+  }
+  job_touch();
+  record->in_flight = 0;
+  record->end = now;
+  job.in_flight--;
+
+  if (written) {
+    if (record->write == NEVER) {
+      fault("job line of line %09llx ended as written, but no write of it reached the controller", line);
+      job.written_max++;
+    } else if (!record->ds_b) {
+      fault("job line of line %09llx ended before the controller B of its write", line);
+    }
+    job.written++;
+
+    /* the line counts as written under DST, and the job stops */
+    if (record->write_error) {
+      int cause = CAUSE_DS_WR;
+
+      log_expect_rekey(line << 6, run->src, 1, &cause);
+      if (!job.fail_valid && !job.fail_other_valid) {
+        job.fail_other_valid = 1;
+        job.fail_other = line;
+      }
+      job.write_errors++;
+      job_stop();
+    }
+  } else {
+    int cause;
+
+    if (record->write != NEVER)
+      fault("job line of line %09llx ended without a write, but its write reached the controller", line);
+    cause = job_failure(entry, record, run);
+    if (cause)
+      log_expect_rekey(line << 6, run->src, 1, &cause);
+    else {
+      fault("job line of line %09llx failed with no controller error, bad key word or MAC failure to explain it",
+            line);
+      log_expect_rekey(line << 6, run->src, 3, any_cause);
+    }
+    if (cause == CAUSE_MAC) count_rekey_mac_fail();
+    record->failed = 1;
+    if (job.holes == HOLES_MAX)
+      fault("job line of line %09llx failed with the hole list full", line);
+    else
+      job.hole[job.holes++] = line;
+    if (!job.fail_valid) {
+      job.fail_valid = 1;
+      job.fail_line = line;
+    }
+    job.error = 1;
+    job_stop();
+  }
+  job_settle();
+  job_issue_phase();
+  return faults - before;
+}
+
+int model_rekey_done_check(void) {
+  const run_t *run = current_run();
+  uint64_t found = 0;
+  int dst_version;
+  int before = faults;
+
+  step();
+  if (job.state != JOB_DONE || !run) {
+    fault("re-key DONE check while REKEY_STATUS.STATE is %d", job.state);
+    return faults - before;
+  }
+  dst_version = kid_version[run->dst];
+  for (int i = 0; i < lines.count; i++) {
+    line_t *entry = line_at(i);
+    uint8_t plain[IME_LINE_BYTES];
+    int hole = 0;
+
+    if (!in_region(run, entry->line)) {
+      if (entry->by_job && entry->job.run == run->serial)
+        fault("line %09llx outside the region was last written by the job", (unsigned long long)entry->line);
+      continue;
+    }
+    for (int h = 0; h < job.holes; h++) hole |= job.hole[h] == entry->line;
+    if (hole) continue;
+    found++;
+    if (!entry->stored || entry->writer != dst_version) {
+      fault("line %09llx of the region does not hold the ciphertext of DST %d", (unsigned long long)entry->line,
+            run->dst);
+      continue;
+    }
+    if (entry->mac != mac_of(dst_version, entry->line, run->dst, entry->data))
+      fault("line %09llx of the region holds MAC %08x, DST %d gives %08x", (unsigned long long)entry->line,
+            entry->mac, run->dst, mac_of(dst_version, entry->line, run->dst, entry->data));
+    line_crypt(dst_version, entry->line, entry->data, plain, 1);
+    if (entry->plain_known && memcmp(plain, entry->plain, IME_LINE_BYTES) != 0) {
+      fault("line %09llx of the region does not decrypt under DST %d to its last plaintext",
+            (unsigned long long)entry->line, run->dst);
+      print_line("decrypted", plain);
+      print_line("written", entry->plain);
+    }
+  }
+  if (found + (uint64_t)job.holes < run->count)
+    fault("%llu lines of the region were never written by the job",
+          (unsigned long long)(run->count - found - (uint64_t)job.holes));
+  return faults - before;
+}
+
+/* REGISTER ACCESSES */
+
+static const char *register_name(int addr) {
+  static const char *names[] = {"REKEY_SRC",     "REKEY_DST",     "REKEY_BASE_LO",  "REKEY_BASE_HI",
+                                "REKEY_LINES",   "REKEY_SHARE",   "REKEY_CTRL",     "REKEY_STATUS",
+                                "REKEY_PTR_LO",  "REKEY_PTR_HI",  "REKEY_FAIL_LO",  "REKEY_FAIL_HI",
+                                "REKEY_HOLE_IDX", "REKEY_HOLE_LO", "REKEY_HOLE_HI", "REKEY_WRITTEN"};
+
+  return names[((addr - REG_REKEY_SRC) >> 2) & 15];
+}
+
+static int rekey_register(int addr) { return addr >= REG_REKEY_SRC && addr <= REG_REKEY_WRITTEN + 3; }
+
+static uint32_t share_stored(uint32_t data) {
+  uint32_t weight = data & 15;
+  uint32_t contexts = (data >> 4) & 31;
+  uint32_t cap = (data >> 16) & 0x1fff;
+
+  if (weight == 0) weight = 1;
+  if (contexts == 0) contexts = 1;
+  if (contexts > 16) contexts = 16;
+  if (cap > 4096) cap = 4096;
+  return weight | contexts << 4 | cap << 16;
+}
+
+static void job_field(job_t *state, int addr, uint32_t data) {
+  if (addr == REG_REKEY_SRC) state->src = (int)(data & (KIDS - 1));
+  if (addr == REG_REKEY_DST) state->dst = (int)(data & (KIDS - 1));
+  if (addr == REG_REKEY_BASE_LO) state->base = (state->base & ~0xffffffffull) | data;
+  if (addr == REG_REKEY_BASE_HI) state->base = (state->base & 0xffffffffull) | (uint64_t)(data & 3) << 32;
+  if (addr == REG_REKEY_LINES) state->count = data;
+  if (addr == REG_REKEY_SHARE) state->share = share_stored(data);
+  if (addr == REG_REKEY_HOLE_IDX) state->hole_index = (int)(data & 15);
+}
+
+int model_csr_write(int addr, int data, int strb, int slverr) {
+  int writable;
+  int before = faults;
+
+  step();
+  addr &= 0xfff;
+  if (!rekey_register(addr)) return 0;
+  if (addr & 3) {
+    if (!slverr) fault("write of unmapped offset %03x was taken, PSLVERR expected", addr);
+    return faults - before;
+  }
+
+  /* PSLVERR is never returned for REKEY_CTRL, and PSTRB must be all ones on any write, so both outcomes of
+     a REKEY_CTRL write with a partial strobe are taken */
+  if ((strb & 15) != 15) {
+    if (addr != REG_REKEY_CTRL && !slverr)
+      fault("write of %s with PSTRB %x was taken, PSLVERR expected", register_name(addr), strb & 15);
+    if (addr != REG_REKEY_CTRL || slverr) return faults - before;
+  }
+
+  switch (addr) {
+    case REG_REKEY_SRC:
+    case REG_REKEY_DST:
+    case REG_REKEY_BASE_LO:
+    case REG_REKEY_BASE_HI:
+    case REG_REKEY_LINES:
+      if (start_unsure) resolve_start(slverr != 0);
+      writable = job.state == JOB_IDLE;
+      if ((slverr == 0) != writable)
+        fault("write of %s %s while REKEY_STATUS.STATE is %d", register_name(addr),
+              slverr ? "returned PSLVERR" : "was taken", job.state);
+      if (!writable) break;
+      job_touch();
+      job_field(&job, addr, (uint32_t)data);
+      break;
+    case REG_REKEY_SHARE:
+    case REG_REKEY_HOLE_IDX:
+      if (slverr) {
+        fault("write of %s returned PSLVERR", register_name(addr));
+        break;
+      }
+      job_touch();
+      if (addr == REG_REKEY_SHARE) {
+        contexts_previous = contexts_of(job.share);
+        share_cycle = cycle;
+      }
+      job_field(&job, addr, (uint32_t)data);
+      job_field(&job_refused, addr, (uint32_t)data);
+      job_issue_phase();
+      break;
+    case REG_REKEY_CTRL:
+      if (slverr)
+        fault("REKEY_CTRL write %08x returned PSLVERR", (unsigned)data);
+      else
+        job_command(data);
+      break;
+    default:
+      if (!slverr) fault("write of read-only %s was taken, PSLVERR expected", register_name(addr));
+  }
+  return faults - before;
+}
+
+int model_csr_read(int addr, int value, int slverr) {
+  uint32_t data = (uint32_t)value;
+  int now_matches;
+  int refused_matches;
+  int view_matches = 0;
+  int before = faults;
+
+  step();
+  addr &= 0xfff;
+  if (addr == REG_VERSION) {
+    if (slverr || data != VERSION_VALUE)
+      fault("VERSION read %08x%s, expected %08x", (unsigned)data, slverr ? " with PSLVERR" : "", VERSION_VALUE);
+    return faults - before;
+  }
+  if (!rekey_register(addr)) return 0;
+  if (addr & 3) {
+    if (!slverr || data) fault("read of unmapped offset %03x returned %08x without PSLVERR and zero data", addr, data);
+    return faults - before;
+  }
+  if (slverr) fault("read of %s returned PSLVERR", register_name(addr));
+
+  now_matches = register_matches(&job, addr, data);
+  refused_matches = start_unsure && register_matches(&job_refused, addr, data);
+  if (view_valid && view_cycle == cycle)
+    view_matches = register_matches(&job_view, addr, data) ||
+                   (view_unsure && register_matches(&job_view_refused, addr, data));
+  if (addr == REG_REKEY_STATUS && start_unsure && !(now_matches && refused_matches)) resolve_start(!refused_matches);
+  if (!now_matches && !refused_matches && !view_matches)
+    fault("%s read %08x, expected %08x", register_name(addr), (unsigned)data, register_value(&job, addr));
+  return faults - before;
+}
+
+int model_rekey_expect(int addr, int *expected) {
+  uint32_t mask = 0xffffffffu;
+
+  addr &= 0xffc;
+  *expected = 0;
+  if (addr == REG_VERSION) {
+    *expected = (int)VERSION_VALUE;
+    return (int)mask;
+  }
+  if (!rekey_register(addr) || start_unsure) return 0;
+  *expected = (int)register_value(&job, addr);
+  if (addr == REG_REKEY_STATUS && job.write_errors) mask &= ~(1u << 3);
+  if ((addr == REG_REKEY_FAIL_LO || addr == REG_REKEY_FAIL_HI) && job.fail_other_valid) mask = 0;
+  if (addr == REG_REKEY_WRITTEN && job.written != job.written_max) mask = 0;
+  return (int)mask;
+}
+
+int model_rekey_holds(int kid) {
+  kid &= KIDS - 1;
+  return holds(&job, kid) || (start_unsure && holds(&job_refused, kid));
 }

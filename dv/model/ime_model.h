@@ -43,8 +43,10 @@ void model_port_allow(int port, int kid_lo, int kid_hi);
 void model_key_fault(int kid, int side);
 /* Same, for one bank (0 R-K2, 1 R-K1D, 2 W-K2, 3 W-K1, 4 R-MAC, 5 W-MAC); R-K2 alone fails no merge */
 void model_key_fault_bank(int kid, int bank);
-/* Entry popped by ime_err_pop */
+/* Entry popped by ime_err_pop, ERR_INFO.REKEY clear */
 int model_err_entry(unsigned long long addr, int kid, int port, int write, int cause);
+/* Same, with the REKEY bit of ERR_INFO as read */
+int model_err_entry_rekey(unsigned long long addr, int kid, int port, int write, int rekey, int cause);
 /* Expected error log entries not popped yet */
 int model_err_outstanding(void);
 /* Test has made the controller send a response with no request outstanding */
@@ -80,6 +82,37 @@ void model_ds_store(unsigned long long addr, const uint32_t *data, int mac);
 /* MAC of a ciphertext line under the key ID's current key, 0 without integrity */
 int model_line_mac(int kid, unsigned long long addr, const uint32_t *data);
 
+/* RE-KEY JOB
+
+   Events of one edge are passed in this order: job admissions, then the APB access that completes at the
+   edge, then port handshakes and controller events as today, then job line ends. A register read may
+   show the job as it was before the first event of its cycle or as it is after the events passed so far,
+   so model_set_cycle must be called at every edge. The job's fetch and write reach the controller with
+   kind 2 in the ID and are passed to model_ds_read, model_ds_write and model_ds_b like a merge's. The
+   model tells them from a merge of the I/O port by their contents. */
+
+/* Every APB write to an offset from 0x180 to 0x1BF, taken or not, with its PSTRB and PSLVERR. Acts on the
+   re-key registers (a REKEY_CTRL command is taken or refused here) and checks PSLVERR. Other offsets are
+   ignored, so every APB write may be passed. */
+int model_csr_write(int addr, int data, int strb, int slverr);
+/* Every APB read: checks VERSION and the re-key registers (PRDATA and PSLVERR), ignores other offsets.
+   A REKEY_STATUS read settles whether a START that KEY_BUSY may have refused was taken. */
+int model_csr_read(int addr, int value, int slverr);
+/* The job admitted its line (line index, byte address bits [39:6]), in the cycle of the admission. Checks
+   the state, PTR, CONTEXTS and the room in the hole list, and starts the line's in-flight wait. */
+int model_rekey_admit(unsigned long long line);
+/* The job line of the line ended: written 1 once its write has had the controller's B (OKAY or not),
+   written 0 when it ended without a write. The model decides the cause of a failed line from the fetch
+   and the key faults it knows, and expects the error log entry, the hole and the stop. */
+int model_rekey_line_end(unsigned long long line, int written);
+/* Call when REKEY_STATUS first reads DONE: every region line but the holes must hold DST's ciphertext of
+   its last plaintext with DST's MAC, and no line outside the region may have been written by the job. */
+int model_rekey_done_check(void);
+/* Expected value of VERSION or a re-key register at a quiet point; returns the mask of known bits */
+int model_rekey_expect(int addr, int *expected);
+/* The job holds the key ID (from the START that was taken to the RELEASE) */
+int model_rekey_holds(int kid);
+
 /* REGISTER COUNTERS (ime_counters.c) */
 
 /* Engine reset */
@@ -109,6 +142,12 @@ const char *count_reason(int addr);
 int count_irq_expect(void);
 /* A line of the port failed its MAC check, as the reference model decided */
 void count_mac_fail(int port);
+/* A job line failed its MAC check, which no port counter is specified to count */
+void count_rekey_mac_fail(void);
+/* The job admitted a line, reading key words of SRC and DST */
+void count_rekey_line(int src, int dst);
+/* The job reached DONE or STOPPED, which sets IRQ_STATUS.REKEY */
+void count_rekey_end(void);
 
 #ifdef __cplusplus
 }

@@ -45,6 +45,14 @@ package ime_model_pkg;
     input int is_write,
     input int cause
   );
+  import "DPI-C" function int model_err_entry_rekey(
+    input longint unsigned addr,
+    input int kid,
+    input int port,
+    input int is_write,
+    input int rekey,
+    input int cause
+  );
   import "DPI-C" function int model_err_outstanding();
   import "DPI-C" function void model_ds_stray(input int is_write);
   import "DPI-C" function int model_leak_check(input int value);
@@ -110,6 +118,30 @@ package ime_model_pkg;
     input longint unsigned addr,
     input bit [511:0] data
   );
+
+  // RE-KEY JOB
+  import "DPI-C" function int model_csr_write(
+    input int addr,
+    input int data,
+    input int strb,
+    input int slverr
+  );
+  import "DPI-C" function int model_csr_read(
+    input int addr,
+    input int value,
+    input int slverr
+  );
+  import "DPI-C" function int model_rekey_admit(input longint unsigned line);
+  import "DPI-C" function int model_rekey_line_end(
+    input longint unsigned line,
+    input int written
+  );
+  import "DPI-C" function int model_rekey_done_check();
+  import "DPI-C" function int model_rekey_expect(
+    input int addr,
+    output int expected
+  );
+  import "DPI-C" function int model_rekey_holds(input int kid);
 
   // REGISTER COUNTERS
   import "DPI-C" function void count_reset();

@@ -35,6 +35,7 @@ ime_read_pipe     read_lanes    read_lanes_random     1
 ime_aes_dec_round read_lanes    read_lanes_random     1
 ime_ram_1r1w      read_lanes    read_lanes_random     1
 ime_regulator     regulator     reg_mixed             1
+ime_rekey         rekey         rekey_unit_states     1
 ime_tracker       tracker       trk_mixed             1
 ime_tracker_ar    tracker       trk_mixed             1
 ime_tracker_done  tracker       trk_mixed             1

@@ -74,8 +74,8 @@ class ime_apb;
 
   // Reported at the completing edge, ahead of the port handshakes of that edge.
   function void complete(ime_apb_txn txn);
-    if (!txn.write) sb.csr_read(txn.addr, txn.rdata);
-    else if (!txn.slverr) sb.csr_write(txn.addr, txn.wdata);
+    if (!txn.write) sb.csr_read(txn.addr, txn.rdata, txn.slverr);
+    else sb.csr_write(txn.addr, txn.wdata, txn.strb, txn.slverr);
   endfunction
 
   task run(ime_apb_txn txn);
@@ -120,6 +120,7 @@ class ime_firmware;
   ime_apb apb;
   ime_scoreboard sb;
   int poll_limit = 20000;  // cycles
+  longint rekey_poll_limit = 1000000;  // cycles a re-key run may take
 
   function new(ime_apb apb, ime_scoreboard sb);
     this.apb = apb;
@@ -236,7 +237,71 @@ class ime_firmware;
     entry.kid = info[KID_W-1:0];
     entry.port = info[ERR_INFO_PORT];
     entry.write = info[ERR_INFO_WRITE];
+    entry.rekey = info[ERR_INFO_REKEY];
     entry.cause = err_cause_e'(info[ERR_INFO_CAUSE+:4]);
     sb.err_entry(entry);
+  endtask
+
+  // RE-KEY JOB
+
+  // Fields too wide for REKEY_SHARE are clamped before the write, as the C header does.
+  task ime_rekey_share(int weight, int cap_lines_per_4k, int contexts);
+    if (cap_lines_per_4k > CAP_WINDOW) cap_lines_per_4k = CAP_WINDOW;
+    if (contexts > RMW_TAGS) contexts = RMW_TAGS;
+    write_ok(REG_REKEY_SHARE, (32'(cap_lines_per_4k) << REKEY_SHARE_CAP) | (32'(contexts) << REKEY_SHARE_CONTEXTS) |
+             32'(weight & 'hf));
+  endtask
+
+  // One REKEY_CTRL command, and REFUSED and CODE as REKEY_STATUS shows them afterwards
+  task rekey_command(bit [31:0] command, output bit refused, output int code);
+    bit [31:0] status;
+    bit slverr;
+    apb.write(REG_REKEY_CTRL, command, slverr);
+    if (slverr) tb_fail($sformatf("PSLVERR on a REKEY_CTRL write of %h", command));
+    read_ok(REG_REKEY_STATUS, status);
+    refused = status[REKEY_STATUS_REFUSED];
+    code = int'(status[REKEY_STATUS_CODE+:4]);
+  endtask
+
+  task ime_rekey_start(kid_t src, kid_t dst, line_idx_t base_line, bit [31:0] lines, output bit refused,
+                       output int code);
+    write_ok(REG_REKEY_SRC, 32'(src));
+    write_ok(REG_REKEY_DST, 32'(dst));
+    write_ok(REG_REKEY_BASE_LO, base_line[31:0]);
+    write_ok(REG_REKEY_BASE_HI, 32'(base_line[LINE_IDX_W-1:32]));
+    write_ok(REG_REKEY_LINES, lines);
+    rekey_command(32'(REKEY_CMD_START), refused, code);
+  endtask
+
+  task ime_rekey_wait(output rekey_state_e state, output bit error, output int holes, output line_idx_t ptr);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    longint start;
+    start = cycle;
+    forever begin
+      read_ok(REG_REKEY_STATUS, status);
+      state = rekey_state_e'(status[1:0]);
+      if (state == REKEY_DONE || state == REKEY_STOPPED) break;
+      if (cycle - start > rekey_poll_limit)
+        tb_fail($sformatf("re-key run still in state %s after %0d cycles", state.name(), rekey_poll_limit));
+    end
+    read_ok(REG_REKEY_PTR_LO, low);
+    read_ok(REG_REKEY_PTR_HI, high);
+    error = status[REKEY_STATUS_ERROR];
+    holes = int'(status[REKEY_STATUS_HOLES+:5]);
+    ptr = {high[1:0], low};
+  endtask
+
+  task ime_rekey_stop(output bit refused, output int code);
+    rekey_command(32'(REKEY_CMD_STOP), refused, code);
+  endtask
+
+  task ime_rekey_resume(output bit refused, output int code);
+    rekey_command(32'(REKEY_CMD_RESUME), refused, code);
+  endtask
+
+  task ime_rekey_release(output bit refused, output int code);
+    rekey_command(32'(REKEY_CMD_RELEASE), refused, code);
   endtask
 endclass

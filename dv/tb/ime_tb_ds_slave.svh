@@ -39,6 +39,7 @@ class ime_ds_slave;
   bit hold_fetches;  // merge fetches get no R until cleared
   bit hold_merge_b;  // merge writes get no B until cleared
   bit hold_read_lines[line_idx_t];  // plain reads of these lines get no R until cleared
+  bit hold_fetch_lines[line_idx_t];  // merge fetches of these lines get no R until cleared
   bit hold_all_reads;  // reads and merge fetches get no R unless their ID is released
   bit release_ids[ds_id_t];
   bit tamper_ids[ds_id_t];  // the R of these IDs carries one flipped ciphertext bit, the stored line is kept
@@ -321,6 +322,12 @@ class ime_ds_slave;
     return count;
   endfunction
 
+  // Merge fetch of the line taken by the controller and not yet answered, null if none
+  function ime_ds_job waiting_fetch(line_idx_t line);
+    foreach (read_jobs[i]) if (is_merge(read_jobs[i].id) && line_of(read_jobs[i].addr) == line) return read_jobs[i];
+    return null;
+  endfunction
+
   function int pick_latency();
     return fixed_mode ? fixed_latency : $urandom_range(latency_max, latency_min);
   endfunction
@@ -333,6 +340,7 @@ class ime_ds_slave;
     foreach (jobs[i]) begin
       if (reads && hold_fetches && is_merge(jobs[i].id)) continue;
       if (reads && !is_merge(jobs[i].id) && hold_read_lines.exists(line_of(jobs[i].addr))) continue;
+      if (reads && is_merge(jobs[i].id) && hold_fetch_lines.exists(line_of(jobs[i].addr))) continue;
       if (reads && hold_all_reads && !release_ids.exists(jobs[i].id)) continue;
       if (!reads && hold_merge_b && is_merge(jobs[i].id)) continue;
       if (jobs[i].due <= cycle) due.push_back(i);

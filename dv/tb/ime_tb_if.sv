@@ -110,3 +110,20 @@ interface ime_ent_if (
   logic [ENT_W-1:0] data;
   logic             ready;
 endinterface
+
+// Re-key job lines, probed at the job unit's ports
+interface ime_job_if (
+  input logic clk,
+  input logic rst_n
+);
+  import ime_pkg::*;
+
+  logic      grant;
+  rmw_tag_t  grant_tag;
+  line_idx_t line;
+  logic      done_valid;
+  rmw_tag_t  done_tag;
+  logic      done_err;
+  logic      fail_valid;
+  rmw_tag_t  fail_tag;
+endinterface

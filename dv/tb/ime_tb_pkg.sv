@@ -17,7 +17,7 @@ package ime_tb_pkg;
   localparam int KEY_INFO_MODE = 4;
   localparam int KEY_INFO_INTEGRITY = 5;
   localparam int KEY_INFO_KID = 16;
-  localparam bit [31:0] VERSION_1_1 = 32'h0001_0100;  // the specification's VERSION, not the package's
+  localparam bit [31:0] VERSION_1_2 = 32'h0001_0200;  // the specification's VERSION, not the package's
   localparam int KEY_CMD_KID = 16;
   localparam int KEY_STS_BUSY = 0;
   localparam int KEY_STS_ERROR = 3;
@@ -26,9 +26,22 @@ package ime_tb_pkg;
   localparam int SHARE_CAP = 16;
   localparam int ERR_INFO_PORT = 12;
   localparam int ERR_INFO_WRITE = 13;
+  localparam int ERR_INFO_REKEY = 14;
   localparam int ERR_INFO_CAUSE = 16;
   localparam int ERR_INFO_VALID = 31;
   localparam int ERR_STATUS_OVERFLOW = 8;
+  localparam int REKEY_SHARE_CONTEXTS = 4;
+  localparam int REKEY_SHARE_CAP = 16;
+  localparam int REKEY_STATUS_STOPPING = 2;
+  localparam int REKEY_STATUS_ERROR = 3;
+  localparam int REKEY_STATUS_REFUSED = 4;
+  localparam int REKEY_STATUS_CODE = 8;
+  localparam int REKEY_STATUS_HOLES = 16;
+  localparam int REKEY_HOLE_VALID = 31;
+  localparam bit [3:0] REKEY_CMD_START = 4'b0001;
+  localparam bit [3:0] REKEY_CMD_STOP = 4'b0010;
+  localparam bit [3:0] REKEY_CMD_RESUME = 4'b0100;
+  localparam bit [3:0] REKEY_CMD_RELEASE = 4'b1000;
 
   // REPORTING
   function automatic void tb_fail(string reason);

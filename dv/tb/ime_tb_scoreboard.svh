@@ -14,6 +14,21 @@ class ime_scoreboard;
   int log_expected;  // error log entries the reference model expected at the last look
   kid_t info_kid;  // KID field of KEY_INFO
   bit [31:0] allow_pending[logic [APB_ADDR_W-1:0]];  // PORTn_ALLOW writes of the last edge
+  bit done_checked;  // the region was checked when REKEY_STATUS first read DONE
+  bit tracing;  // +TRACE_LINE=<line index in hex> prints every event of that line
+  line_idx_t trace_line;
+
+  function new();
+    bit [63:0] value;
+    if ($value$plusargs("TRACE_LINE=%h", value)) begin
+      tracing = 1;
+      trace_line = line_idx_t'(value);
+    end
+  endfunction
+
+  function void trace(line_idx_t first, int count, string text);
+    if (tracing && trace_line >= first && trace_line < first + line_idx_t'(count)) tb_info({"trace: ", text});
+  endfunction
 
   // The model orders key switches against handshakes by the order of its calls, so every
   // event must be passed on at the edge it is seen, registers first.
@@ -29,6 +44,7 @@ class ime_scoreboard;
     staged_mask = '0;
     info_kid = 0;
     allow_pending.delete();
+    done_checked = 0;
     cov.reset();
   endfunction
 
@@ -97,7 +113,11 @@ class ime_scoreboard;
 
   // REGISTERS
 
-  function void csr_write(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
+  // Every write reaches model_csr_write, refused or not. The other models see only the taken ones.
+  function void csr_write(logic [APB_ADDR_W-1:0] addr, bit [31:0] data, bit [3:0] strb, bit slverr);
+    check(model_csr_write(int'(addr), int'(data), int'(strb), int'(slverr)), $sformatf(
+          "write of %h to register %h with PSTRB %h, PSLVERR %0d", data, addr, strb, slverr));
+    if (slverr) return;
     if (addr >= REG_KEY_DATA0 && addr < REG_KEY_DATA0 + 4 * KEY_DATA_WORDS) begin
       int word;
       word = (addr - REG_KEY_DATA0) / 4;
@@ -119,8 +139,11 @@ class ime_scoreboard;
     cov.csr_write(addr, data);
   endfunction
 
-  function void csr_read(logic [APB_ADDR_W-1:0] addr, bit [31:0] data);
+  function void csr_read(logic [APB_ADDR_W-1:0] addr, bit [31:0] data, bit slverr);
     check(model_leak_check(data), $sformatf("read of register %h", addr));
+    check(model_csr_read(int'(addr), int'(data), int'(slverr)), $sformatf("read of register %h: %h, PSLVERR %0d",
+                                                                          addr, data, slverr));
+    if (addr == REG_REKEY_STATUS && !slverr) rekey_status(data);
     if (addr == REG_KEY_STS) check(model_key_status(data), $sformatf("KEY_STS read %h", data));
     if (addr == REG_STATUS) check(model_status(data), $sformatf("STATUS read %h", data));
     if (addr == REG_KEY_INFO) check(model_key_info(int'(info_kid), data), $sformatf("KEY_INFO read %h", data));
@@ -131,12 +154,35 @@ class ime_scoreboard;
   function void err_entry(ime_err_record entry);
     int expected;
     absorb_strays();
-    void'(model_err_entry(longint'(entry.addr), int'(entry.kid), int'(entry.port), int'(entry.write),
-                          int'(entry.cause)));
+    void'(model_err_entry_rekey(longint'(entry.addr), int'(entry.kid), int'(entry.port), int'(entry.write),
+                                int'(entry.rekey), int'(entry.cause)));
     expected = model_err_outstanding();
     count_log_pop(int'(entry.port), int'(entry.cause), expected < log_expected);
     cov.err_entry(entry);
     log_expected = expected;
+  endfunction
+
+  // RE-KEY JOB
+
+  function void rekey_status(bit [31:0] data);
+    if (rekey_state_e'(data[1:0]) != REKEY_DONE) begin
+      done_checked = 0;
+      return;
+    end
+    if (done_checked) return;
+    done_checked = 1;
+    check(model_rekey_done_check(), $sformatf("the first REKEY_STATUS read %h showing DONE", data));
+  endfunction
+
+  function void rekey_admit(line_idx_t line);
+    trace(line, 1, "job line admitted");
+    check(model_rekey_admit(longint'(line)), $sformatf("admission of job line %h", line));
+  endfunction
+
+  function void rekey_end(line_idx_t line, bit written);
+    trace(line, 1, written ? "job line written" : "job line failed");
+    check(model_rekey_line_end(longint'(line), int'(written)), $sformatf("end of job line %h, %s", line,
+                                                                         written ? "written" : "failed"));
   endfunction
 
   function void entropy_word(bit [ENT_W-1:0] word);
@@ -149,6 +195,12 @@ class ime_scoreboard;
   // UPSTREAM PORTS
 
   function void request_handshake(ime_req req);
+    if (tracing) begin
+      string beats;
+      beats = "";
+      foreach (req.data[i]) beats = {beats, $sformatf(" W%0d %s strobes %h", i, line_text(req.data[i]), req.strb[i])};
+      trace(line_of(req.addr), int'(line_of(req.end_addr() - 1) - line_of(req.addr)) + 1, {req.describe(), beats});
+    end
     requests++;
     req.model_number = model_req_begin(req.port, req.write, int'(req.id), longint'(req.addr), int'(req.len),
                                        int'(req.size), int'(req.burst), int'(req.kid));
@@ -162,6 +214,8 @@ class ime_scoreboard;
   endfunction
 
   function void read_beat(ime_req req, int beat, line_data_t data, bit [AXI_RESP_W-1:0] resp, bit last);
+    trace(line_of(req.addr), int'(line_of(req.end_addr() - 1) - line_of(req.addr)) + 1,
+          $sformatf("R beat %0d of #%0d resp %0d %s", beat, req.serial, resp, line_text(data)));
     r_beats++;
     scan_beat(data, $sformatf("port %0d R", req.port));
     absorb_strays();
@@ -174,6 +228,8 @@ class ime_scoreboard;
   endfunction
 
   function void write_response(ime_req req, bit [AXI_RESP_W-1:0] resp);
+    trace(line_of(req.addr), int'(line_of(req.end_addr() - 1) - line_of(req.addr)) + 1,
+          $sformatf("B of #%0d resp %0d", req.serial, resp));
     absorb_strays();
     check(model_b_check(req.port, int'(req.id), int'(resp)), $sformatf("B of %s", req.describe()));
     end_request(req);
@@ -184,6 +240,7 @@ class ime_scoreboard;
 
   function void ds_read_response(ds_id_t id, addr_t addr, line_data_t data, bit [MAC_W-1:0] ruser,
                                  bit [AXI_RESP_W-1:0] resp);
+    trace(line_of(addr), 1, $sformatf("controller R ID %h resp %0d RUSER %h %s", id, resp, ruser, line_text(data)));
     ds_reads++;
     if (resp != AXI_RESP_OKAY) count_ds_read_error(longint'(addr));
     cov.ds_read(id, addr);
@@ -193,6 +250,7 @@ class ime_scoreboard;
 
   // The model checks WUSER with the ciphertext of every W beat, 0 for a line without integrity.
   function void ds_write(ds_id_t id, addr_t addr, line_data_t data, bit [MAC_W-1:0] wuser, bit error);
+    trace(line_of(addr), 1, $sformatf("controller W ID %h WUSER %h %s", id, wuser, line_text(data)));
     ds_writes++;
     scan_beat(data, "downstream W");
     cov.ds_write(id, addr);

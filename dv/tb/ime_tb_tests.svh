@@ -70,6 +70,7 @@ class ime_tb_tests;
         if (!found) run_csr(name, found);
         if (!found) run_cover(name, found);
         if (!found) run_rules(name, found);
+        if (!found) run_rekey(name, found);
         if (!found) tb_fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -82,6 +83,7 @@ class ime_tb_tests;
   `include "ime_tb_tests_cover.svh"
   `include "ime_tb_tests_mac.svh"
   `include "ime_tb_tests_rules.svh"
+  `include "ime_tb_tests_rekey.svh"
 
   // COMMON STEPS
 
@@ -255,7 +257,7 @@ class ime_tb_tests;
     logic [APB_ADDR_W-1:0] counter_base;
     start();
     fw.read_ok(REG_VERSION, value);
-    if (value != VERSION_1_1) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_1));
+    if (value != VERSION_1_2) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_2));
     program_pool(2);
     kids = {kid_t'(0), pool[0], pool[1]};
     first = fresh_lines(64);

@@ -56,7 +56,7 @@
         access = REG_RO;
         return 32'h0000_0003;
       end
-      REG_IRQ_STATUS, REG_IRQ_ENABLE: return 32'h0000_001f;
+      REG_IRQ_STATUS, REG_IRQ_ENABLE: return 32'h0000_003f;
       REG_KEY_CMD, REG_ERR_POP: begin
         access = REG_WO;
         return '1;
@@ -79,6 +79,27 @@
       REG_ECC_CE_COUNT, REG_ECC_UE_COUNT, REG_PORT0_RD_LINES, REG_PORT0_WR_LINES, REG_PORT0_ERR_LINES,
           REG_PORT0_MAC_FAIL, REG_PORT1_RD_LINES, REG_PORT1_WR_LINES, REG_PORT1_ERR_LINES, REG_PORT1_MAC_FAIL:
       return '1;
+      REG_REKEY_SRC, REG_REKEY_DST: return 32'h0000_01ff;
+      REG_REKEY_BASE_LO, REG_REKEY_LINES: return '1;
+      REG_REKEY_BASE_HI: return 32'h0000_0003;
+      REG_REKEY_SHARE: return 32'h1fff_01ff;
+      REG_REKEY_HOLE_IDX: return 32'h0000_000f;
+      REG_REKEY_CTRL: begin
+        access = REG_WO;
+        return 32'h0000_000f;
+      end
+      REG_REKEY_STATUS: begin
+        access = REG_RO;
+        return 32'h001f_0f1f;
+      end
+      REG_REKEY_PTR_LO, REG_REKEY_FAIL_LO, REG_REKEY_HOLE_LO, REG_REKEY_WRITTEN: begin
+        access = REG_RO;
+        return '1;
+      end
+      REG_REKEY_PTR_HI, REG_REKEY_FAIL_HI, REG_REKEY_HOLE_HI: begin
+        access = REG_RO;
+        return addr == REG_REKEY_HOLE_HI ? 32'h8000_0003 : 32'h0000_0003;
+      end
       default: begin
         mapped = 0;
         return '0;
@@ -105,8 +126,8 @@
         tb_fail($sformatf("%s: register %h reads %h, unnamed bits set (named %h)", what, addr, txn.rdata, named));
       if (access == REG_WO && txn.rdata != 0)
         tb_fail($sformatf("%s: write-only register %h reads %h", what, addr, txn.rdata));
-      if (addr == REG_VERSION && txn.rdata != VERSION_1_1)
-        tb_fail($sformatf("%s: VERSION reads %h, expected %h", what, txn.rdata, VERSION_1_1));
+      if (addr == REG_VERSION && txn.rdata != VERSION_1_2)
+        tb_fail($sformatf("%s: VERSION reads %h, expected %h", what, txn.rdata, VERSION_1_2));
       values[addr] = txn.rdata;
     end
   endtask
@@ -188,8 +209,10 @@
         expect_refused(0, addr + b, 0, 4'h0, "unaligned read");
         expect_refused(1, addr + b, '1, 4'hf, "unaligned write");
       end
+      // REKEY_CTRL never returns PSLVERR, so its partial strobes are left to the re-key tests
       if (access == REG_RO) expect_refused(1, addr, '1, 4'hf, "write to a read-only register");
-      else expect_refused(1, addr, '1, partial[$urandom_range(partial.size() - 1)], "write with a partial PSTRB");
+      else if (addr != REG_REKEY_CTRL)
+        expect_refused(1, addr, '1, partial[$urandom_range(partial.size() - 1)], "write with a partial PSTRB");
     end
     for (int offset = 0; offset < (1 << APB_ADDR_W); offset += 4) begin
       bit mapped;
@@ -244,11 +267,11 @@
     expect_reads(REG_KEY_INFO, 32'(other) << KEY_INFO_KID | 32'h1, "KEY_INFO of an XTS-128 key without integrity");
     expect_taken(REG_KEY_INFO, 32'hfe00_ffff | (32'(bad) << KEY_INFO_KID), "KEY_INFO with unnamed bits");
     expect_reads(REG_KEY_INFO, 32'(bad) << KEY_INFO_KID, "KEY_INFO of a key ID without a key");
-    expect_taken(REG_IRQ_ENABLE, 32'hffff_ffe0, "IRQ_ENABLE with unnamed bits only");
+    expect_taken(REG_IRQ_ENABLE, 32'hffff_ffc0, "IRQ_ENABLE with unnamed bits only");
     expect_reads(REG_IRQ_ENABLE, 0, "IRQ_ENABLE written with unnamed bits only");
     expect_taken(REG_IRQ_ENABLE, '1, "IRQ_ENABLE all ones");
-    expect_reads(REG_IRQ_ENABLE, 32'h1f, "IRQ_ENABLE written with all ones");
-    expect_taken(REG_IRQ_STATUS, 32'hffff_ffe0, "IRQ_STATUS with unnamed bits only");
+    expect_reads(REG_IRQ_ENABLE, 32'h3f, "IRQ_ENABLE written with all ones");
+    expect_taken(REG_IRQ_STATUS, 32'hffff_ffc0, "IRQ_STATUS with unnamed bits only");
     expect_reads(REG_IRQ_STATUS, (32'(1) << IRQ_ERR_LOG) | (32'(1) << IRQ_KEY_DONE),
                  "IRQ_STATUS written with unnamed bits only");
     expect_taken(REG_IRQ_STATUS, '1, "IRQ_STATUS all ones");

@@ -6,25 +6,28 @@ class ime_err_record;
   kid_t kid;
   bit port;
   bit write;
+  bit rekey;  // a line of the re-key job
   err_cause_e cause;
 
-  function new(addr_t addr = 0, kid_t kid = 0, int port = 0, bit write = 0, err_cause_e cause = ERR_NONE);
+  function new(addr_t addr = 0, kid_t kid = 0, int port = 0, bit write = 0, err_cause_e cause = ERR_NONE,
+               bit rekey = 0);
     this.valid = 1;
     this.addr = addr;
     this.kid = kid;
     this.port = port[0];
     this.write = write;
     this.cause = cause;
+    this.rekey = rekey;
   endfunction
 
   function string describe();
-    return $sformatf("{addr %h kid %0d port %0d %s cause %s}", addr, kid, port, direction_name(write),
-                     cause.name());
+    return $sformatf("{addr %h kid %0d port %0d %s%s cause %s}", addr, kid, port, direction_name(write),
+                     rekey ? " rekey" : "", cause.name());
   endfunction
 
   function bit agrees_with(ime_err_record seen);
     return seen.valid && addr == seen.addr && kid == seen.kid && port == seen.port && write == seen.write &&
-        cause == seen.cause;
+        rekey == seen.rekey && cause == seen.cause;
   endfunction
 endclass
 

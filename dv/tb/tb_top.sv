@@ -26,6 +26,10 @@ module tb_top;
     .clk  (clk),
     .rst_n(ctrl.rst_n)
   );
+  ime_job_if job (
+    .clk  (clk),
+    .rst_n(ctrl.rst_n)
+  );
 
   ime_top dut (
     .i_clk       (clk),
@@ -138,6 +142,16 @@ module tb_top;
     .o_irq       (apb.irq)
   );
 
+  // RE-KEY JOB PROBES
+  assign job.grant = dut.u_rekey.i_grant;
+  assign job.grant_tag = dut.u_rekey.i_grant_tag;
+  assign job.line = dut.u_rekey.o_req_line.line;
+  assign job.done_valid = dut.u_rekey.i_done_valid;
+  assign job.done_tag = dut.u_rekey.i_done_tag;
+  assign job.done_err = dut.u_rekey.i_done_err;
+  assign job.fail_valid = dut.u_rekey.i_fail_valid;
+  assign job.fail_tag = dut.u_rekey.i_fail_tag;
+
   // TEST START
   initial begin
     ime_tb_env env;
@@ -150,7 +164,7 @@ module tb_top;
     test_name = name;
     test_seed = seed;
     void'($urandom(seed));
-    env = new(ctrl, up0, up1, ds, apb, ent);
+    env = new(ctrl, up0, up1, ds, apb, ent, job);
     if ($value$plusargs("MAX_CYCLES=%d", limit)) env.max_cycles = limit;
     tests = new(env);
     $display("test %s seed %0d", name, seed);

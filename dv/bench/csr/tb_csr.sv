@@ -22,6 +22,11 @@ module tb_csr;
   logic [ERR_SRCS-1:0] err_valid; err_entry_t [ERR_SRCS-1:0] err;
   logic [NUM_BANKS-1:0] ecc_ce, ecc_ue;
   logic [NUM_PORTS-1:0] rd_line, wr_line, mac_fail;
+  rekey_cfg_t rekey_cfg; rekey_share_t rekey_share; logic rekey_ctrl_valid; logic [3:0] rekey_ctrl;
+  logic [REKEY_HOLE_W-1:0] rekey_hole_index;
+  rekey_status_t rekey_status; line_idx_t rekey_ptr, rekey_fail_line, rekey_hole_line;
+  logic rekey_hole_valid; logic [31:0] rekey_written; logic rekey_end; logic rekey_held;
+  string test_name;
 
   ime_csr u_dut (
     .i_clk(clk), .i_rst_n(rst_n), .i_psel(psel), .i_penable(penable), .i_pwrite(pwrite),
@@ -34,22 +39,41 @@ module tb_csr;
     .i_info_integrity(info_integrity),
     .o_port_cfg(port_cfg), .i_scrub_done(scrub_done), .i_err_valid(err_valid), .i_err(err),
     .i_ecc_ce(ecc_ce), .i_ecc_ue(ecc_ue), .i_rd_line(rd_line), .i_wr_line(wr_line),
-    .i_mac_fail(mac_fail));
+    .i_mac_fail(mac_fail), .o_rekey_cfg(rekey_cfg), .o_rekey_share(rekey_share),
+    .o_rekey_ctrl_valid(rekey_ctrl_valid), .o_rekey_ctrl(rekey_ctrl), .o_rekey_hole_index(rekey_hole_index),
+    .i_rekey_status(rekey_status), .i_rekey_ptr(rekey_ptr), .i_rekey_fail_line(rekey_fail_line),
+    .i_rekey_hole_valid(rekey_hole_valid), .i_rekey_hole_line(rekey_hole_line), .i_rekey_written(rekey_written),
+    .i_rekey_end(rekey_end), .i_rekey_held(rekey_held));
 
   // Key flags as the key store reports them for the queried kid
   assign info_valid = (info_kid == '0) || kid_valid[info_kid];
   assign info_xts256 = (info_kid != '0) && kid_xts256[info_kid];
   assign info_integrity = (info_kid != '0) && kid_integrity[info_kid];
 
-  int kd_pulses, cmd_pulses;
+  int kd_pulses, cmd_pulses, ctrl_pulses;
   logic [3:0] last_kd_idx; logic [31:0] last_kd_data;
   key_op_e last_op; logic last_mode; logic last_integrity; kid_t last_kid;
+  logic [3:0] last_ctrl;
   always @(posedge clk) begin
     if (kd_we) begin kd_pulses++; last_kd_idx = kd_idx; last_kd_data = kd_wdata; end
     if (cmd_we) begin
       cmd_pulses++; last_op = cmd_op; last_mode = cmd_xts256; last_integrity = cmd_integrity; last_kid = cmd_kid;
     end
+    if (rekey_ctrl_valid) begin ctrl_pulses++; last_ctrl = rekey_ctrl; end
     if (!pready) fail("PREADY low");
+  end
+
+  // A REKEY_CTRL command reaches the job exactly in the access phase of a full REKEY_CTRL write
+  always @(negedge clk) begin
+    if (rst_n && rekey_ctrl_valid !== (psel && penable && pwrite && paddr == 12'h198 && pstrb == 4'hF))
+      fail($sformatf("o_rekey_ctrl_valid %b in a cycle with psel %b penable %b pwrite %b paddr %h pstrb %h",
+                     rekey_ctrl_valid, psel, penable, pwrite, paddr, pstrb));
+  end
+
+  // Read data and PSLVERR in the middle of each access phase
+  logic [31:0] access_rdata; logic access_err;
+  always @(negedge clk) begin
+    if (psel && penable) begin access_rdata = prdata; access_err = pslverr; end
   end
 
   task automatic fail(string s);
@@ -84,6 +108,7 @@ module tb_csr;
   function automatic err_entry_t entry(int n, bit port, bit write, err_cause_e cause);
     err_entry_t e;
     e.addr = 40'h12_3456_7800 + 40'(n) * 64; e.kid = kid_t'(n + 3); e.port = port; e.write = write; e.cause = cause;
+    e.rekey = 1'b0;
     return e;
   endfunction
 
@@ -95,26 +120,19 @@ module tb_csr;
   task automatic check_head(err_entry_t e);
     rd(REG_ERR_ADDR_LO, e.addr[31:0]);
     rd(REG_ERR_ADDR_HI, {24'b0, e.addr[39:32]});
-    rd(REG_ERR_INFO, {1'b1, 11'b0, e.cause, 2'b0, e.write, e.port, 3'b0, e.kid});
+    rd(REG_ERR_INFO, {1'b1, 11'b0, e.cause, 1'b0, e.rekey, e.write, e.port, 3'b0, e.kid});
   endtask
 
-  initial begin
+  task automatic test_registers();
     logic [31:0] r; logic e;
     err_entry_t ent[32];
-    rst_n = 0; psel = 0; penable = 0; pwrite = 0; paddr = 0; pwdata = 0; pstrb = 0;
-    kd_allowed = 1; cmd_allowed = 1; key_sts = '0; key_done = 0; scrub_done = 0;
-    err_valid = 0; err = '0; ecc_ce = 0; ecc_ue = 0; rd_line = 0; wr_line = 0; mac_fail = 0;
     kid_valid[17] = 1; kid_xts256[17] = 1; kid_integrity[17] = 1;
     kid_valid[18] = 1; kid_integrity[18] = 1;
     kid_valid[300] = 1; kid_xts256[300] = 1;
-    kd_pulses = 0; cmd_pulses = 0;
     for (int i = 0; i < 32; i++) ent[i] = entry(i, i[0], i[1], err_cause_e'(1 + (i % 7)));
-    repeat (3) @(posedge clk);
-    rst_n <= 1;
-    @(posedge clk);
 
     // Reset values
-    rd(REG_VERSION, 32'h0001_0100);
+    rd(REG_VERSION, 32'h0001_0200);
     rd(REG_STATUS, 0);
     scrub_done <= 1;
     key_sts <= '{busy: 1, switched: 0, done: 0, error: 0, code: KEY_ERR_NONE, kid: '0};
@@ -157,7 +175,7 @@ module tb_csr;
     wr(12'h03C, 1, 1);
     wr(REG_VERSION, 5, 1);
     wr(REG_ERR_INFO, 5, 1);
-    rd(REG_VERSION, 32'h0001_0100);
+    rd(REG_VERSION, 32'h0001_0200);
 
     // Key info: KID is kept, the flags come from the key store and writes to them are ignored
     wr(REG_KEY_INFO, 32'hFF11_FFFF);
@@ -216,7 +234,7 @@ module tb_csr;
     rd(REG_IRQ_STATUS, 32'h2);
     if (irq) fail("irq without enable");
     wr(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-    rd(REG_IRQ_ENABLE, 32'h1F);
+    rd(REG_IRQ_ENABLE, 32'h3F);
     if (!irq) fail("irq not raised");
     wr(REG_IRQ_STATUS, 32'h1);
     rd(REG_IRQ_STATUS, 32'h2);
@@ -375,7 +393,420 @@ module tb_csr;
       rd(REG_PORT0_ERR_LINES, 11 + 2 * 70);
       rd(REG_PORT1_ERR_LINES, 11 + 2 * 70);
     end
+  endtask
 
+  // RE-KEY REGISTERS
+  // Offsets and fields typed from the interface table
+  localparam bit [11:0] OFS_SRC = 12'h180;
+  localparam bit [11:0] OFS_DST = 12'h184;
+  localparam bit [11:0] OFS_BASE_LO = 12'h188;
+  localparam bit [11:0] OFS_BASE_HI = 12'h18C;
+  localparam bit [11:0] OFS_LINES = 12'h190;
+  localparam bit [11:0] OFS_SHARE = 12'h194;
+  localparam bit [11:0] OFS_CTRL = 12'h198;
+  localparam bit [11:0] OFS_STATUS = 12'h19C;
+  localparam bit [11:0] OFS_PTR_LO = 12'h1A0;
+  localparam bit [11:0] OFS_PTR_HI = 12'h1A4;
+  localparam bit [11:0] OFS_FAIL_LO = 12'h1A8;
+  localparam bit [11:0] OFS_FAIL_HI = 12'h1AC;
+  localparam bit [11:0] OFS_HOLE_IDX = 12'h1B0;
+  localparam bit [11:0] OFS_HOLE_LO = 12'h1B4;
+  localparam bit [11:0] OFS_HOLE_HI = 12'h1B8;
+  localparam bit [11:0] OFS_WRITTEN = 12'h1BC;
+  localparam bit [11:0] OFS_IRQ_STATUS = 12'h008;
+  localparam bit [11:0] OFS_IRQ_ENABLE = 12'h00C;
+  localparam bit [31:0] IRQ_BIT_REKEY = 32'h20;
+  localparam bit [11:0] REKEY_OFFSETS[16] = '{
+      OFS_SRC, OFS_DST, OFS_BASE_LO, OFS_BASE_HI, OFS_LINES, OFS_SHARE, OFS_CTRL, OFS_STATUS, OFS_PTR_LO,
+      OFS_PTR_HI, OFS_FAIL_LO, OFS_FAIL_HI, OFS_HOLE_IDX, OFS_HOLE_LO, OFS_HOLE_HI, OFS_WRITTEN};
+  localparam bit [11:0] GAP_OFFSETS[5] = '{12'h17C, 12'h1C0, 12'h1C4, 12'h181, 12'h19E};
+
+  // Bench model of the written fields
+  bit [8:0] src_model, dst_model;
+  bit [33:0] base_model;
+  bit [31:0] lines_model;
+  bit [3:0] weight_model;
+  bit [4:0] contexts_model;
+  bit [12:0] cap_model;
+  bit [3:0] hole_index_model;
+  int ctrl_expected;
+
+  task automatic model_rekey_reset();
+    src_model = 0; dst_model = 0; base_model = 0; lines_model = 0;
+    weight_model = 1; contexts_model = 8; cap_model = 4096; hole_index_model = 0;
+  endtask
+
+  function automatic bit gap_offset(bit [11:0] addr);
+    foreach (GAP_OFFSETS[i]) if (addr == GAP_OFFSETS[i]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit job_register(bit [11:0] addr);
+    return addr inside {OFS_SRC, OFS_DST, OFS_BASE_LO, OFS_BASE_HI, OFS_LINES};
+  endfunction
+
+  function automatic bit read_only(bit [11:0] addr);
+    return addr inside {OFS_STATUS, OFS_PTR_LO, OFS_PTR_HI, OFS_FAIL_LO, OFS_FAIL_HI, OFS_HOLE_LO, OFS_HOLE_HI,
+                        OFS_WRITTEN};
+  endfunction
+
+  function automatic bit [31:0] status_word(rekey_status_t status);
+    return 32'(status.state) | 32'(status.stopping) << 2 | 32'(status.error) << 3 | 32'(status.refused) << 4
+        | 32'(status.code) << 8 | 32'(status.holes) << 16;
+  endfunction
+
+  function automatic bit [31:0] expected_read(bit [11:0] addr);
+    case (addr)
+      OFS_SRC: return 32'(src_model);
+      OFS_DST: return 32'(dst_model);
+      OFS_BASE_LO: return base_model[31:0];
+      OFS_BASE_HI: return 32'(base_model[33:32]);
+      OFS_LINES: return lines_model;
+      OFS_SHARE: return 32'(weight_model) | 32'(contexts_model) << 4 | 32'(cap_model) << 16;
+      OFS_CTRL: return 0;
+      OFS_STATUS: return status_word(rekey_status);
+      OFS_PTR_LO: return rekey_ptr[31:0];
+      OFS_PTR_HI: return 32'(rekey_ptr[33:32]);
+      OFS_FAIL_LO: return rekey_fail_line[31:0];
+      OFS_FAIL_HI: return 32'(rekey_fail_line[33:32]);
+      OFS_HOLE_IDX: return 32'(hole_index_model);
+      OFS_HOLE_LO: return rekey_hole_valid ? rekey_hole_line[31:0] : 0;
+      OFS_HOLE_HI: return {rekey_hole_valid, 29'b0, rekey_hole_valid ? rekey_hole_line[33:32] : 2'b0};
+      OFS_WRITTEN: return rekey_written;
+      default: return 0;
+    endcase
+  endfunction
+
+  // A write as the interface takes it: bad strobes and read-only offsets return PSLVERR, and the
+  // job registers only take a write while the job holds nothing
+  function automatic bit model_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    if (strb != 4'hF || read_only(addr) || (job_register(addr) && rekey_held)) return 1;
+    case (addr)
+      OFS_SRC: src_model = data[8:0];
+      OFS_DST: dst_model = data[8:0];
+      OFS_BASE_LO: base_model[31:0] = data;
+      OFS_BASE_HI: base_model[33:32] = data[1:0];
+      OFS_LINES: lines_model = data;
+      OFS_SHARE: begin
+        weight_model = (data[3:0] == 0) ? 1 : data[3:0];
+        contexts_model = (data[8:4] == 0) ? 1 : (data[8:4] > 16) ? 16 : data[8:4];
+        cap_model = (data[28:16] > 4096) ? 4096 : data[28:16];
+      end
+      OFS_CTRL: ctrl_expected++;
+      OFS_HOLE_IDX: hole_index_model = data[3:0];
+      default: ;
+    endcase
+    return 0;
+  endfunction
+
+  task automatic check_rekey_outputs(string where);
+    if (rekey_cfg.src !== src_model || rekey_cfg.dst !== dst_model || rekey_cfg.base !== base_model
+        || rekey_cfg.lines !== lines_model)
+      fail($sformatf("%s: o_rekey_cfg %h, model src %0d dst %0d base %h lines %h", where, rekey_cfg, src_model,
+                     dst_model, base_model, lines_model));
+    if (rekey_share.weight !== weight_model || rekey_share.contexts !== contexts_model
+        || rekey_share.cap !== cap_model)
+      fail($sformatf("%s: o_rekey_share %h, model weight %0d contexts %0d cap %0d", where, rekey_share,
+                     weight_model, contexts_model, cap_model));
+    if (rekey_hole_index !== hole_index_model)
+      fail($sformatf("%s: o_rekey_hole_index %0d, model %0d", where, rekey_hole_index, hole_index_model));
+    if (ctrl_pulses != ctrl_expected)
+      fail($sformatf("%s: %0d REKEY_CTRL pulses, expected %0d", where, ctrl_pulses, ctrl_expected));
+  endtask
+
+  task automatic rekey_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    bit refused;
+    refused = model_write(addr, data, strb);
+    wr(addr, data, refused, strb);
+    if (!refused && addr == OFS_CTRL && last_ctrl !== data[3:0])
+      fail($sformatf("REKEY_CTRL bits %h, written %h", last_ctrl, data[3:0]));
+    check_rekey_outputs($sformatf("write %h = %h strobe %h held %b", addr, data, strb, rekey_held));
+  endtask
+
+  task automatic rekey_read(bit [11:0] addr);
+    rd(addr, expected_read(addr));
+  endtask
+
+  task automatic randomize_job_inputs();
+    rekey_status.state <= rekey_state_e'($urandom_range(3));
+    rekey_status.stopping <= $urandom_range(1);
+    rekey_status.error <= $urandom_range(1);
+    rekey_status.refused <= $urandom_range(1);
+    rekey_status.code <= rekey_code_e'($urandom_range(15));
+    rekey_status.holes <= 5'($urandom_range(16));
+    rekey_ptr <= {$urandom, $urandom};
+    rekey_fail_line <= {$urandom, $urandom};
+    rekey_hole_valid <= $urandom_range(1);
+    rekey_hole_line <= {$urandom, $urandom};
+    rekey_written <= $urandom;
+    @(posedge clk);
+  endtask
+
+  function automatic bit [31:0] random_word();
+    case ($urandom_range(5))
+      0: return 0;
+      1: return '1;
+      2: return 32'(1) << $urandom_range(31);
+      default: return $urandom;
+    endcase
+  endfunction
+
+  task automatic test_rekey();
+    model_rekey_reset();
+    ctrl_expected = 0;
+
+    // Reset values
+    foreach (REKEY_OFFSETS[i]) rekey_read(REKEY_OFFSETS[i]);
+    rd(OFS_SHARE, 32'h1000_0081);
+    check_rekey_outputs("reset");
+    rd(REG_VERSION, 32'h0001_0200);
+
+    // Every field of the written registers, and nothing beyond them
+    rekey_write(OFS_SRC, 32'hFFFF_FFFF);
+    rd(OFS_SRC, 32'h0000_01FF);
+    rekey_write(OFS_DST, 32'hFFFF_FE2A);
+    rd(OFS_DST, 32'h0000_002A);
+    rekey_write(OFS_BASE_LO, 32'hDEAD_BEEF);
+    rekey_write(OFS_BASE_HI, 32'hFFFF_FFFE);
+    rd(OFS_BASE_HI, 32'h0000_0002);
+    if (rekey_cfg.base !== 34'h2_DEAD_BEEF) fail("REKEY_BASE halves not joined into one line index");
+    rekey_write(OFS_LINES, 32'h8000_0001);
+    rekey_write(OFS_HOLE_IDX, 32'hFFFF_FFF9);
+    rd(OFS_HOLE_IDX, 32'h0000_0009);
+    rekey_write(OFS_CTRL, 32'hFFFF_FFF4);
+    rd(OFS_CTRL, 0);
+
+    // REKEY_SHARE clamps
+    rekey_write(OFS_SHARE, 32'hFFFF_FFFF);
+    rd(OFS_SHARE, 32'h1000_010F);
+    rekey_write(OFS_SHARE, 32'h0000_0000);
+    rd(OFS_SHARE, 32'h0000_0011);
+    rekey_write(OFS_SHARE, (32'd4097 << 16) | (32'd17 << 4) | 32'd3);
+    rd(OFS_SHARE, (32'd4096 << 16) | (32'd16 << 4) | 32'd3);
+    rekey_write(OFS_SHARE, (32'd4096 << 16) | (32'd16 << 4) | 32'd15);
+    rd(OFS_SHARE, 32'h1000_010F);
+    rekey_write(OFS_SHARE, (32'd4095 << 16) | (32'd15 << 4) | 32'd1);
+    rd(OFS_SHARE, (32'd4095 << 16) | (32'd15 << 4) | 32'd1);
+    rekey_write(OFS_SHARE, 32'hE000_FE00 | (32'd300 << 16) | (32'd1 << 4) | 32'd0);
+    rd(OFS_SHARE, (32'd300 << 16) | (32'd1 << 4) | 32'd1);
+    for (int c = 0; c < 32; c++) begin
+      rekey_write(OFS_SHARE, (32'($urandom_range(8191)) << 16) | (32'(c) << 4) | 32'($urandom_range(15)));
+      rekey_read(OFS_SHARE);
+    end
+
+    // Job registers refuse writes while the job holds SRC and DST; SHARE, HOLE_IDX and CTRL do not
+    rekey_held <= 1;
+    @(posedge clk);
+    foreach (REKEY_OFFSETS[i]) begin
+      if (!read_only(REKEY_OFFSETS[i])) rekey_write(REKEY_OFFSETS[i], random_word());
+      rekey_read(REKEY_OFFSETS[i]);
+    end
+    rekey_write(OFS_SRC, 32'h0000_0155, 4'h3);
+    rekey_held <= 0;
+    @(posedge clk);
+    foreach (REKEY_OFFSETS[i]) if (job_register(REKEY_OFFSETS[i])) rekey_write(REKEY_OFFSETS[i], random_word());
+
+    // Read-only fields from the job
+    for (int n = 0; n < 40; n++) begin
+      randomize_job_inputs();
+      foreach (REKEY_OFFSETS[i]) if (read_only(REKEY_OFFSETS[i])) rekey_read(REKEY_OFFSETS[i]);
+    end
+    rekey_status <= '{state: REKEY_STOPPED, stopping: 0, error: 1, refused: 1, code: REKEY_HOLES_FULL, holes: 16};
+    rekey_hole_valid <= 1;
+    rekey_hole_line <= 34'h3_0000_0040;
+    rekey_fail_line <= 34'h1_8000_0000;
+    @(posedge clk);
+    rd(OFS_STATUS, 32'h0010_071B);
+    rd(OFS_HOLE_LO, 32'h0000_0040);
+    rd(OFS_HOLE_HI, 32'h8000_0003);
+    rd(OFS_FAIL_LO, 32'h8000_0000);
+    rd(OFS_FAIL_HI, 32'h0000_0001);
+    rekey_hole_valid <= 0;
+    @(posedge clk);
+    rd(OFS_HOLE_LO, 0);
+    rd(OFS_HOLE_HI, 0);
+
+    // Random accesses of the whole block, held and not, with bad strobes and gap offsets
+    for (int n = 0; n < 1500; n++) begin
+      bit [11:0] addr;
+      bit [3:0] strb;
+      if ($urandom_range(4) == 0) begin
+        rekey_held <= !rekey_held;
+        @(posedge clk);
+      end
+      if ($urandom_range(4) == 0) randomize_job_inputs();
+      addr = ($urandom_range(19) == 0) ? GAP_OFFSETS[$urandom_range(4)] : REKEY_OFFSETS[$urandom_range(15)];
+      strb = ($urandom_range(9) == 0) ? 4'($urandom_range(14)) : 4'hF;
+      if (gap_offset(addr)) begin
+        if ($urandom_range(1)) wr(addr, random_word(), 1, strb);
+        else rd(addr, 0, 1);
+        check_rekey_outputs("gap offset");
+      end else if ($urandom_range(1)) begin
+        rekey_write(addr, random_word(), strb);
+      end else begin
+        rekey_read(addr);
+      end
+    end
+    rekey_held <= 0;
+
+    // ERR_INFO.REKEY, and entries of the job stay out of PORTn_ERR_LINES
+    begin
+      err_cause_e job_causes[4] = '{ERR_RMW_FETCH, ERR_MAC, ERR_KEY_UE, ERR_DS_WR};
+      err_entry_t job_entry[4];
+      err_entry_t host_entry[4];
+      for (int k = 0; k < 4; k++) begin
+        job_entry[k] = entry(50 + k, k[0], 1'b1, job_causes[k]);
+        job_entry[k].rekey = 1'b1;
+        host_entry[k] = entry(60 + k, k[1], k[0], ERR_DS_RD);
+      end
+      wr(REG_PORT0_ERR_LINES, 0);
+      wr(REG_PORT1_ERR_LINES, 0);
+      wr(REG_IRQ_STATUS, 32'h3F);
+      push(4'b0001, job_entry[0], host_entry[0], host_entry[0], host_entry[0]);
+      push(4'b0010, host_entry[0], host_entry[1], host_entry[0], host_entry[0]);
+      push(4'b1000, host_entry[0], host_entry[0], host_entry[0], job_entry[1]);
+      err_valid <= '0;
+      rd(REG_ERR_STATUS, 3);
+      rd(REG_IRQ_STATUS, 32'h1);
+      check_head(job_entry[0]);
+      rd(REG_ERR_INFO, 32'h8006_6035);
+      wr(REG_ERR_POP, 0);
+      check_head(host_entry[1]);
+      wr(REG_ERR_POP, 0);
+      check_head(job_entry[1]);
+      rd(REG_ERR_INFO, 32'h8009_7036);
+      wr(REG_ERR_POP, 0);
+      rd(REG_PORT0_ERR_LINES, 1);
+      rd(REG_PORT1_ERR_LINES, 0);
+
+      // one cycle with every source, then a full log that drops job entries
+      push(4'b1111, job_entry[2], host_entry[1], job_entry[3], host_entry[2]);
+      err_valid <= '0;
+      rd(REG_ERR_STATUS, 4);
+      rd(REG_PORT0_ERR_LINES, 2);
+      rd(REG_PORT1_ERR_LINES, 1);
+      repeat (4) push(4'b1111, job_entry[0], job_entry[1], job_entry[2], job_entry[3]);
+      err_valid <= '0;
+      rd(REG_ERR_STATUS, (4 << 8) | 16);
+      rd(REG_PORT0_ERR_LINES, 2);
+      rd(REG_PORT1_ERR_LINES, 1);
+      rd(REG_IRQ_STATUS, 32'h11);
+      for (int i = 0; i < 16; i++) wr(REG_ERR_POP, 0);
+      rd(REG_ERR_STATUS, (4 << 8) | 0);
+    end
+    check_rekey_outputs("end");
+  endtask
+
+  // IRQ_STATUS.REKEY is set in the cycle after the job's end pulse
+  task automatic test_rekey_irq();
+    logic [31:0] r;
+    logic e;
+    rd(OFS_IRQ_STATUS, 0);
+    wr(OFS_IRQ_ENABLE, IRQ_BIT_REKEY);
+    rd(OFS_IRQ_ENABLE, IRQ_BIT_REKEY);
+    wr(OFS_IRQ_ENABLE, 32'hFFFF_FFE0);
+    rd(OFS_IRQ_ENABLE, IRQ_BIT_REKEY);
+    wr(OFS_IRQ_ENABLE, 32'hFFFF_FFFF);
+    rd(OFS_IRQ_ENABLE, 32'h3F);
+    wr(OFS_IRQ_ENABLE, IRQ_BIT_REKEY);
+
+    for (int trial = 0; trial < 6; trial++) begin
+      // the pulse in the access phase of the read: still clear
+      fork
+        apb(0, OFS_IRQ_STATUS, 0, 0, r, e);
+        begin
+          @(posedge clk);
+          rekey_end <= 1;
+          rekey_status.state <= trial[0] ? REKEY_STOPPED : REKEY_DONE;
+          @(negedge clk);
+          if (!(psel && penable)) fail("end pulse outside the access phase");
+          @(posedge clk);
+          rekey_end <= 0;
+        end
+      join
+      if (access_err || access_rdata[5] !== 1'b0)
+        fail($sformatf("IRQ_STATUS %h in the cycle of the end", access_rdata));
+      rd(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+      rekey_read(OFS_STATUS);
+      if (!irq) fail("o_irq low with REKEY set and enabled");
+      wr(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+      rd(OFS_IRQ_STATUS, 0);
+      rekey_status.state <= REKEY_IDLE;
+
+      // the pulse in the setup phase: set in the access phase that follows
+      fork
+        apb(0, OFS_IRQ_STATUS, 0, 0, r, e);
+        begin
+          rekey_end <= 1;
+          @(posedge clk);
+          rekey_end <= 0;
+        end
+      join
+      if (access_err || access_rdata !== IRQ_BIT_REKEY)
+        fail($sformatf("IRQ_STATUS %h in the cycle after the end", access_rdata));
+      wr(OFS_IRQ_STATUS, 32'h1F);
+      rd(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+      wr(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+
+      // o_irq follows IRQ_STATUS one cycle later
+      @(posedge clk);
+      rekey_end <= 1;
+      @(negedge clk);
+      if (irq) fail("o_irq in the cycle of the end");
+      @(posedge clk);
+      rekey_end <= 0;
+      @(negedge clk);
+      if (irq) fail("o_irq in the cycle IRQ_STATUS.REKEY is set");
+      @(negedge clk);
+      if (!irq) fail("o_irq low in the cycle after IRQ_STATUS.REKEY is set");
+
+      // a clear in the cycle of a new set keeps the bit
+      fork
+        wr(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+        begin
+          @(posedge clk);
+          rekey_end <= 1;
+          @(posedge clk);
+          rekey_end <= 0;
+        end
+      join
+      rd(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+      wr(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+      rd(OFS_IRQ_STATUS, 0);
+      repeat (2) @(posedge clk);
+      if (irq) fail("o_irq after REKEY was cleared");
+    end
+
+    // disabled, the bit is set and o_irq stays low
+    wr(OFS_IRQ_ENABLE, 32'h1F);
+    @(posedge clk);
+    rekey_end <= 1;
+    @(posedge clk);
+    rekey_end <= 0;
+    repeat (3) begin
+      @(negedge clk);
+      if (irq) fail("o_irq with REKEY disabled");
+    end
+    rd(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "csr_registers";
+    rst_n = 0; psel = 0; penable = 0; pwrite = 0; paddr = 0; pwdata = 0; pstrb = 0;
+    kd_allowed = 1; cmd_allowed = 1; key_sts = '0; key_done = 0; scrub_done = 0;
+    err_valid = 0; err = '0; ecc_ce = 0; ecc_ue = 0; rd_line = 0; wr_line = 0; mac_fail = 0;
+    rekey_status = '0; rekey_ptr = '0; rekey_fail_line = '0; rekey_hole_valid = 0; rekey_hole_line = '0;
+    rekey_written = '0; rekey_end = 0; rekey_held = 0;
+    kd_pulses = 0; cmd_pulses = 0; ctrl_pulses = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+    case (test_name)
+      "csr_registers": test_registers();
+      "csr_rekey": test_rekey();
+      "csr_rekey_irq": test_rekey_irq();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
     $display("TEST PASSED");
     $finish;
   end

@@ -844,6 +844,11 @@ module tb_intake;
            e.op.integrity
            ));
     end
+    if ((got.job !== 1'b0) || (got.src_kid !== got.kid) || (got.src_cipher !== got.cipher)
+        || (got.src_integrity !== got.integrity) || (got.src_epoch !== got.epoch)) begin
+      fail($sformatf("port %0d write op line %h is a re-key line or has a fetch key of its own", p,
+                     got.line));
+    end
     // Bytes outside the mask are never written, so only the strobed bytes are compared.
     if (e.check_payload) begin
       if (wr_mask[p] !== e.mask)

@@ -9,6 +9,7 @@ module tb_key_store;
   localparam int MAX_LIVE = 400;
   localparam int DRAIN_LIMIT = 6;  // cycles from the last retiring close to o_drain_done
   localparam int SWITCH_LIMIT = 6;  // cycles from a request to S
+  localparam key_err_e CODE_REKEY_HELD = key_err_e'(4);  // KEY_STS.CODE of a held key ID
 
   typedef struct {
     kid_t kid;
@@ -102,6 +103,9 @@ module tb_key_store;
   key_t ku_sw_k2;
   key_t ku_sw_k1d;
   mac_key_t ku_sw_mac;
+  logic rekey_held;
+  kid_t rekey_src;
+  kid_t rekey_dst;
 
   // SECDED SIGNALS
   logic [63:0] ecc_data;
@@ -243,6 +247,9 @@ module tb_key_store;
       .o_cmd_allowed  (cmd_allowed),
       .o_sts          (sts),
       .o_done_pulse   (done_pulse),
+      .i_rekey_held   (rekey_held),
+      .i_rekey_src    (rekey_src),
+      .i_rekey_dst    (rekey_dst),
       .i_ent_valid    (ent_valid),
       .i_ent_data     (ent_data),
       .o_ent_ready    (ent_ready),
@@ -658,6 +665,9 @@ module tb_key_store;
     kd_we = 1'b0;
     cmd_we = 1'b0;
     cmd_integrity = 1'b0;
+    rekey_held = 1'b0;
+    rekey_src = '0;
+    rekey_dst = '0;
     ent_valid = 1'b0;
     open_cnt = '0;
     lk_req = '0;
@@ -1247,6 +1257,151 @@ module tb_key_store;
     wait_idle_traffic(20000);
   endtask
 
+  // A command on a key ID held by a re-key job is taken and then refused. It must draw no
+  // entropy, request no switch and end as a refused command does.
+  task automatic refused_held(input key_op_e op, input kid_t kid);
+    bit xts256;
+    bit integrity;
+    bit switch_seen;
+    int start;
+    xts256 = $urandom_range(1);
+    integrity = $urandom_range(1);
+    if (op == KEY_OP_PROGRAM) write_key_data(random_key(xts256), random_key(xts256), xts256);
+    ent_taken.delete();
+    ent_enable = (op == KEY_OP_RANDOM);
+    command(op, xts256, kid, 1'b1, integrity);
+    expect_bit(sts.busy, 1'b1, "KEY_STS.BUSY after a held command is taken");
+    expect_bit(kd_allowed, 1'b0, "KEY_DATA closed while a held command runs");
+    start = cycle;
+    switch_seen = 1'b0;
+    while (!done_pulse) begin
+      switch_seen |= ku_sw_req;
+      @(negedge clk);
+      if (cycle - start > 100) fail($sformatf("held command op %0d kid %0d did not end", op, kid));
+    end
+    ent_enable = 1'b0;
+    expect_status(1'b0, 1'b1, CODE_REKEY_HELD, kid);
+    expect_bit(switch_seen, 1'b0, "switch request of a held command");
+    checks++;
+    if (ent_taken.size() != 0)
+      fail($sformatf("held command drew %0d entropy words", ent_taken.size()));
+    expect_unit_clear();
+    expect_bit(done_pulse, 1'b0, "o_done_pulse lasts one cycle");
+    expect_bit(sts.done && sts.error && !sts.busy, 1'b1, "KEY_STS keeps DONE and ERROR");
+    probe(kid);
+  endtask
+
+  task automatic random_kid(input kid_t kid, input bit xts256, input bit integrity);
+    key_t k1;
+    key_t k2;
+    ent_taken.delete();
+    ent_enable = 1'b1;
+    switch_pending = 1'b1;
+    next_kid = kid;
+    command(KEY_OP_RANDOM, xts256, kid, 1'b1, integrity);
+    while (!sw_req) begin
+      @(negedge clk);
+      if (done_pulse) fail("random command ended without a switch");
+    end
+    ent_enable = 1'b0;
+    k1 = xts256 ? {ent_taken[1], ent_taken[0]} : {128'h0, ent_taken[0]};
+    k2 = xts256 ? {ent_taken[3], ent_taken[2]} : {128'h0, ent_taken[1]};
+    plan_switch(kid, 1'b1, xts256, k1, k2, integrity);
+    wait_done(4000);
+    expect_status(1'b1, 1'b0, KEY_ERR_NONE, kid);
+    expect_unit_clear();
+    probe(kid);
+  endtask
+
+  task automatic zeroize_kid(input kid_t kid);
+    plan_switch(kid, 1'b0, 1'b0, '0, '0);
+    command(KEY_OP_ZEROIZE, $urandom_range(1), kid, 1'b1, $urandom_range(1));
+    wait_done(20000);
+    expect_status(1'b1, 1'b0, KEY_ERR_NONE, kid);
+    expect_unit_clear();
+    probe(kid);
+  endtask
+
+  // Key IDs held by a re-key job refuse every command kind, on both sides; others run as usual
+  task automatic test_ku_rekey_held();
+    kid_t held  [2];
+    kid_t other;
+    key_t k1;
+    key_t k2;
+    use_unit = 1'b1;
+    wait_scrub();
+    traffic_on = 1'b1;
+    open_pct   = 10;
+    lookup_pct = 60;
+    close_pct  = 10;
+
+    for (int round = 0; round < 2; round++) begin
+      // round 0 holds two live key IDs, round 1 has key ID 0 on one side
+      held[0] = (round == 0) ? kid_t'($urandom_range(1, 5)) : '0;
+      held[1] = kid_t'($urandom_range(6, OP_KIDS - 2));
+      other   = kid_t'(OP_KIDS - 1);
+      if (held[0] != '0) program_kid(held[0], $urandom_range(1));
+      program_kid(held[1], $urandom_range(1));
+      program_kid(other, $urandom_range(1));
+
+      rekey_held = 1'b1;
+      rekey_src  = held[round];
+      rekey_dst  = held[1-round];
+      for (int side = 0; side < 2; side++) begin
+        if (held[side] == '0) begin
+          // key ID 0 takes no command whether held or not
+          command(KEY_OP_PROGRAM, 1'b0, '0, 1'b0);
+          command(KEY_OP_ZEROIZE, 1'b0, '0, 1'b0);
+          continue;
+        end
+        refused_held(KEY_OP_PROGRAM, held[side]);
+        refused_held(KEY_OP_RANDOM, held[side]);
+        refused_held(KEY_OP_ZEROIZE, held[side]);
+      end
+
+      // Another key ID is served while the job holds its pair
+      program_kid(other, $urandom_range(1));
+      random_kid(other, $urandom_range(1), $urandom_range(1));
+      zeroize_kid(other);
+
+      // A zeroize of a held key ID does not cancel a random command waiting for entropy
+      ent_taken.delete();
+      ent_enable = 1'b0;
+      switch_pending = 1'b1;
+      next_kid = other;
+      command(KEY_OP_RANDOM, 1'b1, other, 1'b1);
+      repeat (10) @(negedge clk);
+      command(KEY_OP_ZEROIZE, 1'b0, held[1], 1'b0);
+      expect_bit(sts.busy, 1'b1, "random command still waits");
+      ent_enable = 1'b1;
+      while (!sw_req) begin
+        @(negedge clk);
+        if (done_pulse) fail("random command ended without a switch");
+      end
+      ent_enable = 1'b0;
+      checks++;
+      if (ent_taken.size() != 4) fail($sformatf("%0d entropy words drawn", ent_taken.size()));
+      k1 = {ent_taken[1], ent_taken[0]};
+      k2 = {ent_taken[3], ent_taken[2]};
+      plan_switch(other, 1'b1, 1'b1, k1, k2);
+      wait_done(4000);
+      expect_status(1'b1, 1'b0, KEY_ERR_NONE, other);
+      expect_unit_clear();
+
+      // After RELEASE the pair takes commands again, and the words of a refused program are gone
+      refused_held(KEY_OP_PROGRAM, held[1]);
+      rekey_held = 1'b0;
+      command(KEY_OP_PROGRAM, 1'b0, held[1], 1'b1);
+      wait_done(100);
+      expect_status(1'b0, 1'b1, KEY_ERR_WORDS_MISSING, held[1]);
+      program_kid(held[1], $urandom_range(1));
+      zeroize_kid(held[1]);
+      if (held[0] != '0) random_kid(held[0], $urandom_range(1), $urandom_range(1));
+    end
+    open_pct = 0;
+    wait_idle_traffic(20000);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "ks_traffic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1285,6 +1440,7 @@ module tb_key_store;
       "ks_mac":        test_ks_mac();
       "ku_integrity":  test_ku_integrity();
       "ku_derive_kat": test_ku_derive_kat();
+      "ku_rekey_held": test_ku_rekey_held();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (4) @(negedge clk);

@@ -52,6 +52,7 @@ module tb_read_lanes;
     logic             rmac_ue;
     tamper_e          tamper;
     logic [MAC_W-1:0] mac;
+    logic             job;         // re-key fetch, no MAC failure count
     int               stamp;       // cycle of the last state change
     int               exit_cycle;
   } tag_rec_t;
@@ -125,6 +126,7 @@ module tb_read_lanes;
   logic                       rk1d_close;
   logic                       fadm_valid;
   rmw_tag_t                   fadm_tag;
+  logic                       fadm_job;
   kid_t                       fadm_kid;
   logic                       fadm_epoch;
   cipher_e                    fadm_cipher;
@@ -154,6 +156,7 @@ module tb_read_lanes;
       .i_rt_t0(rt_t0),
       .i_rmw_adm_valid(fadm_valid),
       .i_rmw_adm_tag(fadm_tag),
+      .i_rmw_adm_job(fadm_job),
       .i_rmw_adm_kid(fadm_kid),
       .i_rmw_adm_epoch(fadm_epoch),
       .i_rmw_adm_cipher(fadm_cipher),
@@ -296,6 +299,8 @@ module tb_read_lanes;
   int          precedence_ds;    // controller error with a bad MAC
   int          precedence_ue;    // key error with a bad MAC
   int          precedence_rmac;  // R-MAC word error alone
+  int          job_mac_fetches;  // re-key fetches that failed their MAC
+  int          job_percent;  // fetches of re-key lines, drawn only when above zero
   int          alias_read_first;
   int          alias_fetch_first;
 
@@ -401,6 +406,7 @@ module tb_read_lanes;
     rec.rmac_ue = rec.integrity && percent(rmac_ue_percent);
     rec.tamper = TAMPER_NONE;
     if (rec.integrity && percent(tamper_percent)) rec.tamper = percent(50) ? TAMPER_DATA : TAMPER_MAC;
+    rec.job = 1'b0;
     rec.stamp = stamp;
     if (kid_cipher[kid] == CIPH_BYPASS) begin
       rec.cipher = rec.plain;
@@ -459,6 +465,7 @@ module tb_read_lanes;
     if (!rec.r_err && !rec.ue && rec.rmac_ue) precedence_rmac++;
     if (fetch) begin
       fetch_outcome[int'(result)]++;
+      if (rec.job && result == OUT_MAC) job_mac_fetches++;
     end else begin
       outcome_count[int'(result)]++;
       if (result != OUT_PASS) begin
@@ -467,11 +474,12 @@ module tb_read_lanes;
         entry.kid = kid_t'(rec.kid);
         entry.port = rec.port;
         entry.write = 1'b0;
+        entry.rekey = 1'b0;
         entry.cause = cause_of(rec, 1'b0);
         err_expect[rec.exit_cycle+1] = entry;
       end
     end
-    if (result == OUT_MAC) mac_fail_expect[rec.exit_cycle+1] = fetch ? PORT_IO : int'(rec.port);
+    if (result == OUT_MAC && !rec.job) mac_fail_expect[rec.exit_cycle+1] = fetch ? PORT_IO : int'(rec.port);
   endtask
 
   function automatic int pick_tag(input tag_state_e state, input int before_cycle);
@@ -506,6 +514,7 @@ module tb_read_lanes;
     rdb_tag    <= '0;
     fadm_valid <= 1'b0;
     fadm_tag   <= '0;
+    fadm_job   <= 1'b0;
     fadm_kid   <= '0;
     fadm_epoch <= 1'b0;
     fadm_cipher <= CIPH_BYPASS;
@@ -533,9 +542,11 @@ module tb_read_lanes;
     kid = kid_of_mode[mode][$urandom_range(0, kid_of_mode[mode].size()-1)];
     fetches[f] = new_line(kid, next_cycle);
     fetches[f].state = TAG_TWEAKED;
+    if (job_percent > 0) fetches[f].job = percent(job_percent);
     lines_started++;
     fadm_valid  <= 1'b1;
     fadm_tag    <= rmw_tag_t'(f);
+    fadm_job    <= fetches[f].job;
     fadm_kid    <= kid_t'(kid);
     fadm_epoch  <= fetches[f].epoch;
     fadm_cipher <= kid_cipher[kid];
@@ -898,6 +909,7 @@ module tb_read_lanes;
     tamper_percent = 5;
     rmac_ue_percent = 2;
     alias_mode = 1'b0;
+    job_percent = 0;
     case (test_name)
       "read_lanes_random": ;
       "read_lanes_bursty": begin
@@ -918,6 +930,13 @@ module tb_read_lanes;
         integrity_percent = 100;
         tamper_percent = 25;
         fetch_percent = 30;
+      end
+      "read_lanes_rekey": begin
+        lines_wanted = 3000;
+        integrity_percent = 100;
+        tamper_percent = 25;
+        fetch_percent = 40;
+        job_percent = 50;
       end
       "read_lanes_mac_alias": begin
         lines_wanted = 3000;
@@ -986,6 +1005,7 @@ module tb_read_lanes;
     alias_fetch_first = 0;
     outcome_count = '{0, 0, 0, 0};
     fetch_outcome = '{0, 0, 0, 0};
+    job_mac_fetches = 0;
     begin
       int bad;
       bad = tb_ghash_check(seed, 20);
@@ -1037,6 +1057,7 @@ module tb_read_lanes;
              outcome_count[1], outcome_count[2], outcome_count[3]);
     $display("fetches: pass %0d, controller error %0d, key error %0d, MAC %0d", fetch_outcome[0],
              fetch_outcome[1], fetch_outcome[2], fetch_outcome[3]);
+    $display("re-key fetches that failed their MAC %0d", job_mac_fetches);
     $display("bad MAC under a controller error %0d, under a key error %0d, R-MAC word error %0d",
              precedence_ds, precedence_ue, precedence_rmac);
     $display("same tag number, one bad MAC: read first %0d, fetch first %0d", alias_read_first,
@@ -1046,6 +1067,10 @@ module tb_read_lanes;
     if (test_name inside {"read_lanes_mac", "read_lanes_mac_alias"} &&
         (fetch_outcome[OUT_MAC] == 0 || fetch_outcome[OUT_PASS] == 0 || outcome_count[OUT_PASS] == 0)) begin
       fail("MAC outcomes of reads and fetches not all reached");
+    end
+    if (test_name == "read_lanes_rekey" &&
+        (job_mac_fetches == 0 || fetch_outcome[OUT_MAC] == job_mac_fetches)) begin
+      fail("MAC failures of host and re-key fetches not both reached");
     end
     if (test_name == "read_lanes_errors" &&
         (precedence_ds == 0 || precedence_ue == 0 || precedence_rmac == 0)) begin

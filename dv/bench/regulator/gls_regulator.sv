@@ -9,7 +9,8 @@ module gls_regulator;
     if (reset_seen && tb_regulator.rst_n === 1'b1) begin
       checks = checks + 1;
       if ((^{tb_regulator.rd_grant, tb_regulator.rd_adm_valid, tb_regulator.rd_adm_port,
-             tb_regulator.wr_grant, tb_regulator.wr_adm_valid, tb_regulator.wr_adm_port}) === 1'bx)
+             tb_regulator.wr_grant, tb_regulator.wr_adm_valid, tb_regulator.wr_adm_port,
+             tb_regulator.job_grant, tb_regulator.wr_adm_job}) === 1'bx)
       begin
         $display("TEST FAILED: unknown control output (cycle %0d)", tb_regulator.cycle);
         $fatal(1, "unknown control output");

@@ -26,12 +26,14 @@ module tb_rmw_engine;
     line_idx_t  line;
     line_data_t new_data;
     line_mask_t mask;
-    block_t     t0;
-    bit         k2_ue;
+    bit         job;       // re-key line: two passes, whatever mask it was admitted with
+    block_t     fetch_t0;
+    block_t     write_t0;
+    bit         k2_ue;     // on any pass
     bit         fetch_err;
     bit         k1_ue;
     bit         mac_fail;  // fetch failed its MAC check in the read lanes
-    bit         t0_seen;
+    int         passes_seen;
     bit         go_seen;
     bit         fetch_taken;
     bit         returned;
@@ -45,6 +47,7 @@ module tb_rmw_engine;
   typedef struct {
     int         ctx;
     longint     at;
+    int         pass;
     logic       ue;
     block_t     t0;
     logic       write_tag;  // a plain write's tweak, to be ignored
@@ -72,6 +75,7 @@ module tb_rmw_engine;
   int         ds_max;
   bit         batch;  // fill all contexts, return fetches only once all are out
   int         resets;
+  int         job_pct;
 
   // MODEL
   ctx_t       ctx                  [RMW_TAGS];
@@ -98,6 +102,11 @@ module tb_rmw_engine;
   int         writes;
   int         resets_done;
   bit         batch_release;
+  int         jobs;
+  int         job_writes;
+  int         job_pass1_first;
+  int         job_pass0_first;
+  int         job_k2_failed  [2];  // by the pass that had the bad k2
 
   // DUT
   logic                      clk;
@@ -111,6 +120,8 @@ module tb_rmw_engine;
   wr_tag_t                   wt_tag;
   block_t                    wt_t0;
   logic                      wt_ue;
+  logic                      wt_pass;
+  logic                      adm_job;
   logic       [RMW_TAGS-1:0] go;
   logic                      fetch_valid;
   rmw_tag_t                  fetch_tag;
@@ -142,10 +153,12 @@ module tb_rmw_engine;
       .i_adm_line(adm_line),
       .i_adm_data(adm_data),
       .i_adm_mask(adm_mask),
+      .i_adm_job(adm_job),
       .i_wt_valid(wt_valid),
       .i_wt_tag(wt_tag),
       .i_wt_t0(wt_t0),
       .i_wt_ue(wt_ue),
+      .i_wt_pass(wt_pass),
       .i_go(go),
       .o_fetch_valid(fetch_valid),
       .o_fetch_tag(fetch_tag),
@@ -235,9 +248,13 @@ module tb_rmw_engine;
     return result;
   endfunction
 
+  function automatic int passes(int c);
+    return ctx[c].job ? 2 : 1;
+  endfunction
+
   function automatic bit fetch_due(int c);
-    return ctx[c].state == CTX_LIVE && ctx[c].t0_seen && !ctx[c].k2_ue && ctx[c].go_seen &&
-        !ctx[c].fetch_taken;
+    return ctx[c].state == CTX_LIVE && ctx[c].passes_seen == passes(c) && !ctx[c].k2_ue &&
+        ctx[c].go_seen && !ctx[c].fetch_taken;
   endfunction
 
   function automatic void end_context(int c);
@@ -251,7 +268,8 @@ module tb_rmw_engine;
   function automatic void observe();
     // Registered answers to last cycle's requests
     if (t0_check_valid) begin
-      expect_true(t0 == ctx[t0_check_ctx].t0, $sformatf("fetch T0 of context %0d", t0_check_ctx));
+      expect_true(t0 == ctx[t0_check_ctx].fetch_t0, $sformatf("fetch T0 of context %0d",
+                                                              t0_check_ctx));
       expect_true(t0_line == ctx[t0_check_ctx].line, $sformatf("fetch line of context %0d",
                                                                t0_check_ctx));
     end
@@ -259,7 +277,7 @@ module tb_rmw_engine;
       int c;
       line_data_t want;
       c = read_check_ctx;
-      want = merge(ctx[c].new_data, ctx[c].mask, ctx[c].fetched);
+      want = merge(ctx[c].new_data, ctx[c].job ? '0 : ctx[c].mask, ctx[c].fetched);
       if (read_data != want) begin
         for (int b = 0; b < LINE_BYTES; b++) begin
           if (read_data[8*b+:8] != want[8*b+:8]) begin
@@ -270,7 +288,8 @@ module tb_rmw_engine;
         end
       end
       expect_true(read_data == want, $sformatf("merged line of context %0d", c));
-      expect_true(read_t0 == ctx[c].t0, $sformatf("lane T0 of context %0d", c));
+      expect_true(read_t0 == ctx[c].write_t0, $sformatf("lane T0 of context %0d", c));
+      if (ctx[c].job) job_writes++;
     end
 
     // Failures, exactly MERGE_DELAY cycles after the fetched line
@@ -308,8 +327,10 @@ module tb_rmw_engine;
   // STIMULUS
   function automatic void idle_inputs();
     adm_valid = 1'b0;
+    adm_job = 1'b0;
     wt_valid = 1'b0;
     wt_ue = 1'b0;
+    wt_pass = 1'b0;
     go = '0;
     fetch_take = 1'b0;
     t0_req = 1'b0;
@@ -335,7 +356,8 @@ module tb_rmw_engine;
     ctx[c].line = {$urandom(), $urandom()};
     ctx[c].new_data = random_line();
     ctx[c].mask = random_mask(kind);
-    ctx[c].t0 = {$urandom(), $urandom(), $urandom(), $urandom()};
+    ctx[c].fetch_t0 = {$urandom(), $urandom(), $urandom(), $urandom()};
+    ctx[c].write_t0 = ctx[c].fetch_t0;
     ctx[c].k2_ue = percent(k2_ue_pct);
     mask_seen[kind]++;
     admitted++;
@@ -348,10 +370,35 @@ module tb_rmw_engine;
 
     // Tweak and grant come in either order, a failed tweak maybe without a grant
     ev.ctx = c;
+    ev.pass = 0;
     ev.at = now + 1 + ($urandom % tweak_max);
     ev.ue = ctx[c].k2_ue;
-    ev.t0 = ctx[c].t0;
+    ev.t0 = ctx[c].fetch_t0;
     ev.write_tag = 1'b0;
+
+    // A re-key line is admitted with a random mask, which the engine must ignore. Its two passes
+    // come in either order with their own T0s, and a bad k2 on one or both.
+    if (job_pct > 0 && percent(job_pct)) begin
+      tweak_ev_t second;
+      ctx[c].job = 1'b1;
+      ctx[c].write_t0 = {$urandom(), $urandom(), $urandom(), $urandom()};
+      adm_job = 1'b1;
+      jobs++;
+      second = ev;
+      second.pass = 1;
+      second.at = now + 1 + ($urandom % tweak_max);
+      second.t0 = ctx[c].write_t0;
+      if (ctx[c].k2_ue) begin
+        case ($urandom % 3)
+          0: second.ue = 1'b0;
+          1: ev.ue = 1'b0;
+          default: ;
+        endcase
+      end else begin
+        second.ue = 1'b0;
+      end
+      tweak_q.push_back(second);
+    end
     tweak_q.push_back(ev);
     if (!ctx[c].k2_ue || percent(50)) begin
       g.ctx = c;
@@ -376,6 +423,7 @@ module tb_rmw_engine;
       wt_tag = wr_tag_t'($urandom % WR_TAGS);
       wt_t0 = {$urandom(), $urandom(), $urandom(), $urandom()};
       wt_ue = 1'($urandom);
+      if (job_pct > 0) wt_pass = 1'($urandom);
     end else begin
       foreach (tweak_q[i]) begin
         if (tweak_q[i].at <= now) begin
@@ -385,9 +433,17 @@ module tb_rmw_engine;
           wt_tag = wr_tag_t'(WR_TAGS + c);
           wt_t0 = tweak_q[i].t0;
           wt_ue = tweak_q[i].ue;
-          ctx[c].t0_seen = 1'b1;
+          wt_pass = 1'(tweak_q[i].pass);
+          if (ctx[c].job && ctx[c].passes_seen == 0) begin
+            if (tweak_q[i].pass == 1) job_pass1_first++;
+            else job_pass0_first++;
+          end
+          if (ctx[c].job && tweak_q[i].ue) job_k2_failed[tweak_q[i].pass]++;
+          ctx[c].passes_seen++;
           tweak_q.delete(i);
-          if (ctx[c].k2_ue) begin
+
+          // The tracker model frees a failed context's tag only after its last pass
+          if (ctx[c].k2_ue && ctx[c].passes_seen == passes(c)) begin
             k2_failed++;
             end_context(c);
           end
@@ -545,6 +601,7 @@ module tb_rmw_engine;
     ds_max = 80;
     batch = 1'b0;
     resets = 0;
+    job_pct = 0;
     case (test_name)
       "rmw_engine_merge": ;
       "rmw_engine_abort": begin
@@ -567,6 +624,30 @@ module tb_rmw_engine;
         batch = 1'b1;
       end
       "rmw_engine_reset": begin
+        k2_ue_pct = 5;
+        fetch_err_pct = 5;
+        k1_ue_pct = 5;
+        mac_fail_pct = 5;
+        resets = 4;
+      end
+      "rmw_engine_job": begin
+        job_pct = 50;
+        k2_ue_pct = 10;
+        fetch_err_pct = 5;
+        k1_ue_pct = 5;
+        mac_fail_pct = 5;
+      end
+      "rmw_engine_job_order": begin
+        job_pct = 50;
+        go_max = 60;
+        tweak_max = 60;
+        take_pct = 100;
+        read_pct = 100;
+        ds_min = 1;
+        ds_max = 4;
+      end
+      "rmw_engine_job_reset": begin
+        job_pct = 50;
         k2_ue_pct = 5;
         fetch_err_pct = 5;
         k1_ue_pct = 5;
@@ -605,6 +686,11 @@ module tb_rmw_engine;
       if (now - last_end > DRAIN_LIMIT) fail("contexts stopped ending");
     end
 
+    // The last read is answered in the next cycle
+    @(negedge clk);
+    now++;
+    observe();
+
     $display("admitted %0d ended %0d writes %0d k2 %0d fetch %0d k1 %0d mac %0d max out %0d resets %0d",
              admitted, ended, writes, k2_failed, fails_fetch, fails_k1, fails_mac, max_outstanding,
              resets_done);
@@ -622,7 +708,17 @@ module tb_rmw_engine;
     if (test_name == "rmw_engine_all_in_flight" && max_outstanding != RMW_TAGS) begin
       fail($sformatf("at most %0d fetches were out at once", max_outstanding));
     end
-    if (test_name == "rmw_engine_reset" && resets_done != resets) fail("resets missing");
+    if (resets_done != resets) fail("resets missing");
+    if (job_pct > 0) begin
+      $display("re-key lines %0d written %0d pass 1 first %0d pass 0 first %0d", jobs, job_writes,
+               job_pass1_first, job_pass0_first);
+      $display("re-key bad k2 on pass 0 %0d pass 1 %0d", job_k2_failed[0], job_k2_failed[1]);
+      if (job_writes == 0) fail("no re-key line was written");
+      if (job_pass1_first == 0 || job_pass0_first == 0) fail("a re-key pass order was never seen");
+      if (k2_ue_pct > 0 && (job_k2_failed[0] == 0 || job_k2_failed[1] == 0)) begin
+        fail("a re-key pass never had a bad k2");
+      end
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -74,6 +74,11 @@ module tb_tracker;
   rd_tag_t    [  NUM_PORTS-1:0]      rd_free_tag;
   logic       [  NUM_PORTS-1:0][1:0] wr_rel_cnt;
   logic       [  NUM_PORTS-1:0][1:0] rmw_rel_cnt;
+  logic       [            1:0]      job_rel_cnt;
+  logic                              job_done_valid;
+  logic                              job_done_err;
+  logic                              job_fail_valid;
+  rmw_tag_t                          job_tag;
   logic       [            1:0]      close_valid;
   logic       [            1:0]      close_epoch;
   logic       [            1:0]      trk_err_valid;
@@ -168,10 +173,15 @@ module tb_tracker;
       .o_wr_done_port(wr_done_port),
       .o_wr_done_bslot(wr_done_bslot),
       .o_wr_done_err(wr_done_err),
+      .o_job_done_valid(job_done_valid),
+      .o_job_done_err(job_done_err),
+      .o_job_fail_valid(job_fail_valid),
+      .o_job_tag(job_tag),
       .i_rd_free_valid(rd_free_valid),
       .i_rd_free_tag(rd_free_tag),
       .o_wr_rel_cnt(wr_rel_cnt),
       .o_rmw_rel_cnt(rmw_rel_cnt),
+      .o_job_rel_cnt(job_rel_cnt),
       .o_close_valid(close_valid),
       .o_close_epoch(close_epoch),
       .o_err_valid(trk_err_valid),
@@ -252,6 +262,7 @@ module tb_tracker;
   int pct_adm_err;  // failed at the handshake
   int pct_noop;
   int pct_rmw;
+  int pct_job;  // re-key lines among the writes
   int pct_k2_ue;
   int pct_k1_ue;
   int pct_ds_err;
@@ -300,6 +311,10 @@ module tb_tracker;
   bit op_logged[MAX_OPS];
   bit op_fetch_slverr[MAX_OPS];  // fetch answered with SLVERR whatever PCT_DS_ERR says
   bit op_free_due[MAX_OPS];
+  bit op_job[MAX_OPS];  // re-key line: RMW tag, two tweak passes, ends to the job
+  kid_t op_src_kid[MAX_OPS];
+  bit op_pass_ue[MAX_OPS][2];
+  int op_passes[MAX_OPS];
   int num_ops_made;
 
   int rd_tag_op[RD_TAGS];  // op holding each tag, -1 when free
@@ -337,6 +352,13 @@ module tb_tracker;
   bit rmw_reopen;
   int cov_rmw_written;
   int cov_rmw_fetch_fail;
+  int cov_job_done;
+  int cov_job_ds_wr;
+  int cov_job_fail;
+  int cov_job_k2_both;  // both tweak passes of one line carried a bad k2
+  int jobs_made;
+  int job_ends;
+  int jobs_released;
   int reads_done;
   int dropped_by_reset;
   int writes_done;
@@ -386,9 +408,10 @@ module tb_tracker;
   function automatic void expect_log(int op, err_cause_e cause);
     err_entry_t entry;
     entry.addr  = line_addr(op_line[op]);
-    entry.kid   = op_kid[op];
-    entry.port  = op_port[op][0];
+    entry.kid   = op_job[op] ? op_src_kid[op] : op_kid[op];
+    entry.port  = op_job[op] ? 1'b0 : op_port[op][0];
     entry.write = (op_kind[op] == KIND_WRITE);
+    entry.rekey = op_job[op];
     entry.cause = cause;
     log_expect.push_back(entry);
     log_expect_op.push_back(op);
@@ -396,13 +419,13 @@ module tb_tracker;
   endfunction
 
   function automatic void expect_stray(bit write);
-    log_expect.push_back('{addr: '0, kid: '0, port: 1'b0, write: write, cause: ERR_STRAY});
+    log_expect.push_back('{addr: '0, kid: '0, port: 1'b0, write: write, rekey: 1'b0, cause: ERR_STRAY});
     log_expect_op.push_back(-1);
   endfunction
 
   // An RMW tag may go back to the pool once its op's completion and log entry are out
   function automatic void rmw_free_check(int op);
-    if (!op_rmw[op] || op_free_due[op] || !op_done[op]) return;
+    if (!op_rmw[op] || op_job[op] || op_free_due[op] || !op_done[op]) return;
     if (op_log_owed[op] && !op_logged[op]) return;
     op_free_due[op] = 1'b1;
     rmw_free_owed[op_port[op]]++;
@@ -496,11 +519,14 @@ module tb_tracker;
   bit tweak_busy_wr[int];
   int bslot_free   [NUM_PORTS]                                    [$];
 
-  function automatic int tweak_exit(bit write, bit xts256);
+  int tweak_wr_pass[int];  // cycle -> pass of a re-key line leaving then
+  bit job_block;  // a re-key line took this cycle's write admission slot
+
+  function automatic int tweak_exit(bit write, bit xts256, int from = cycle);
     int early;
     int late;
-    early = cycle + TWEAK_EARLY;
-    late  = cycle + TWEAK_LATE;
+    early = from + TWEAK_EARLY;
+    late  = from + TWEAK_LATE;
     if (write) begin
       if (!xts256 && !tweak_busy_wr.exists(early)) begin
         tweak_busy_wr[early] = 1'b1;
@@ -553,6 +579,10 @@ module tb_tracker;
     op_logged[op] = 1'b0;
     op_fetch_slverr[op] = 1'b0;
     op_free_due[op] = 1'b0;
+    op_job[op] = 1'b0;
+    op_src_kid[op] = op_kid[op];
+    op_pass_ue[op] = '{1'b0, 1'b0};
+    op_passes[op] = 0;
     if (plan.size() != 0) begin
       op_line[op] = plan_line;
       op_kid[op]  = kid_t'(op + 1);
@@ -562,15 +592,73 @@ module tb_tracker;
     return op;
   endfunction
 
+  int last_write_op;
+
+  // A re-key line comes from port 0 without a B slot, fetches under SRC and writes under kid. Its
+  // second tweak pass takes the next cycle's write admission slot.
+  function automatic void admit_job();
+    int op;
+    bit xts256;
+    if (held_rmw >= RMW_TAGS) return;
+    op = new_op(KIND_WRITE);
+    op_job[op] = 1'b1;
+    op_port[op] = 0;
+    op_src_kid[op] = kid_t'($urandom);
+    op_adm_err[op] = ERR_NONE;
+    op_rmw[op] = 1'b1;
+    last_write_op = op;
+    jobs_made++;
+    job_block = 1'b1;
+
+    wr_adm_valid = 1'b1;
+    wr_adm_port = 1'b0;
+    wr_adm_line = '0;
+    wr_adm_line.line = line_index(op_line[op]);
+    wr_adm_line.kid = op_kid[op];
+    wr_adm_line.cipher = CIPH_XTS128;
+    wr_adm_line.epoch = op_epoch[op];
+    wr_adm_line.counted = 1'b1;
+    wr_adm_line.rmw = 1'b1;
+    wr_adm_line.job = 1'b1;
+    wr_adm_line.src_kid = op_src_kid[op];
+    wr_adm_line.src_cipher = CIPH_XTS256;
+    wr_adm_line.src_epoch = op_epoch[op];
+
+    held_rmw++;
+    if (rmw_reopen) cov_rmw_refill++;
+    line_ops[op_line[op]].push_back(op);
+    for (int pass = 0; pass < 2; pass++) begin
+      int at;
+      op_pass_ue[op][pass] = ($urandom % 100) < pct_k2_ue;
+      xts256 = 1'($urandom);
+      at = tweak_exit(1'b1, xts256, cycle + pass);
+      tweak_wr_at[at] = op;
+      tweak_wr_pass[at] = pass;
+    end
+    op_k2_ue[op] = op_pass_ue[op][0] || op_pass_ue[op][1];
+    if (op_k2_ue[op]) begin
+      expect_log(op, ERR_KEY_UE);
+      close_expect[op_epoch[op]]++;
+    end
+  endfunction
+
   // Write admission, driven before the read of the same cycle
   function automatic void admit_write();
     int op;
     bit xts256;
+    // No draw without re-key lines, so that the other tests keep their stimulus
+    if (pct_job > 0 && plan.size() == 0) begin
+      if (($urandom % 100) < pct_job) begin
+        admit_job();
+        return;
+      end
+    end
     op = new_op(KIND_WRITE);
     if (bslot_free[op_port[op]].size() == 0) begin
       num_ops_made--;
       return;
     end
+    last_write_op = op;
     if (op_adm_err[op] == ERR_NONE) begin
       op_noop[op] = ($urandom % 100) < pct_noop;
       op_rmw[op]  = !op_noop[op] && (($urandom % 100) < pct_rmw);
@@ -801,6 +889,34 @@ module tb_tracker;
     if (op_tag[op] >= 0) wt_tag_op[op_tag[op]] = -1;
   endfunction
 
+  // Ends of re-key lines come from the tracker, one per cycle, never to an intake
+  function automatic void job_completed(int tag, bit done, bit err);
+    int op;
+    bit failed;
+    if (done && job_fail_valid) fail_test("re-key line done and failed in one cycle");
+    if (tag >= RMW_TAGS) fail_test("re-key line end outside the RMW tags");
+    op = wt_tag_op[WR_TAGS+tag];
+    if (op < 0 || !op_job[op]) fail_test($sformatf("re-key line end for RMW tag %0d", tag));
+    if (op_done[op]) fail_test($sformatf("re-key op %0d ended twice", op));
+    failed = op_k2_ue[op] || op_fetch_fail[op] || op_k1_ue[op];
+    if (done == failed) fail_test($sformatf("re-key op %0d ended done %0d, failed %0d", op, done, failed));
+    if (!op_finished[op]) fail_test($sformatf("re-key op %0d ended before it left its line", op));
+    if (done) begin
+      if (!op_issued[op]) fail_test($sformatf("re-key op %0d done before it was written", op));
+      if (err != op_ds_err[op]) fail_test($sformatf("re-key op %0d done with err %0d", op, err));
+      cov_job_done++;
+      if (err) cov_job_ds_wr++;
+    end else begin
+      cov_job_fail++;
+    end
+    if (trace) $display("%0d: re-key op %0d tag %0d ended, done %0d err %0d", cycle, op, tag, done, err);
+    op_done[op] = 1'b1;
+    op_done_at[op] = cycle;
+    writes_done++;
+    job_ends++;
+    wt_tag_op[op_tag[op]] = -1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // CYCLE
   // ---------------------------------------------------------------------------
@@ -823,6 +939,7 @@ module tb_tracker;
       if (close_valid[i]) close_seen[close_epoch[i]]++;
     end
     if (ds_err_valid) see_log(ds_err);
+    if (job_done_valid || job_fail_valid) job_completed(int'(job_tag), job_done_valid, job_done_err);
     wr_reopen = held_wr >= WR_TAGS && wr_rel_late != 0;
     rmw_reopen = held_rmw >= RMW_TAGS && rmw_rel_late != 0;
     held_wr -= wr_rel_late;
@@ -844,6 +961,9 @@ module tb_tracker;
       rmw_rel_late += int'(rmw_rel_cnt[p]);
       if (wr_rel_cnt[p] > 1) cov_rel_two++;
     end
+    jobs_released += int'(job_rel_cnt);
+    rmw_rel_late += int'(job_rel_cnt);
+    if (jobs_released > job_ends) fail_test("RMW tag of a re-key line released before its end");
     if (held_wr < 0 || held_rmw < 0) fail_test("more tags released than held");
 
     // Tracker and downstream port to the read lanes
@@ -934,9 +1054,21 @@ module tb_tracker;
       op = tweak_wr_at[cycle];
       wt_valid = 1'b1;
       wt_tag = wr_tag_t'(op_tag[op]);
-      wt_ue = op_k2_ue[op];
-      wl_tweak_ok[op_tag[op]] = !op_k2_ue[op];
-      if (op_k2_ue[op]) finish(op);
+      if (op_job[op]) begin
+        // The line fails, and leaves its line, at the second pass
+        wt_ue = op_pass_ue[op][tweak_wr_pass[cycle]];
+        op_passes[op]++;
+        if (op_passes[op] == 2) begin
+          wl_tweak_ok[op_tag[op]] = !op_k2_ue[op];
+          if (op_k2_ue[op]) finish(op);
+          if (op_pass_ue[op][0] && op_pass_ue[op][1]) cov_job_k2_both++;
+        end
+        tweak_wr_pass.delete(cycle);
+      end else begin
+        wt_ue = op_k2_ue[op];
+        wl_tweak_ok[op_tag[op]] = !op_k2_ue[op];
+        if (op_k2_ue[op]) finish(op);
+      end
       tweak_wr_at.delete(cycle);
     end
 
@@ -1044,7 +1176,8 @@ module tb_tracker;
     rd_adm_valid = 1'b0;
     wr_adm_valid = 1'b0;
     if (admit_on && num_ops_made < num_ops) begin
-      if (($urandom % 100) < pct_write) admit_write();
+      if (job_block) job_block = 1'b0;
+      else if (($urandom % 100) < pct_write) admit_write();
       if (($urandom % 100) < pct_read) admit_read();
     end
     if (plan.size() != 0) admit_planned();
@@ -1076,7 +1209,7 @@ module tb_tracker;
     if (wr_adm_valid && wr_adm_line.err == ERR_NONE && !wr_adm_line.noop) begin
       int op;
       int index;
-      op = bslot_op[wr_adm_port][wr_adm_line.bslot];
+      op = wr_adm_line.job ? last_write_op : bslot_op[wr_adm_port][wr_adm_line.bslot];
       index = int'(wr_adm_tag);
       if (wr_adm_line.rmw != (index >= WR_TAGS)) fail_test("write-side index of the wrong pool");
       if (wt_tag_op[index] >= 0) fail_test($sformatf("write tag %0d handed out twice", index));
@@ -1442,6 +1575,10 @@ module tb_tracker;
     end
     tweak_rd_at.delete();
     tweak_wr_at.delete();
+    tweak_wr_pass.delete();
+    job_block = 1'b0;
+    job_ends = 0;
+    jobs_released = 0;
     start_at.delete();
     tweak_busy_rd.delete();
     tweak_busy_wr.delete();
@@ -1543,6 +1680,7 @@ module tb_tracker;
     if (!$value$plusargs("PCT_ADM_ERR=%d", pct_adm_err)) pct_adm_err = 5;
     if (!$value$plusargs("PCT_NOOP=%d", pct_noop)) pct_noop = 3;
     if (!$value$plusargs("PCT_RMW=%d", pct_rmw)) pct_rmw = 2;
+    if (!$value$plusargs("PCT_JOB=%d", pct_job)) pct_job = 0;
     if (!$value$plusargs("PCT_K2_UE=%d", pct_k2_ue)) pct_k2_ue = 3;
     if (!$value$plusargs("PCT_K1_UE=%d", pct_k1_ue)) pct_k1_ue = 3;
     if (!$value$plusargs("PCT_DS_ERR=%d", pct_ds_err)) pct_ds_err = 3;
@@ -1632,6 +1770,10 @@ module tb_tracker;
     m_ruser = '0;
     cycle = 0;
     admit_on = 1'b1;
+    job_block = 1'b0;
+    jobs_made = 0;
+    job_ends = 0;
+    jobs_released = 0;
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1661,6 +1803,12 @@ module tb_tracker;
         cov_rel_two);
     $display("coverage rmw_written %0d rmw_fetch_fail %0d", cov_rmw_written, cov_rmw_fetch_fail);
     $display("coverage wr_refill %0d rmw_refill %0d", cov_wr_refill, cov_rmw_refill);
+    $display("coverage re-key lines %0d done %0d ds_wr %0d failed %0d k2_both %0d released %0d",
+             jobs_made, cov_job_done, cov_job_ds_wr, cov_job_fail, cov_job_k2_both, jobs_released);
+    if (test_name == "trk_rekey" && (cov_job_done == 0 || cov_job_ds_wr == 0 || cov_job_fail == 0 ||
+                                     cov_job_k2_both == 0)) begin
+      fail_test("re-key run missed a case it exists for");
+    end
     if (test_name == "trk_failed_lines" && (cov_rmw_written == 0 || cov_rmw_fetch_fail == 0)) begin
       fail_test("no RMW was written or no fetch failed");
     end

@@ -8,15 +8,19 @@ module tb_tweak_engine;
   localparam int LOOKUP_CYCLES = 2;
   localparam int DRAIN_CYCLES = 40;
 
+  // One pass of the pipe: a host line makes one, a re-key line two with the same tag
   typedef struct {
     int                tag;
+    int                pass;
     kid_t              kid;
     logic              epoch;
     cipher_e           cipher;
     line_idx_t         line;
     logic              ue;
     longint            admitted;
+    longint            looked;   // cycle of the k2 lookup
     longint            leaves;
+    bit                rode;     // XTS-128 or bypass held past the tap by an older line
     logic [LINE_W-1:0] tweaks;
   } op_t;
 
@@ -35,6 +39,7 @@ module tb_tweak_engine;
   int         bypass_pct;
   int         ue_pct;
   int         reset_every;
+  int         job_pct;
 
   // KEY STORE STAND-IN
   kid_t       slot_kid     [KEY_SLOTS];
@@ -44,9 +49,10 @@ module tb_tweak_engine;
   lookup_t    wr_bank_r;
 
   // SCOREBOARD (index 0 read side, 1 write side)
+  // A leave slot holds 2 x tag + pass, and a busy tag counts its passes still in the pipe.
   op_t        ops          [        2] [$];
   int         leaving      [        2] [longint];
-  bit         tag_busy     [        2] [int];
+  int         tag_busy     [        2] [int];
   int         admitted     [        2];
   int         finished     [        2];
   int         early_count  [        2];
@@ -57,6 +63,18 @@ module tb_tweak_engine;
   longint     now;
   bit         stimulus_on;
   int         checks;
+
+  // RE-KEY LINES
+  bit         job_hold;          // the cycle after a job admission carries no write
+  int         jobs;
+  int         job_long_short [2];  // SRC XTS-256, DST XTS-128 or bypass, pass 1 left first
+  int         job_short_long;      // the reverse, pass 0 left first
+  int         job_pass1_first;
+  int         job_pass0_first;
+  int         job_flipped;       // both short, pass 0 rode and pass 1 left first
+  int         job_rode;
+  int         job_ue         [2];
+  int         job_checks     [2];
 
   // DUT
   logic       clk;
@@ -73,6 +91,10 @@ module tb_tweak_engine;
   logic       wr_epoch;
   cipher_e    wr_cipher;
   line_idx_t  wr_line;
+  logic       wr_job;
+  kid_t       wr_dst_kid;
+  logic       wr_dst_epoch;
+  cipher_e    wr_dst_cipher;
   logic       rk2_req;
   kid_t       rk2_kid;
   logic       rk2_epoch;
@@ -97,6 +119,7 @@ module tb_tweak_engine;
   wr_tag_t    wt_tag;
   line_data_t wt_tweak;
   logic       wt_ue;
+  logic       wt_pass;
 
   ime_tweak_engine u_dut (
       .i_clk(clk),
@@ -113,6 +136,10 @@ module tb_tweak_engine;
       .i_wr_epoch(wr_epoch),
       .i_wr_cipher(wr_cipher),
       .i_wr_line(wr_line),
+      .i_wr_job(wr_job),
+      .i_wr_dst_kid(wr_dst_kid),
+      .i_wr_dst_epoch(wr_dst_epoch),
+      .i_wr_dst_cipher(wr_dst_cipher),
       .o_rk2_req(rk2_req),
       .o_rk2_kid(rk2_kid),
       .o_rk2_epoch(rk2_epoch),
@@ -136,7 +163,8 @@ module tb_tweak_engine;
       .o_wt_valid(wt_valid),
       .o_wt_tag(wt_tag),
       .o_wt_tweak(wt_tweak),
-      .o_wt_ue(wt_ue)
+      .o_wt_ue(wt_ue),
+      .o_wt_pass(wt_pass)
   );
 
   // CHECKING
@@ -196,46 +224,104 @@ module tb_tweak_engine;
   endfunction
 
   // ADMISSION
-  // The leave cycle follows the early tap rule: an XTS-128 or bypass line leaves Nr + 2 cycles
-  // after admission unless that output slot already belongs to an older line.
-  task automatic admit(input int side, output op_t op);
-    int     slot;
-    int     tag;
-    int     tags;
+  // The leave cycle follows the early tap rule: an XTS-128 or bypass pass leaves Nr + 2 cycles
+  // after its lookup unless that output slot already belongs to an older pass. Passes are
+  // entered here in the order they enter the pipe.
+  task automatic enter_pass(input int side, input int slot, inout op_t op);
     longint early;
     longint late;
-    tags = (side == 0) ? RD_TAGS : WR_TAGS;
-    do tag = int'($urandom_range(tags - 1, 0)); while (tag_busy[side].exists(tag));
-    slot = pick_slot();
-    op.tag = tag;
     op.kid = slot_kid[slot];
-    op.epoch = 1'($urandom());
     op.cipher = slot_cipher[slot];
-    op.line = random_line();
     op.ue = percent() < ue_pct;
-    op.admitted = now + 1;
-    early = op.admitted + LOOKUP_CYCLES + NR_XTS128;
-    late = op.admitted + LOOKUP_CYCLES + NR_XTS256;
+    early = op.looked + LOOKUP_CYCLES + NR_XTS128;
+    late = op.looked + LOOKUP_CYCLES + NR_XTS256;
+    op.rode = 1'b0;
     if (op.cipher != CIPH_XTS256 && !leaving[side].exists(early)) begin
       op.leaves = early;
       early_count[side]++;
     end else begin
       op.leaves = late;
+      op.rode = op.cipher != CIPH_XTS256;
       if (op.cipher == CIPH_XTS256) long_count[side]++;
       else riding_count[side]++;
     end
     if (leaving[side].exists(op.leaves)) fail("bench leave slot reused");
-    leaving[side][op.leaves] = tag;
+    leaving[side][op.leaves] = 2 * op.tag + op.pass;
     if (op.cipher == CIPH_BYPASS) op.tweaks = '0;
     else dpi_xts_tweaks(slot_k2[slot], op.cipher == CIPH_XTS256 ? 8 : 4, 64'(op.line), op.tweaks);
     if (op.ue) ue_count[side]++;
-    tag_busy[side][tag] = 1'b1;
+    tag_busy[side][op.tag]++;
     ops[side].push_back(op);
     admitted[side]++;
   endtask
 
-  function automatic int find_op(input int side, input int tag);
-    foreach (ops[side][i]) if (ops[side][i].tag == tag) return i;
+  task automatic admit(input int side, output op_t op);
+    int tag;
+    int tags;
+    int slot;
+    tags = (side == 0) ? RD_TAGS : WR_TAGS;
+    do tag = int'($urandom_range(tags - 1, 0)); while (tag_busy[side].exists(tag));
+    slot = pick_slot();
+    op.tag = tag;
+    op.pass = 0;
+    op.epoch = 1'($urandom());
+    op.line = random_line();
+    op.admitted = now + 1;
+    op.looked = op.admitted;
+    enter_pass(side, slot, op);
+  endtask
+
+  // A re-key line takes an RMW tag, pass 0 under SRC in its admission cycle and pass 1 under
+  // DST in the next. Bypass is key ID 0 only, so the two slots differ.
+  task automatic admit_job(output op_t first, output op_t second);
+    int tag;
+    int src;
+    int dst;
+    do tag = WR_TAGS + int'($urandom_range(RMW_TAGS - 1, 0)); while (tag_busy[1].exists(tag));
+    src = pick_slot();
+    do dst = pick_slot(); while (dst == src);
+    first.tag = tag;
+    first.pass = 0;
+    first.epoch = 1'($urandom());
+    first.line = random_line();
+    first.admitted = now + 1;
+    first.looked = first.admitted;
+    enter_pass(1, src, first);
+    second = first;
+    second.pass = 1;
+    second.epoch = 1'($urandom());
+    second.looked = first.admitted + 1;
+    enter_pass(1, dst, second);
+
+    jobs++;
+    if (first.cipher == CIPH_XTS256 && second.cipher != CIPH_XTS256
+        && second.leaves < first.leaves) begin
+      job_long_short[second.cipher == CIPH_BYPASS]++;
+    end
+    if (first.cipher != CIPH_XTS256 && second.cipher == CIPH_XTS256
+        && first.leaves < second.leaves) begin
+      job_short_long++;
+    end
+    if (second.leaves < first.leaves) job_pass1_first++;
+    else job_pass0_first++;
+    if (first.rode && second.cipher != CIPH_XTS256 && second.leaves < first.leaves) job_flipped++;
+    if (first.rode || second.rode) job_rode++;
+    if (first.ue) job_ue[0]++;
+    if (second.ue) job_ue[1]++;
+  endtask
+
+  function automatic bit job_tag_free();
+    for (int t = WR_TAGS; t < WR_TAGS + RMW_TAGS; t++) if (!tag_busy[1].exists(t)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int find_op(input int side, input int tag, input int pass);
+    foreach (ops[side][i]) if (ops[side][i].tag == tag && ops[side][i].pass == pass) return i;
+    return -1;
+  endfunction
+
+  function automatic int looking_op(input int side);
+    foreach (ops[side][i]) if (ops[side][i].looked == now) return i;
     return -1;
   endfunction
 
@@ -248,11 +334,13 @@ module tb_tweak_engine;
     int      slot;
     next = '{valid: 1'b0, key: '0, ue: 1'b0};
     if (req) begin
-      index = -1;
-      foreach (ops[side][i]) if (ops[side][i].admitted == now) index = i;
+      index = looking_op(side);
       if (index < 0) fail("k2 lookup without an admission");
-      if (kid !== ops[side][index].kid || epoch !== ops[side][index].epoch)
-        fail("k2 lookup kid or epoch");
+      if (kid !== ops[side][index].kid || epoch !== ops[side][index].epoch) begin
+        fail($sformatf("side %0d tag %0d pass %0d: k2 lookup kid %0d epoch %0b, want %0d %0b",
+                       side, ops[side][index].tag, ops[side][index].pass, kid, epoch,
+                       ops[side][index].kid, ops[side][index].epoch));
+      end
       slot = slot_of(kid);
       next.valid = 1'b1;
       next.ue = ops[side][index].ue;
@@ -271,26 +359,36 @@ module tb_tweak_engine;
   endtask
 
   // OUTPUT CHECKS
-  task automatic check_side(input int side, input logic valid, input int tag, input logic ue,
-                            input logic [LINE_W-1:0] tweaks, input int width);
+  task automatic check_side(input int side, input logic valid, input int tag, input int pass,
+                            input logic ue, input logic [LINE_W-1:0] tweaks, input int width);
     int index;
+    int want_tag;
+    int want_pass;
     logic [LINE_W-1:0] want;
     if (leaving[side].exists(now)) begin
-      if (!valid) fail($sformatf("side %0d: tag %0d did not leave", side, leaving[side][now]));
-      if (tag != leaving[side][now]) begin
-        fail($sformatf("side %0d: tag %0d left, %0d expected", side, tag, leaving[side][now]));
+      want_tag  = leaving[side][now] / 2;
+      want_pass = leaving[side][now] % 2;
+      if (!valid) begin
+        fail($sformatf("side %0d: tag %0d pass %0d did not leave", side, want_tag, want_pass));
       end
-      index = find_op(side, tag);
+      if (tag != want_tag || pass != want_pass) begin
+        fail($sformatf("side %0d: tag %0d pass %0d left, tag %0d pass %0d expected", side, tag,
+                       pass, want_tag, want_pass));
+      end
+      index = find_op(side, tag, pass);
       if (index < 0) fail("tag not in flight");
-      if (ue !== ops[side][index].ue) fail($sformatf("side %0d tag %0d: ue %0b", side, tag, ue));
+      if (ue !== ops[side][index].ue) begin
+        fail($sformatf("side %0d tag %0d pass %0d: ue %0b", side, tag, pass, ue));
+      end
       if (!ops[side][index].ue) begin
         want = ops[side][index].tweaks;
         if (width == BLOCK_W) want[LINE_W-1:BLOCK_W] = '0;
         if (tweaks !== want) begin
           fail($sformatf(
-               "side %0d tag %0d line %h cipher %s: tweaks %h, want %h",
+               "side %0d tag %0d pass %0d line %h cipher %s: tweaks %h, want %h",
                side,
                tag,
+               pass,
                ops[side][index].line,
                ops[side][index].cipher.name(),
                tweaks,
@@ -298,13 +396,15 @@ module tb_tweak_engine;
                ));
         end
         checks++;
+        if (tag >= WR_TAGS && side == 1) job_checks[pass]++;
       end
       leaving[side].delete(now);
-      tag_busy[side].delete(tag);
+      tag_busy[side][tag]--;
+      if (tag_busy[side][tag] == 0) tag_busy[side].delete(tag);
       ops[side].delete(index);
       finished[side]++;
     end else if (valid) begin
-      fail($sformatf("side %0d: unexpected tweak for tag %0d", side, tag));
+      fail($sformatf("side %0d: unexpected tweak for tag %0d pass %0d", side, tag, pass));
     end
   endtask
 
@@ -330,21 +430,32 @@ module tb_tweak_engine;
     expect_soon = 1'b0;
     if (leaving[1].exists(now + 3)) begin
       int index;
-      index = find_op(1, leaving[1][now+3]);
+      index = find_op(1, leaving[1][now+3] / 2, leaving[1][now+3] % 2);
       expect_soon = !ops[1][index].ue;
     end
     if (wt_soon !== expect_soon) fail($sformatf("o_wt_soon %0b, want %0b", wt_soon, expect_soon));
-    if (expect_soon && int'(wt_soon_tag) != leaving[1][now+3]) fail("o_wt_soon_tag");
+    if (expect_soon && int'(wt_soon_tag) != leaving[1][now+3] / 2) fail("o_wt_soon_tag");
 
-    check_side(0, rt_valid, int'(rt_tag), rt_ue, LINE_W'(rt_t0), BLOCK_W);
-    check_side(1, wt_valid, int'(wt_tag), wt_ue, wt_tweak, LINE_W);
+    check_side(0, rt_valid, int'(rt_tag), 0, rt_ue, LINE_W'(rt_t0), BLOCK_W);
+    check_side(1, wt_valid, int'(wt_tag), int'(wt_pass), wt_ue, wt_tweak, LINE_W);
   endtask
 
   // STIMULUS
+  // A host line drives garbage on the DST inputs, which the engine must ignore.
   task automatic drive_admissions();
     op_t op;
+    op_t second;
+    bit  hold;
     rd_valid <= 1'b0;
     wr_valid <= 1'b0;
+    wr_job   <= 1'b0;
+    hold = job_hold;
+    job_hold = 1'b0;
+    if (job_pct > 0) begin
+      wr_dst_kid    <= kid_t'($urandom());
+      wr_dst_epoch  <= 1'($urandom());
+      wr_dst_cipher <= cipher_e'($urandom_range(2, 0));
+    end
     if (!stimulus_on) return;
     if (percent() < rate_pct && tag_busy[0].num() < RD_TAGS) begin
       admit(0, op);
@@ -358,7 +469,21 @@ module tb_tweak_engine;
       rd_kid  <= kid_t'($urandom());
       rd_line <= line_idx_t'({$urandom(), $urandom()});
     end
-    if (percent() < rate_pct && tag_busy[1].num() < WR_TAGS) begin
+    if (!hold && job_pct > 0 && percent() < job_pct && percent() < rate_pct
+        && job_tag_free()) begin
+      admit_job(op, second);
+      job_hold      = 1'b1;
+      wr_valid      <= 1'b1;
+      wr_job        <= 1'b1;
+      wr_tag        <= wr_tag_t'(op.tag);
+      wr_kid        <= op.kid;
+      wr_epoch      <= op.epoch;
+      wr_cipher     <= op.cipher;
+      wr_line       <= op.line;
+      wr_dst_kid    <= second.kid;
+      wr_dst_epoch  <= second.epoch;
+      wr_dst_cipher <= second.cipher;
+    end else if (!hold && percent() < rate_pct && tag_busy[1].num() < WR_TAGS) begin
       admit(1, op);
       wr_valid  <= 1'b1;
       wr_tag    <= wr_tag_t'(op.tag);
@@ -383,6 +508,7 @@ module tb_tweak_engine;
     end
     rd_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     wr_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
+    job_hold = 1'b0;
     rst_n <= 1'b0;
     rd_valid <= 1'b0;
     wr_valid <= 1'b0;
@@ -411,10 +537,12 @@ module tb_tweak_engine;
     if (!$value$plusargs("BYPASS=%d", bypass_pct)) bypass_pct = 15;
     if (!$value$plusargs("UE=%d", ue_pct)) ue_pct = 2;
     if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
+    if (!$value$plusargs("JOB=%d", job_pct)) job_pct = 0;
     void'($urandom(seed));
     make_keys();
     $display("%s: seed %0d, %0d cycles, rate %0d%%, XTS-256 %0d%%, bypass %0d%%, ue %0d%%",
              test_name, seed, cycles, rate_pct, xts256_pct, bypass_pct, ue_pct);
+    if (job_pct > 0) $display("re-key lines in %0d%% of write admissions", job_pct);
 
     now = -1;
     checks = 0;
@@ -424,6 +552,11 @@ module tb_tweak_engine;
     rst_n = 1'b0;
     rd_valid = 1'b0;
     wr_valid = 1'b0;
+    wr_job = 1'b0;
+    wr_dst_kid = '0;
+    wr_dst_epoch = 1'b0;
+    wr_dst_cipher = CIPH_BYPASS;
+    job_hold = 1'b0;
     rk2_valid = 1'b0;
     wk2_valid = 1'b0;
     rk2_key = '0;
@@ -463,6 +596,27 @@ module tb_tweak_engine;
     if (rate_pct == 100 && xts256_pct > 0 && xts256_pct < 100 - bypass_pct
         && (riding_count[0] == 0 || riding_count[1] == 0)) begin
       fail("no line rode past the tap");
+    end
+    if (job_pct > 0) begin
+      $display("re-key lines: %0d, XTS-256 to XTS-128 %0d, to bypass %0d, short to XTS-256 %0d",
+               jobs, job_long_short[0], job_long_short[1], job_short_long);
+      $display("re-key lines: pass 1 first %0d, pass 0 first %0d", job_pass1_first,
+               job_pass0_first);
+      $display("re-key lines: %0d with a pass past the tap, %0d flipped by it", job_rode,
+               job_flipped);
+      $display("re-key lines: ue on pass 0 %0d, pass 1 %0d", job_ue[0], job_ue[1]);
+      $display("re-key tweak checks: pass 0 %0d, pass 1 %0d", job_checks[0], job_checks[1]);
+      if (job_long_short[0] == 0 || job_long_short[1] == 0 || job_short_long == 0) begin
+        fail("a re-key mode order was never made");
+      end
+      if (job_pass1_first == 0 || job_pass0_first == 0) fail("a re-key pass order was never seen");
+      if (job_checks[0] == 0 || job_checks[1] == 0) fail("a re-key pass was never checked");
+      if (job_rode == 0 || job_flipped == 0) begin
+        fail("no re-key pass was held past the tap by a host line");
+      end
+      if (ue_pct > 0 && (job_ue[0] == 0 || job_ue[1] == 0)) begin
+        fail("a re-key pass never had a bad k2");
+      end
     end
     $display("%0d tweak checks", checks);
     $display("TEST PASSED");

@@ -127,6 +127,7 @@ module tb_write_lanes;
   wr_tag_t                wt_tag;
   line_data_t             wt_tweak;
   logic                   wt_ue;
+  logic                   wt_pass;
   logic       [      1:0] go_valid;
   wr_tag_t    [      1:0] go_tag;
   logic                   bank_stall;
@@ -188,6 +189,10 @@ module tb_write_lanes;
       .i_wr_epoch(adm_epoch),
       .i_wr_cipher(adm_cipher),
       .i_wr_line(adm_line),
+      .i_wr_job(1'b0),
+      .i_wr_dst_kid(adm_kid),
+      .i_wr_dst_epoch(adm_epoch),
+      .i_wr_dst_cipher(adm_cipher),
       .o_rk2_req(rk2_req),
       .o_rk2_kid(rk2_kid),
       .o_rk2_epoch(rk2_epoch),
@@ -211,7 +216,8 @@ module tb_write_lanes;
       .o_wt_valid(wt_valid),
       .o_wt_tag(wt_tag),
       .o_wt_tweak(wt_tweak),
-      .o_wt_ue(wt_ue)
+      .o_wt_ue(wt_ue),
+      .o_wt_pass(wt_pass)
   );
 
   ime_write_lanes u_dut (
@@ -539,6 +545,8 @@ module tb_write_lanes;
 
   // OUTPUT CHECKS
   task automatic check_outputs();
+    if (wt_valid && wt_pass) fail("second tweak pass of a line that makes one");
+
     if (wt_valid && wt_ue) begin
       int tag;
       tag = int'(wt_tag);

@@ -1256,6 +1256,1241 @@ static void test_mac(void) {
   report("integrity MAC outcomes", before);
 }
 
+/* RE-KEY JOB */
+
+#define R_VERSION    0x000
+#define R_IRQ_STATUS 0x008
+#define R_SRC        0x180
+#define R_DST        0x184
+#define R_BASE_LO    0x188
+#define R_BASE_HI    0x18C
+#define R_LINES      0x190
+#define R_SHARE      0x194
+#define R_CTRL       0x198
+#define R_STATUS     0x19C
+#define R_PTR_LO     0x1A0
+#define R_PTR_HI     0x1A4
+#define R_FAIL_LO    0x1A8
+#define R_FAIL_HI    0x1AC
+#define R_HOLE_IDX   0x1B0
+#define R_HOLE_LO    0x1B4
+#define R_HOLE_HI    0x1B8
+#define R_WRITTEN    0x1BC
+
+#define START   1
+#define STOP    2
+#define RESUME  4
+#define RELEASE 8
+
+#define IDLE    0
+#define RUNNING 1
+#define DONE    2
+#define STOPPED 3
+
+typedef struct {
+  int kid;
+  int integrity;
+  test_key_t key;
+} held_key_t;
+
+static held_key_t job_src;
+static held_key_t job_dst;
+static unsigned long long scenario_cycle;
+
+/* REKEY_STATUS as the field table places STATE, STOPPING, ERROR, REFUSED, CODE and HOLES */
+static unsigned job_status(int state, int stopping, int error, int refused, int code, int holes) {
+  return (unsigned)(state | stopping << 2 | error << 3 | refused << 4 | code << 8 | holes << 16);
+}
+
+/* Every register access and job event gets a cycle of its own, so a read sees the state after the event */
+static void tick(void) { model_set_cycle(++scenario_cycle); }
+
+static void reg_write(int addr, unsigned data, int slverr) {
+  tick();
+  model_csr_write(addr, (int)data, 0xf, slverr);
+  if (!slverr) count_csr_write(addr, (int)data);
+}
+
+static void reg_read(int addr, unsigned value) {
+  tick();
+  model_csr_read(addr, (int)value, 0);
+}
+
+static void region(int src, int dst, uint64_t base, uint32_t count) {
+  reg_write(R_SRC, (unsigned)src, 0);
+  reg_write(R_DST, (unsigned)dst, 0);
+  reg_write(R_BASE_LO, (uint32_t)base, 0);
+  reg_write(R_BASE_HI, (uint32_t)(base >> 32), 0);
+  reg_write(R_LINES, count, 0);
+}
+
+static void program_held(held_key_t *held, int kid, int mode, int integrity) {
+  held->kid = kid;
+  held->integrity = integrity;
+  if (integrity)
+    program_integrity(kid, mode, &held->key);
+  else
+    program(kid, mode, &held->key);
+}
+
+static uint32_t mac_under(const held_key_t *held, uint64_t addr, const uint8_t *cipher) {
+  return held->integrity ? line_mac(&held->key, held->kid, addr, cipher) : 0;
+}
+
+static void check_irq_rekey(const char *name, int set) {
+  int expected;
+  int mask = count_expect(R_IRQ_STATUS, &expected);
+
+  if (!((mask >> 5) & 1) || ((expected >> 5) & 1) != set) {
+    printf("FAIL %s: IRQ_STATUS.REKEY predicted %d (mask %08x), the interface gives %d\n", name, (expected >> 5) & 1,
+           (unsigned)mask, set);
+    scenario_failures++;
+  }
+}
+
+static void check_same(const char *name, const uint8_t *got, const uint8_t *expected) {
+  if (memcmp(got, expected, IME_LINE_BYTES) != 0) {
+    printf("FAIL %s: line differs from the one written\n", name);
+    scenario_failures++;
+  }
+}
+
+/* Pop a job line's entry: PORT 0, WRITE 1, REKEY 1 */
+static void logged_rekey(uint64_t addr, int kid, int cause) {
+  int outstanding = model_err_outstanding();
+
+  model_err_entry_rekey(addr, kid, 0, 1, 1, cause);
+  if (model_err_outstanding() != outstanding - 1) {
+    printf("FAIL job log entry addr %llx kid %d cause %d was not expected\n", (unsigned long long)addr, kid, cause);
+    scenario_failures++;
+  }
+}
+
+/* HOST LINES AS THE REMAP SERVES THEM */
+
+static void host_write(int port, int id, uint64_t addr, int kid, const held_key_t *served, const uint8_t *plain) {
+  uint8_t cipher[IME_LINE_BYTES];
+
+  model_req_begin(port, 1, id, addr, 0, 6, 1, kid);
+  w_beat(port, plain, FULL, 1);
+  encrypt(&served->key, addr, plain, cipher);
+  next_wuser = mac_under(served, addr, cipher);
+  ds_write(addr, cipher, 0);
+  model_b_check(port, id, 0);
+}
+
+static void host_read(int port, int id, uint64_t addr, int kid, const held_key_t *served, uint8_t *plain) {
+  uint8_t cipher[IME_LINE_BYTES];
+
+  model_req_begin(port, 0, id, addr, 0, 6, 1, kid);
+  ds_read(addr, cipher, 0);
+  decrypt(&served->key, addr, cipher, plain);
+  r_beat(port, id, plain, 0, 1);
+}
+
+/* JOB LINES OF THE ENGINE STAND-IN */
+
+static void job_admit(uint64_t line) {
+  tick();
+  model_rekey_admit(line);
+}
+
+static void job_end(uint64_t line, int written) {
+  tick();
+  model_rekey_line_end(line, written);
+}
+
+/* Fetch with kind 2 in the ID; returns the stored ciphertext */
+static void job_fetch(uint64_t line, int resp, uint8_t *cipher) {
+  uint32_t words[16];
+
+  memory_read(line << 6, cipher);
+  ime_bytes_to_sv(cipher, words, IME_LINE_BYTES);
+  model_ds_read(2 << 7 | 120, line << 6, words, resp, (int)memory_mac(line << 6));
+}
+
+/* Write of a fetched line decrypted under one key and encrypted under another, with the latter's MAC */
+static void job_store_as(uint64_t line, const uint8_t *fetched, const held_key_t *from, const held_key_t *to,
+                         uint32_t mac_flip, int resp) {
+  uint8_t plain[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint64_t addr = line << 6;
+
+  decrypt(&from->key, addr, fetched, plain);
+  encrypt(&to->key, addr, plain, cipher);
+  next_wuser = mac_under(to, addr, cipher) ^ mac_flip;
+  ds_write_kind(2, addr, cipher, resp);
+}
+
+static void job_line(uint64_t line) {
+  uint8_t fetched[IME_LINE_BYTES];
+
+  job_admit(line);
+  job_fetch(line, 0, fetched);
+  job_store_as(line, fetched, &job_src, &job_dst, 0, 0);
+  job_end(line, 1);
+}
+
+static void job_failed_fetch_admitted(uint64_t line) {
+  uint8_t fetched[IME_LINE_BYTES];
+
+  job_fetch(line, SLVERR, fetched);
+  job_end(line, 0);
+}
+
+static void job_failed_fetch(uint64_t line) {
+  uint8_t fetched[IME_LINE_BYTES];
+
+  job_admit(line);
+  job_fetch(line, SLVERR, fetched);
+  job_end(line, 0);
+}
+
+/* Keys 5 and 6 hold SRC and DST, lines of the region are written under SRC, and the job is started */
+static void rekey_setup(int src_mode, int src_integrity, int dst_mode, int dst_integrity, uint64_t base, int count,
+                        uint8_t plain[][IME_LINE_BYTES]) {
+  fresh();
+  count_reset();
+  count_csr_read(0x004, 1);
+  program_held(&job_src, 5, src_mode, src_integrity);
+  program_held(&job_dst, 6, dst_mode, dst_integrity);
+  for (int i = 0; i < count; i++) {
+    random_bytes(plain[i], IME_LINE_BYTES);
+    host_write(i & 1, 1, (base + (uint64_t)i) << 6, 5, &job_src, plain[i]);
+  }
+  region(5, 6, base, (uint32_t)count);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+  expect_clean("re-key job setup");
+}
+
+/* REGISTERS */
+
+static void test_rekey_registers(void) {
+  static const int zero_registers[] = {R_SRC,     R_DST,     R_BASE_LO,  R_BASE_HI,  R_LINES,   R_CTRL,
+                                       R_STATUS,  R_PTR_LO,  R_PTR_HI,   R_FAIL_LO,  R_FAIL_HI, R_HOLE_IDX,
+                                       R_HOLE_LO, R_HOLE_HI, R_WRITTEN};
+  static const int read_only[] = {R_STATUS,  R_PTR_LO,  R_PTR_HI,  R_FAIL_LO,
+                                  R_FAIL_HI, R_HOLE_LO, R_HOLE_HI, R_WRITTEN};
+  int before = scenario_failures;
+
+  fresh();
+  count_reset();
+  reg_read(R_VERSION, 0x00010200);
+  for (size_t i = 0; i < sizeof(zero_registers) / sizeof(zero_registers[0]); i++) reg_read(zero_registers[i], 0);
+  reg_read(R_SHARE, 0x10000081);
+  expect_clean("VERSION 0x0001_0200 and re-key register reset values");
+  reg_read(R_VERSION, 0x00010100);
+  expect_fault("VERSION of minor version 1");
+  reg_read(R_SHARE, 0x00000081);
+  expect_fault("REKEY_SHARE without CAP 4096 at reset");
+
+  /* WEIGHT 0 as 1, CONTEXTS 0 as 1 and above 16 as 16, CAP above 4096 as 4096 */
+  reg_write(R_SHARE, 0, 0);
+  reg_read(R_SHARE, 0x00000011);
+  reg_write(R_SHARE, 17u << 4 | 5000u << 16, 0);
+  reg_read(R_SHARE, 0x10000101);
+  reg_write(R_SHARE, 0x0fff00f3, 0);
+  reg_read(R_SHARE, 0x0fff00f3);
+  expect_clean("REKEY_SHARE stored values");
+  reg_write(R_SHARE, 17u << 4, 0);
+  reg_read(R_SHARE, 0x00000111);
+  expect_fault("CONTEXTS 17 stored as written");
+
+  region(5, 6, 0x312345678ull, 9);
+  reg_write(R_BASE_HI, 0xffffffff, 0);
+  reg_read(R_SRC, 5);
+  reg_read(R_DST, 6);
+  reg_read(R_BASE_LO, 0x12345678);
+  reg_read(R_BASE_HI, 3);
+  reg_read(R_LINES, 9);
+  reg_write(R_HOLE_IDX, 0x25, 0);
+  reg_read(R_HOLE_IDX, 5);
+  reg_read(R_HOLE_LO, 0);
+  reg_read(R_HOLE_HI, 0);
+  reg_read(R_CTRL, 0);
+  expect_clean("job registers written in IDLE read back");
+
+  for (size_t i = 0; i < sizeof(read_only) / sizeof(read_only[0]); i++) reg_write(read_only[i], 1, 1);
+  reg_read(R_STATUS, 0);
+  expect_clean("read-only re-key registers return PSLVERR and keep their value");
+  reg_write(R_WRITTEN, 1, 0);
+  expect_fault("REKEY_WRITTEN write taken");
+  tick();
+  model_csr_read(R_SRC + 2, 0, 1);
+  model_csr_write(R_SRC + 1, 7, 0xf, 1);
+  model_csr_write(R_SRC, 7, 0x3, 1);
+  reg_read(R_SRC, 5);
+  expect_clean("unaligned offsets and a partial PSTRB return PSLVERR");
+  tick();
+  model_csr_read(R_SRC + 2, 0, 0);
+  expect_fault("unaligned re-key offset read without PSLVERR");
+  model_csr_write(R_DST, 7, 0x3, 0);
+  expect_fault("partial PSTRB write of REKEY_DST taken");
+  report("re-key registers", before);
+}
+
+/* REFUSAL CODES */
+
+static void test_rekey_refusals(void) {
+  test_key_t next_key;
+  uint8_t fetched[IME_LINE_BYTES];
+  int before = scenario_failures;
+
+  fresh();
+  count_reset();
+  count_csr_read(0x004, 1);
+  program_held(&job_src, 5, 0, 0);
+  program_held(&job_dst, 6, 1, 0);
+
+  /* BAD_CMD 9 and BAD_STATE 8 from IDLE */
+  reg_write(R_CTRL, 0, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 9, 0));
+  reg_write(R_CTRL, START | STOP, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 9, 0));
+  reg_write(R_CTRL, 0x10, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 9, 0));
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 8, 0));
+  reg_write(R_CTRL, RESUME, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 8, 0));
+  reg_write(R_CTRL, RELEASE, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 8, 0));
+  expect_clean("BAD_CMD for no bit or two bits, BAD_STATE for STOP, RESUME and RELEASE in IDLE");
+
+  /* START checks in order: SAME_KID, KEY_BUSY, KID_INVALID, NO_LINES, PAST_TOP */
+  region(5, 5, 0x100, 0);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 2, 0));
+  region(7, 5, 0x100, 0);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 3, 0));
+  region(5, 7, 0x100, 0);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 3, 0));
+  region(5, 6, 0x100, 0);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 4, 0));
+  region(5, 6, (1ull << 34) - 2, 3);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 5, 0));
+  expect_clean("SAME_KID, KID_INVALID, NO_LINES and PAST_TOP in their order");
+  region(5, 5, 0x100, 0);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 4, 0));
+  expect_fault("NO_LINES reported ahead of SAME_KID");
+
+  /* KEY_BUSY while a command on DST runs, ahead of KID_INVALID */
+  memset(&next_key, 0, sizeof(next_key));
+  random_bytes(next_key.k1, 32);
+  random_bytes(next_key.k2, 32);
+  next_key.mode = 1;
+  stage_key(&next_key);
+  model_key_command(1, 1, 6, 0);
+  model_key_status(status_value(6, 1, 0, 0, 0));
+  region(5, 6, 0x100, 4);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 6, 0));
+  region(7, 6, 0x100, 4);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 6, 0));
+  expect_clean("KEY_BUSY for a command on DST, ahead of KID_INVALID");
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 3, 0));
+  expect_fault("KID_INVALID while a command on DST runs");
+
+  /* once the switch was seen the command may have ended unseen, so either outcome is allowed */
+  model_key_status(status_value(6, 1, 1, 0, 0));
+  job_dst.key = next_key;
+  region(5, 6, 0x100, 4);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 6, 0));
+  expect_clean("KEY_BUSY after the switch, before BUSY was seen clear");
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+  reg_read(R_PTR_LO, 0x100);
+  expect_clean("START taken after the switch, REFUSED and CODE cleared, PTR at BASE");
+
+  /* NOT_IDLE, BAD_STATE and register writes while RUNNING change nothing else */
+  model_key_status(status_value(6, 0, 1, 1, 0));
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 1, 1, 0));
+  reg_write(R_CTRL, RESUME, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 1, 8, 0));
+  reg_write(R_CTRL, RELEASE, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 1, 8, 0));
+  reg_write(R_SRC, 9, 1);
+  reg_write(R_LINES, 1, 1);
+  reg_read(R_SRC, 5);
+  reg_read(R_LINES, 4);
+  reg_read(R_PTR_LO, 0x100);
+  expect_clean("NOT_IDLE, BAD_STATE and PSLVERR on job registers while RUNNING");
+  reg_write(R_BASE_LO, 0x200, 0);
+  expect_fault("REKEY_BASE_LO write taken while RUNNING");
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+  expect_fault("a refused command clears REFUSED");
+
+  /* STOP with a line in flight, then BAD_STATE while STOPPING */
+  job_admit(0x100);
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 0, 0, 0, 0));
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 0, 1, 8, 0));
+  expect_clean("STOPPING with a line in flight, STOP refused while STOPPING");
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 1, 8, 0));
+  expect_fault("STOPPED with a job line in flight");
+  job_fetch(0x100, 0, fetched);
+  job_store_as(0x100, fetched, &job_src, &job_dst, 0, 0);
+  job_end(0x100, 1);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 1, 8, 0));
+  reg_read(R_PTR_LO, 0x101);
+  reg_read(R_WRITTEN, 1);
+  expect_clean("STOPPED keeps the refusal of the last command");
+  check_irq_rekey("IRQ_STATUS.REKEY at STOPPED", 1);
+  count_csr_write(R_IRQ_STATUS, 0x20);
+  check_irq_rekey("IRQ_STATUS.REKEY cleared", 0);
+
+  /* RESUME to DONE, then NOT_IDLE and RELEASE */
+  reg_write(R_CTRL, RESUME, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+  for (uint64_t line = 0x101; line < 0x104; line++) job_line(line);
+  reg_read(R_STATUS, job_status(DONE, 0, 0, 0, 0, 0));
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(DONE, 0, 0, 1, 8, 0));
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(DONE, 0, 0, 1, 1, 0));
+  reg_write(R_CTRL, RELEASE, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 0, 0, 0));
+  reg_read(R_PTR_LO, 0x104);
+  reg_read(R_WRITTEN, 4);
+  expect_clean("RESUME to DONE, STOP refused in DONE, RELEASE to IDLE");
+
+  /* a region ending exactly at the top, stopped with nothing in flight */
+  region(5, 6, (1ull << 34) - 2, 2);
+  reg_write(R_CTRL, START, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+  reg_read(R_PTR_HI, 3);
+  reg_read(R_PTR_LO, 0xfffffffe);
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 0));
+  reg_write(R_CTRL, RELEASE, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 0, 0, 0));
+  expect_clean("region up to 2^34 lines taken, STOP with nothing in flight stops at once");
+  model_final_check();
+  expect_clean("final check after the refusal sequence");
+  report("re-key commands and refusal codes", before);
+}
+
+/* START THAT KEY_BUSY MAY REFUSE */
+
+static void test_rekey_start_busy(void) {
+  test_key_t next_key;
+  int before = scenario_failures;
+
+  for (int outcome = 0; outcome < 3; outcome++) {
+    fresh();
+    count_reset();
+    count_csr_read(0x004, 1);
+    program_held(&job_src, 5, 0, 0);
+    program_held(&job_dst, 6, 0, 0);
+    memset(&next_key, 0, sizeof(next_key));
+    random_bytes(next_key.k1, 16);
+    random_bytes(next_key.k2, 16);
+    stage_key(&next_key);
+    model_key_command(1, 0, 5, 0);
+    model_key_status(status_value(5, 1, 1, 0, 0));
+    region(5, 6, 0x200, 2);
+    reg_write(R_CTRL, START, 0);
+    begin();
+    if (outcome == 0) {
+      reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 6, 0));
+      reg_write(R_CTRL, START, 0);
+      reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 6, 0));
+      expect_clean("START refused with KEY_BUSY while the switched command may still run");
+    } else if (outcome == 1) {
+      reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+      reg_write(R_SRC, 9, 1);
+      expect_clean("START taken while the switched command may have ended");
+    } else {
+      reg_read(R_STATUS, job_status(IDLE, 0, 0, 1, 3, 0));
+      expect_fault("START refused with KID_INVALID instead");
+    }
+  }
+  report("START while a switched key command may still run", before);
+}
+
+/* A JOB TO DONE */
+
+static void test_rekey_done(void) {
+  uint8_t plain[5][IME_LINE_BYTES];
+  uint8_t back[IME_LINE_BYTES];
+  uint64_t base = 0x2000;
+  held_key_t outside;
+  int before = scenario_failures;
+
+  rekey_setup(0, 0, 1, 1, base, 4, plain);
+  outside = job_src;
+  random_bytes(plain[4], IME_LINE_BYTES);
+  host_write(0, 2, (base + 4) << 6, 5, &outside, plain[4]);
+  reg_read(R_PTR_LO, (uint32_t)base);
+  check_irq_rekey("IRQ_STATUS.REKEY while RUNNING", 0);
+  for (int i = 0; i < 4; i++) {
+    job_line(base + (uint64_t)i);
+    reg_read(R_PTR_LO, (uint32_t)(base + (uint64_t)i + 1));
+    reg_read(R_WRITTEN, (uint32_t)i + 1);
+  }
+  reg_read(R_STATUS, job_status(DONE, 0, 0, 0, 0, 0));
+  expect_clean("four lines from XTS-128 to XTS-256 with integrity, PTR and WRITTEN, DONE");
+  check_irq_rekey("IRQ_STATUS.REKEY at DONE", 1);
+  model_rekey_done_check();
+  expect_clean("DONE check: the region holds DST's ciphertext");
+
+  /* reads of either key ID are served with DST, and get the last plaintext */
+  host_read(0, 3, base << 6, 5, &job_dst, back);
+  check_same("read of SRC after the job", back, plain[0]);
+  host_read(1, 3, (base + 1) << 6, 6, &job_dst, back);
+  check_same("read of DST after the job", back, plain[1]);
+  host_read(1, 3, (base + 4) << 6, 5, &outside, back);
+  check_same("read outside the region", back, plain[4]);
+  expect_clean("region served with DST under either key ID, outside with SRC");
+  host_read(0, 4, (base + 2) << 6, 5, &job_src, back);
+  expect_fault("read of SRC decrypted under SRC after the job");
+  reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+  expect_fault("RUNNING after the last line ended");
+
+  reg_write(R_CTRL, RELEASE, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 0, 0, 0, 0));
+  reg_read(R_PTR_LO, (uint32_t)(base + 4));
+  reg_read(R_WRITTEN, 4);
+  host_read(0, 5, (base + 3) << 6, 5, &job_src, back);
+  expect_clean("after RELEASE the remap ends and SRC is served with its own key");
+  host_read(0, 5, (base + 3) << 6, 5, &job_dst, back);
+  expect_fault("after RELEASE a read of SRC still served with DST");
+  model_rekey_done_check();
+  expect_fault("DONE check after RELEASE");
+  report("re-key job to DONE", before);
+}
+
+/* A HOST WRITE AND THE JOB LINE ON ONE LINE */
+
+static void test_rekey_orders(void) {
+  uint8_t plain[4][IME_LINE_BYTES];
+  uint8_t host[IME_LINE_BYTES];
+  uint8_t later[IME_LINE_BYTES];
+  uint8_t back[IME_LINE_BYTES];
+  uint8_t fetched[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint64_t base = 0x3000;
+  int before = scenario_failures;
+
+  random_bytes(host, sizeof(host));
+  random_bytes(later, sizeof(later));
+
+  /* host write first: ahead of PTR it is stored under SRC, and the job carries it to DST */
+  rekey_setup(0, 0, 1, 1, base, 4, plain);
+  host_write(1, 1, (base + 2) << 6, 6, &job_src, host);
+  expect_clean("write of DST ahead of PTR stored under SRC");
+  for (int i = 0; i < 3; i++) job_line(base + (uint64_t)i);
+  host_read(0, 2, (base + 2) << 6, 5, &job_dst, back);
+  check_same("job carried the host write", back, host);
+  expect_clean("job line after the host write carries its plaintext under DST");
+
+  /* job line first: a later write of SRC is stored under DST with DST's MAC */
+  job_line(base + 3);
+  host_write(0, 3, (base + 3) << 6, 5, &job_dst, later);
+  host_read(1, 3, (base + 3) << 6, 6, &job_dst, back);
+  check_same("write after the job line", back, later);
+  reg_read(R_STATUS, job_status(DONE, 0, 0, 0, 0, 0));
+  model_rekey_done_check();
+  model_final_check();
+  expect_clean("host write after the job line stored under DST, DONE check");
+
+  /* wrong keys on either side of the job's write */
+  rekey_setup(0, 0, 1, 1, base, 4, plain);
+  host_write(1, 1, (base + 2) << 6, 6, &job_dst, host);
+  expect_fault("write ahead of the job line stored under DST");
+  job_line(base);
+  host_write(0, 1, base << 6, 5, &job_src, later);
+  expect_fault("write after the job line stored under SRC");
+
+  /* a host write admitted ahead of the job line that reaches the controller between the job's fetch and
+     its write: the job's write from the older fetch would undo it */
+  rekey_setup(0, 0, 1, 0, base, 4, plain);
+  model_req_begin(1, 1, 4, (base + 1) << 6, 0, 6, 1, 6);
+  w_beat(1, host, FULL, 1);
+  job_line(base);
+  job_admit(base + 1);
+  job_fetch(base + 1, 0, fetched);
+  encrypt(&job_src.key, (base + 1) << 6, host, cipher);
+  ds_write((base + 1) << 6, cipher, 0);
+  model_b_check(1, 4, 0);
+  expect_clean("older host write reaches the controller after the job's fetch");
+  job_store_as(base + 1, fetched, &job_src, &job_dst, 0, 0);
+  expect_fault("job write from a fetch older than the host write");
+  job_end(base + 1, 1);
+  begin();
+
+  /* the job's own write: under DST, with DST's MAC */
+  rekey_setup(1, 0, 0, 1, base, 4, plain);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_store_as(base, fetched, &job_src, &job_src, 0, 0);
+  expect_fault("job write under SRC");
+  job_store_as(base, fetched, &job_src, &job_dst, 0x100, 0);
+  expect_fault("job write with a wrong MAC");
+  job_store_as(base, fetched, &job_src, &job_dst, 0, 0);
+  job_end(base, 1);
+  expect_clean("job write under DST with its MAC");
+  report("host writes and job lines on one line, both orders", before);
+}
+
+/* IN-FLIGHT WAIT */
+
+static void test_rekey_wait(void) {
+  uint8_t plain[3][IME_LINE_BYTES];
+  uint8_t back[IME_LINE_BYTES];
+  uint8_t fetched[IME_LINE_BYTES];
+  uint64_t base = 0x4000;
+  int before = scenario_failures;
+
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  host_read(0, 1, (base + 1) << 6, 6, &job_src, back);
+  check_same("read ahead of PTR", back, plain[1]);
+  expect_clean("read of DST ahead of PTR served with SRC");
+  job_admit(base);
+  model_req_begin(1, 0, 2, base << 6, 0, 6, 1, 6);
+  job_fetch(base, 0, fetched);
+  job_store_as(base, fetched, &job_src, &job_dst, 0, 0);
+  job_end(base, 1);
+  ds_read(base << 6, fetched, 0);
+  decrypt(&job_dst.key, base << 6, fetched, back);
+  r_beat(1, 2, back, 0, 1);
+  expect_clean("read handshaken while the job line is in flight waits and is served with DST");
+
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 0));
+  host_read(1, 3, (base + 1) << 6, 6, &job_src, back);
+  expect_clean("line at PTR of a stopped job served with SRC");
+  reg_write(R_CTRL, RESUME, 0);
+  model_req_begin(0, 0, 4, (base + 1) << 6, 0, 6, 1, 5);
+  job_line(base + 1);
+  ds_read((base + 1) << 6, fetched, 0);
+  decrypt(&job_dst.key, (base + 1) << 6, fetched, back);
+  r_beat(0, 4, back, 0, 1);
+  check_same("read at PTR after RESUME", back, plain[1]);
+  expect_clean("read at PTR of a running job waits for its job line");
+
+  /* a read of the line at PTR may not go ahead of the job line */
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  host_read(0, 1, base << 6, 6, &job_src, back);
+  expect_fault("read of the line at PTR ahead of the job line");
+
+  /* a read of a line with a job line in flight may not reach the controller before the job's write */
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  job_admit(base);
+  host_read(0, 1, base << 6, 6, &job_src, back);
+  expect_fault("read of a line with a job line in flight, before the job's write");
+
+  /* admissions must follow PTR, the state, CONTEXTS and the hole list */
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  job_admit(base + 1);
+  expect_fault("job line admitted ahead of PTR");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  reg_write(R_SHARE, 1u << 4 | 4096u << 16 | 1, 0);
+  tick();
+  tick();
+  tick();
+  job_admit(base);
+  expect_clean("one job line with CONTEXTS 1");
+  job_admit(base + 1);
+  expect_fault("second job line in flight with CONTEXTS 1");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  reg_write(R_CTRL, STOP, 0);
+  job_admit(base);
+  expect_fault("job line admitted while STOPPED");
+  model_rekey_admit(base + 5);
+  expect_fault("job line admitted outside the region");
+  model_rekey_line_end(base + 2, 1);
+  expect_fault("end of a job line never admitted");
+
+  /* a read in the cycle of an admission may show PTR before or after it, never older */
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  tick();
+  model_rekey_admit(base);
+  model_csr_read(R_PTR_LO, (int)base, 0);
+  model_csr_read(R_PTR_LO, (int)base + 1, 0);
+  expect_clean("PTR in the cycle of an admission, before or after it");
+  reg_read(R_PTR_LO, (uint32_t)base);
+  expect_fault("PTR a cycle after the admission still at BASE");
+  report("in-flight wait and job admissions", before);
+}
+
+/* FAILED JOB LINES AND HOLES */
+
+static void test_rekey_failures(void) {
+  uint8_t plain[3][IME_LINE_BYTES];
+  uint8_t back[IME_LINE_BYTES];
+  uint8_t fetched[IME_LINE_BYTES];
+  uint64_t base = 0x5000;
+  int before = scenario_failures;
+
+  /* a fetch error makes a hole, stops the job and is logged with SRC */
+  rekey_setup(0, 0, 1, 1, base, 3, plain);
+  job_failed_fetch(base);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 1));
+  reg_read(R_FAIL_LO, (uint32_t)base);
+  reg_read(R_FAIL_HI, 0);
+  reg_read(R_HOLE_LO, (uint32_t)base);
+  reg_read(R_HOLE_HI, 0x80000000u);
+  reg_write(R_HOLE_IDX, 1, 0);
+  reg_read(R_HOLE_LO, 0);
+  reg_read(R_HOLE_HI, 0);
+  reg_read(R_WRITTEN, 0);
+  check_irq_rekey("IRQ_STATUS.REKEY at STOPPED after a failed line", 1);
+  logged_rekey(base << 6, 5, 6);
+  expect_clean("fetch error: hole, FAIL, ERROR, STOPPED, log entry with REKEY 1 and KID SRC");
+  host_read(0, 1, base << 6, 6, &job_src, back);
+  check_same("read of a hole", back, plain[0]);
+  expect_clean("hole served with SRC");
+  reg_write(R_CTRL, RESUME, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 0, 1, 0, 0, 1));
+  job_line(base + 1);
+  job_line(base + 2);
+  reg_read(R_STATUS, job_status(DONE, 0, 1, 0, 0, 1));
+  reg_read(R_PTR_LO, (uint32_t)base + 3);
+  reg_read(R_WRITTEN, 2);
+  model_rekey_done_check();
+  host_read(1, 2, base << 6, 5, &job_src, back);
+  expect_clean("RESUME keeps the hole, DONE with a hole, DONE check skips it");
+  reg_write(R_CTRL, RELEASE, 0);
+  reg_write(R_HOLE_IDX, 0, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 1, 0, 0, 0));
+  reg_read(R_HOLE_LO, 0);
+  reg_read(R_HOLE_HI, 0);
+  reg_read(R_FAIL_LO, (uint32_t)base);
+  expect_clean("RELEASE clears the holes");
+  model_final_check();
+  expect_clean("final check after a hole");
+
+  rekey_setup(0, 0, 1, 1, base, 3, plain);
+  job_failed_fetch(base);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 1));
+  expect_fault("failed line without ERROR");
+  model_err_entry(base << 6, 5, 0, 1, 6);
+  model_final_check();
+  expect_fault("job entry popped with REKEY 0");
+  rekey_setup(0, 0, 1, 1, base, 3, plain);
+  job_failed_fetch(base);
+  model_err_entry_rekey(base << 6, 6, 0, 1, 1, 6);
+  model_final_check();
+  expect_fault("job entry popped with KID DST");
+  rekey_setup(0, 0, 1, 1, base, 3, plain);
+  job_failed_fetch(base);
+  host_read(0, 1, base << 6, 6, &job_dst, back);
+  expect_fault("hole served with DST");
+
+  /* MAC failure of the fetch under SRC */
+  rekey_setup(1, 1, 0, 0, base, 3, plain);
+  memory_read(base << 6, fetched);
+  store_line(base << 6, fetched, memory_mac(base << 6) ^ 1);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_end(base, 0);
+  logged_rekey(base << 6, 5, 9);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 1));
+  expect_clean("fetch failing its MAC under SRC: cause MAC");
+  rekey_setup(1, 1, 0, 0, base, 3, plain);
+  memory_read(base << 6, fetched);
+  store_line(base << 6, fetched, memory_mac(base << 6) ^ 1);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_store_as(base, fetched, &job_src, &job_dst, 0, 0);
+  expect_fault("job line written after its fetch failed its MAC");
+
+  /* KEY_UE on a word the job reads, and none on a word it does not read */
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  model_key_fault_bank(6, 3);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_end(base, 0);
+  logged_rekey(base << 6, 5, 3);
+  expect_clean("W-K1 of DST uncorrectable: cause KEY_UE with KID SRC");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  model_key_fault_bank(5, 0);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_end(base, 0);
+  expect_fault("job line failed with only R-K2 of SRC bad, which it does not read");
+
+  /* a controller error on the job's write: DS_WR, written, no hole, the job stops */
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_store_as(base, fetched, &job_src, &job_dst, 0, SLVERR);
+  job_end(base, 1);
+  logged_rekey(base << 6, 5, 5);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 0));
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 0));
+  reg_read(R_WRITTEN, 1);
+  expect_clean("controller error on the job's write: DS_WR, STOPPED, counted as written");
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 1));
+  expect_fault("controller error on the job's write made a hole");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_end(base, 0);
+  expect_fault("job line failed with nothing to explain it");
+  report("failed job lines and holes", before);
+}
+
+/* HOLES_FULL */
+
+static void fill_holes(uint64_t base, int count) {
+  for (int i = 0; i < count; i++) {
+    job_failed_fetch(base + (uint64_t)i);
+    logged_rekey((base + (uint64_t)i) << 6, 5, 6);
+    if (i + 1 < count) reg_write(R_CTRL, RESUME, 0);
+  }
+}
+
+static void test_rekey_holes_full(void) {
+  uint64_t base = 0x6000;
+  int before = scenario_failures;
+
+  fresh();
+  count_reset();
+  count_csr_read(0x004, 1);
+  program_held(&job_src, 5, 0, 0);
+  program_held(&job_dst, 6, 0, 0);
+  region(5, 6, base, 20);
+  reg_write(R_CTRL, START, 0);
+  fill_holes(base, 16);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 16));
+  reg_write(R_CTRL, RESUME, 0);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 1, 7, 16));
+  reg_write(R_HOLE_IDX, 15, 0);
+  reg_read(R_HOLE_LO, (uint32_t)base + 15);
+  reg_read(R_HOLE_HI, 0x80000000u);
+  reg_read(R_FAIL_LO, (uint32_t)base);
+  reg_read(R_PTR_LO, (uint32_t)base + 16);
+  reg_write(R_CTRL, RELEASE, 0);
+  reg_read(R_STATUS, job_status(IDLE, 0, 1, 0, 0, 0));
+  reg_read(R_HOLE_HI, 0);
+  expect_clean("sixteen holes, RESUME refused with HOLES_FULL, RELEASE");
+  if (model_err_outstanding()) {
+    printf("FAIL sixteen holes: %d job log entries never popped\n", model_err_outstanding());
+    scenario_failures++;
+  }
+
+  /* with 15 holes only one job line may be in flight */
+  fresh();
+  count_reset();
+  count_csr_read(0x004, 1);
+  program_held(&job_src, 5, 0, 0);
+  program_held(&job_dst, 6, 0, 0);
+  region(5, 6, base, 20);
+  reg_write(R_CTRL, START, 0);
+  fill_holes(base, 15);
+  reg_write(R_CTRL, RESUME, 0);
+  job_admit(base + 15);
+  expect_clean("one job line in flight with 15 holes");
+  job_admit(base + 16);
+  expect_fault("two job lines in flight with 15 holes");
+  report("hole list full", before);
+}
+
+/* KEY COMMANDS ON HELD KEY IDS */
+
+static void test_rekey_held(void) {
+  uint8_t plain[2][IME_LINE_BYTES];
+  test_key_t key;
+  uint32_t packed[4] = {1, 2, 3, 4};
+  uint64_t base = 0x7000;
+  int before = scenario_failures;
+
+  rekey_setup(0, 0, 1, 0, base, 2, plain);
+  memset(&key, 0, sizeof(key));
+  random_bytes(key.k1, 16);
+  random_bytes(key.k2, 16);
+  stage_key(&key);
+  model_key_command(1, 0, 6, 0);
+  model_key_status(status_value(6, 0, 0, 1, 4));
+  model_key_command(3, 0, 5, 0);
+  model_key_status(status_value(5, 0, 0, 1, 4));
+  model_key_command(2, 0, 6, 0);
+  model_key_status(status_value(6, 0, 0, 1, 4));
+  expect_clean("PROGRAM, ZEROIZE and RANDOM of held key IDs refused with REKEY_HELD");
+  model_key_command(2, 0, 5, 0);
+  model_entropy_word(packed);
+  expect_fault("RANDOM of a held key ID takes entropy");
+  model_key_status(status_value(5, 0, 0, 1, 4));
+  stage_key(&key);
+  model_key_command(1, 0, 5, 0);
+  model_key_status(status_value(5, 0, 1, 1, 0));
+  expect_fault("PROGRAM of SRC switched");
+  program(9, 0, &key);
+  expect_clean("PROGRAM of another key ID runs");
+  job_line(base);
+  job_line(base + 1);
+  reg_write(R_CTRL, RELEASE, 0);
+  program(6, 0, &key);
+  expect_clean("PROGRAM of DST after RELEASE");
+  report("key commands on held key IDs", before);
+}
+
+/* SERVED KEY ID: ALLOW, MAC AND LOG */
+
+static void test_rekey_served(void) {
+  uint8_t plain[3][IME_LINE_BYTES];
+  uint8_t zero[IME_LINE_BYTES] = {0};
+  uint8_t back[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint64_t base = 0x8000;
+  int before = scenario_failures;
+
+  /* ALLOW of port 0 takes DST only, so a line still on SRC fails at admission with SRC logged */
+  rekey_setup(0, 0, 1, 1, base, 3, plain);
+  model_port_allow(0, 6, 6);
+  failed_read(0, 1, (base + 2) << 6, 0, 6);
+  logged((base + 2) << 6, 5, 0, 0, 2);
+  model_req_begin(0, 1, 2, (base + 2) << 6, 0, 6, 1, 6);
+  w_beat(0, plain[0], FULL, 1);
+  model_b_check(0, 2, SLVERR);
+  logged((base + 2) << 6, 5, 0, 1, 2);
+  expect_clean("served SRC outside ALLOW: KID_RANGE logged with SRC");
+  job_line(base);
+  host_read(0, 3, base << 6, 6, &job_dst, back);
+  check_same("read of a written line in ALLOW", back, plain[0]);
+  expect_clean("served DST inside ALLOW");
+  failed_read(0, 4, (base + 1) << 6, 0, 6);
+  expect_fault("line at PTR failed at admission ahead of its job line");
+  failed_read(0, 4, (base + 2) << 6, 0, 6);
+  model_err_entry((base + 2) << 6, 6, 0, 0, 2);
+  model_final_check();
+  expect_fault("KID_RANGE logged with the requested key ID");
+  model_port_allow(0, 0, 511);
+
+  /* a line served with DST takes DST's integrity and MAC, and logs DST */
+  rekey_setup(0, 0, 1, 1, base, 2, plain);
+  job_line(base);
+  host_write(1, 1, base << 6, 5, &job_dst, plain[1]);
+  expect_clean("write of SRC served with DST carries DST's MAC");
+  model_req_begin(1, 1, 2, base << 6, 0, 6, 1, 5);
+  w_beat(1, plain[0], FULL, 1);
+  encrypt(&job_dst.key, base << 6, plain[0], cipher);
+  next_wuser = line_mac(&job_dst.key, 5, base << 6, cipher);
+  ds_write(base << 6, cipher, 0);
+  expect_fault("MAC of the requested key ID on a line served with DST");
+  model_b_check(1, 2, SLVERR);
+  begin();
+  model_req_begin(0, 0, 3, base << 6, 0, 6, 1, 5);
+  ds_read(base << 6, cipher, SLVERR);
+  r_beat(0, 3, zero, SLVERR, 1);
+  logged(base << 6, 6, 0, 0, 4);
+  expect_clean("controller error of a line served with DST logged with DST");
+  model_req_begin(0, 0, 4, base << 6, 0, 6, 1, 5);
+  ds_read(base << 6, cipher, SLVERR);
+  r_beat(0, 4, zero, SLVERR, 1);
+  model_err_entry(base << 6, 5, 0, 0, 4);
+  model_final_check();
+  expect_fault("controller error of a line served with DST logged with SRC");
+  memory_read(base << 6, cipher);
+  cipher[9] ^= 4;
+  store_line(base << 6, cipher, memory_mac(base << 6));
+  model_req_begin(0, 0, 5, base << 6, 0, 6, 1, 5);
+  ds_read(base << 6, cipher, 0);
+  r_beat(0, 5, zero, SLVERR, 1);
+  logged(base << 6, 6, 0, 0, 9);
+  expect_clean("MAC checked under DST for a read of SRC");
+  report("served key ID at admission, MAC and log", before);
+}
+
+/* DONE CHECK */
+
+static void test_rekey_done_check(void) {
+  uint8_t plain[3][IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint64_t base = 0x9000;
+  int before = scenario_failures;
+
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  job_line(base);
+  model_rekey_done_check();
+  expect_fault("DONE check while RUNNING");
+  job_line(base + 1);
+  job_line(base + 2);
+  memory_read((base + 1) << 6, cipher);
+  cipher[0] ^= 1;
+  store_line((base + 1) << 6, cipher, 0);
+  model_rekey_done_check();
+  expect_fault("DONE check with a region line changed behind the job");
+  report("DONE check", before);
+}
+
+/* KEY ID 0 ON EITHER SIDE */
+
+static void test_rekey_bypass(void) {
+  uint8_t plain[3][IME_LINE_BYTES];
+  uint8_t back[IME_LINE_BYTES];
+  uint64_t base = 0xb000;
+  held_key_t bypass;
+  int before = scenario_failures;
+
+  memset(&bypass, 0, sizeof(bypass));
+  bypass.key.mode = -1;
+  for (int side = 0; side < 2; side++) {
+    fresh();
+    count_reset();
+    count_csr_read(0x004, 1);
+    program_held(&job_dst, 6, 1, 1);
+    job_src = bypass;
+    if (side) {
+      job_src = job_dst;
+      job_dst = bypass;
+    }
+    for (int i = 0; i < 3; i++) {
+      random_bytes(plain[i], IME_LINE_BYTES);
+      host_write(0, 1, (base + (uint64_t)i) << 6, job_src.kid, &job_src, plain[i]);
+    }
+    region(job_src.kid, job_dst.kid, base, 3);
+    reg_write(R_CTRL, START, 0);
+    reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
+    job_line(base);
+    host_read(1, 2, base << 6, job_src.kid, &job_dst, back);
+    check_same("line already moved", back, plain[0]);
+    host_read(1, 2, (base + 2) << 6, job_dst.kid, &job_src, back);
+    check_same("line not yet moved", back, plain[2]);
+    job_line(base + 1);
+    job_line(base + 2);
+    reg_read(R_STATUS, job_status(DONE, 0, 0, 0, 0, 0));
+    model_rekey_done_check();
+    model_final_check();
+    expect_clean(side ? "decrypt a region in place to key ID 0" : "encrypt a region of key ID 0 in place");
+  }
+  report("key ID 0 as SRC or DST", before);
+}
+
+/* RANDOM JOB WITH HOST TRAFFIC */
+
+#define MIX_OPS   8
+#define MIX_LINES 6
+#define MIX_JOBS  2
+
+typedef struct {
+  int used;
+  int write;
+  int port;
+  int kid;
+  int admitted;
+  int served_dst; /* the remap served the line with DST */
+  int issued;
+  uint64_t line;
+  uint64_t order; /* admission order */
+  uint8_t plain[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+} mix_op_t;
+
+typedef struct {
+  int step; /* 0 free, 1 admitted, 2 fetched, 3 written */
+  uint64_t line;
+  uint64_t order;
+  uint8_t fetched[IME_LINE_BYTES];
+} mix_job_t;
+
+static mix_op_t mix_ops[MIX_OPS];
+static mix_job_t mix_jobs[MIX_JOBS];
+
+/* A host line admitted ahead of a job line on its line that has not reached the controller yet */
+static int mix_older_pending(const mix_job_t *line_job, int writes_only) {
+  for (int i = 0; i < MIX_OPS; i++) {
+    const mix_op_t *op = &mix_ops[i];
+
+    if (op->used && op->admitted && !op->issued && op->line == line_job->line && op->order < line_job->order &&
+        (op->write || !writes_only))
+      return 1;
+  }
+  return 0;
+}
+
+static int mix_job_on(uint64_t line) {
+  for (int j = 0; j < MIX_JOBS; j++)
+    if (mix_jobs[j].step && mix_jobs[j].line == line) return 1;
+  return 0;
+}
+
+/* One run of a job over MIX_LINES lines with host lines of SRC and DST on both ports; a nonzero
+   bad_step serves the first host line issued from then on with the wrong key */
+static void mix_run(int steps, int bad_step) {
+  uint8_t plain[MIX_LINES][IME_LINE_BYTES];
+  uint64_t base = 0xa000;
+  uint64_t ptr = base;
+  uint64_t order = 0;
+  int hole[MIX_LINES] = {0};
+  int holes = 0;
+  int stopping = 0;
+  int stopped = 0;
+  int bad_done = 0;
+
+  rekey_setup(0, 0, 1, 1, base, MIX_LINES, plain);
+  memset(mix_ops, 0, sizeof(mix_ops));
+  memset(mix_jobs, 0, sizeof(mix_jobs));
+  for (int step = 0; step < steps || ptr < base + MIX_LINES || stopped; step++) {
+    int choice = (int)(next_random() % 100);
+    int slot = (int)(next_random() % MIX_OPS);
+    mix_op_t *op = &mix_ops[slot];
+    mix_job_t *line_job = &mix_jobs[next_random() % MIX_JOBS];
+    int in_flight = 0;
+
+    tick();
+    for (int j = 0; j < MIX_JOBS; j++) in_flight += mix_jobs[j].step != 0;
+    if (stopping && !in_flight) {
+      stopping = 0;
+      stopped = 1;
+    }
+
+    if (choice < 15 && !op->used && step < steps) {
+      /* handshake, one host line per line at a time */
+      uint64_t line = base + next_random() % MIX_LINES;
+      int busy = 0;
+
+      for (int i = 0; i < MIX_OPS; i++) busy |= mix_ops[i].used && mix_ops[i].line == line;
+      if (busy) continue;
+      memset(op, 0, sizeof(*op));
+      op->used = 1;
+      op->write = (int)(next_random() & 1);
+      op->port = (int)(next_random() & 1);
+      op->kid = next_random() & 1 ? 6 : 5;
+      op->line = line;
+      model_req_begin(op->port, op->write, slot, line << 6, 0, 6, 1, op->kid);
+      if (op->write) {
+        random_bytes(op->plain, IME_LINE_BYTES);
+        w_beat(op->port, op->plain, FULL, 1);
+      }
+    } else if (choice < 35 && op->used && !op->admitted) {
+      /* admission waits for a job line in flight on the line, and at PTR while the job can issue */
+      if (mix_job_on(op->line) || (op->line == ptr && !stopping && !stopped && ptr < base + MIX_LINES)) continue;
+      op->admitted = 1;
+      op->order = ++order;
+      op->served_dst = op->line < ptr && !hole[op->line - base];
+    } else if (choice < 55 && op->used && op->admitted && !op->issued) {
+      const held_key_t *served = op->served_dst ? &job_dst : &job_src;
+      uint64_t addr = op->line << 6;
+
+      if (bad_step && step >= bad_step && !bad_done) {
+        served = op->served_dst ? &job_src : &job_dst;
+        bad_done = 1;
+      }
+      op->issued = 1;
+      if (op->write) {
+        encrypt(&served->key, addr, op->plain, op->cipher);
+        next_wuser = mac_under(served, addr, op->cipher);
+        ds_write(addr, op->cipher, 0);
+      } else {
+        ds_read(addr, op->cipher, 0);
+        decrypt(&served->key, addr, op->cipher, op->plain);
+      }
+    } else if (choice < 70 && op->used && op->issued) {
+      if (op->write)
+        model_b_check(op->port, slot, 0);
+      else
+        r_beat(op->port, slot, op->plain, 0, 1);
+      op->used = 0;
+    } else if (choice < 80 && !line_job->step) {
+      /* admit job lines slowly, so that host lines often meet a line still on SRC */
+      if (stopping || stopped || ptr == base + MIX_LINES || in_flight == MIX_JOBS || next_random() % 4) continue;
+      line_job->step = 1;
+      line_job->line = ptr++;
+      line_job->order = ++order;
+      job_admit(line_job->line);
+    } else if (choice < 88 && line_job->step == 1 && !mix_older_pending(line_job, 1)) {
+      /* a fetch error now and then makes a hole and stops the job */
+      if (next_random() % 16 == 0 && holes < 4) {
+        job_failed_fetch_admitted(line_job->line);
+        logged_rekey(line_job->line << 6, 5, 6);
+        hole[line_job->line - base] = 1;
+        holes++;
+        line_job->step = 0;
+        stopping |= !stopped;
+        continue;
+      }
+      job_fetch(line_job->line, 0, line_job->fetched);
+      line_job->step = 2;
+    } else if (choice < 95 && line_job->step == 2 && !mix_older_pending(line_job, 0)) {
+      job_store_as(line_job->line, line_job->fetched, &job_src, &job_dst, 0, 0);
+      line_job->step = 3;
+    } else if (choice < 98 && line_job->step == 3) {
+      job_end(line_job->line, 1);
+      line_job->step = 0;
+    } else if (choice == 98 && !stopping && !stopped && ptr < base + MIX_LINES) {
+      reg_write(R_CTRL, STOP, 0);
+      stopping = 1;
+    } else if ((choice == 99 || (holes && next_random() % 8 == 0)) && stopped) {
+      reg_write(R_CTRL, RESUME, 0);
+      stopped = 0;
+    }
+  }
+
+  /* drain: host lines admitted ahead of the job lines, then the job lines, then the other host lines */
+  for (int round = 0; round < 2; round++) {
+    for (int slot = 0; slot < MIX_OPS; slot++) {
+      mix_op_t *op = &mix_ops[slot];
+      const held_key_t *served;
+
+      if (!op->used || (round == 0 && !op->admitted)) continue;
+      if (!op->admitted) {
+        op->admitted = 1;
+        op->served_dst = op->line < ptr && !hole[op->line - base];
+      }
+      served = op->served_dst ? &job_dst : &job_src;
+      if (!op->issued && op->write) {
+        encrypt(&served->key, op->line << 6, op->plain, op->cipher);
+        next_wuser = mac_under(served, op->line << 6, op->cipher);
+        ds_write(op->line << 6, op->cipher, 0);
+      } else if (!op->issued) {
+        ds_read(op->line << 6, op->cipher, 0);
+        decrypt(&served->key, op->line << 6, op->cipher, op->plain);
+      }
+      if (op->write)
+        model_b_check(op->port, slot, 0);
+      else
+        r_beat(op->port, slot, op->plain, 0, 1);
+      op->used = 0;
+    }
+    for (int j = 0; j < MIX_JOBS && round == 0; j++) {
+      if (mix_jobs[j].step == 1) job_fetch(mix_jobs[j].line, 0, mix_jobs[j].fetched);
+      if (mix_jobs[j].step && mix_jobs[j].step < 3)
+        job_store_as(mix_jobs[j].line, mix_jobs[j].fetched, &job_src, &job_dst, 0, 0);
+      if (mix_jobs[j].step) job_end(mix_jobs[j].line, 1);
+      mix_jobs[j].step = 0;
+    }
+  }
+  /* a line that failed last leaves the job STOPPED, and RESUME with PTR at the end ends it in DONE */
+  if (stopping || stopped) reg_write(R_CTRL, RESUME, 0);
+  reg_read(R_STATUS, job_status(DONE, 0, holes != 0, 0, 0, holes));
+  model_rekey_done_check();
+  model_final_check();
+}
+
+static void test_rekey_random(void) {
+  int before = scenario_failures;
+  int found = 0;
+
+  /* every run starts with its own setup, so faults are summed over the runs */
+  for (int run = 0; run < 300; run++) {
+    int start = model_error_count();
+
+    mix_run(120, 0);
+    found += model_error_count() - start;
+  }
+  if (found) {
+    printf("FAIL 300 random runs of a job with host lines of SRC and DST: model reported %d errors\n", found);
+    scenario_failures++;
+  }
+  mix_run(400, 60);
+  expect_fault("random run with one host line served with the wrong key");
+  report("random job with host traffic", before);
+}
+
 int run_model_scenarios(void) {
   printf("NOTE the model errors printed below are provoked on purpose\n");
   test_traffic();
@@ -1265,5 +2500,18 @@ int run_model_scenarios(void) {
   test_meeting();
   test_random_engine();
   test_mac();
+  test_rekey_registers();
+  test_rekey_refusals();
+  test_rekey_start_busy();
+  test_rekey_done();
+  test_rekey_orders();
+  test_rekey_wait();
+  test_rekey_failures();
+  test_rekey_holes_full();
+  test_rekey_held();
+  test_rekey_served();
+  test_rekey_done_check();
+  test_rekey_bypass();
+  test_rekey_random();
   return scenario_failures;
 }

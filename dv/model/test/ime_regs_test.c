@@ -32,6 +32,13 @@ static uint32_t err_info;
 static uint32_t err_addr_lo;
 static uint32_t err_addr_hi;
 
+static int running_reads;      /* REKEY_STATUS reads that still show RUNNING */
+static int rekey_status_reads;
+static uint32_t rekey_status_running;
+static uint32_t rekey_status_final;
+static uint32_t rekey_ptr_lo;
+static uint32_t rekey_ptr_hi;
+
 static uint32_t fake_read(volatile void *base, uint32_t offset);
 static void fake_write(volatile void *base, uint32_t offset, uint32_t value);
 
@@ -94,6 +101,22 @@ static const map_row_t map[] = {
   ROW("PORT1_WR_LINES", IME_PORT_WR_LINES_OFS(1), 0x154, RW),
   ROW("PORT1_ERR_LINES", IME_PORT_ERR_LINES_OFS(1), 0x158, RW),
   ROW("PORT1_MAC_FAIL", IME_PORT_MAC_FAIL_OFS(1), 0x15C, RW),
+  ROW("REKEY_SRC", IME_REKEY_SRC_OFS, 0x180, RW),
+  ROW("REKEY_DST", IME_REKEY_DST_OFS, 0x184, RW),
+  ROW("REKEY_BASE_LO", IME_REKEY_BASE_LO_OFS, 0x188, RW),
+  ROW("REKEY_BASE_HI", IME_REKEY_BASE_HI_OFS, 0x18C, RW),
+  ROW("REKEY_LINES", IME_REKEY_LINES_OFS, 0x190, RW),
+  ROW("REKEY_SHARE", IME_REKEY_SHARE_OFS, 0x194, RW),
+  ROW("REKEY_CTRL", IME_REKEY_CTRL_OFS, 0x198, WO),
+  ROW("REKEY_STATUS", IME_REKEY_STATUS_OFS, 0x19C, RO),
+  ROW("REKEY_PTR_LO", IME_REKEY_PTR_LO_OFS, 0x1A0, RO),
+  ROW("REKEY_PTR_HI", IME_REKEY_PTR_HI_OFS, 0x1A4, RO),
+  ROW("REKEY_FAIL_LO", IME_REKEY_FAIL_LO_OFS, 0x1A8, RO),
+  ROW("REKEY_FAIL_HI", IME_REKEY_FAIL_HI_OFS, 0x1AC, RO),
+  ROW("REKEY_HOLE_IDX", IME_REKEY_HOLE_IDX_OFS, 0x1B0, RW),
+  ROW("REKEY_HOLE_LO", IME_REKEY_HOLE_LO_OFS, 0x1B4, RO),
+  ROW("REKEY_HOLE_HI", IME_REKEY_HOLE_HI_OFS, 0x1B8, RO),
+  ROW("REKEY_WRITTEN", IME_REKEY_WRITTEN_OFS, 0x1BC, RO),
 };
 
 #define MAP_ROWS ((int)(sizeof(map) / sizeof(map[0])))
@@ -107,6 +130,16 @@ static const map_row_t map[] = {
 #define ERR_ADDR_HI 0x0C8u
 #define ERR_INFO    0x0CCu
 #define ERR_POP     0x0D0u
+#define REKEY_SRC      0x180u
+#define REKEY_DST      0x184u
+#define REKEY_BASE_LO  0x188u
+#define REKEY_BASE_HI  0x18Cu
+#define REKEY_LINES    0x190u
+#define REKEY_SHARE    0x194u
+#define REKEY_CTRL     0x198u
+#define REKEY_STATUS   0x19Cu
+#define REKEY_PTR_LO   0x1A0u
+#define REKEY_PTR_HI   0x1A4u
 
 static const uint32_t allow_offset[2] = {0x080, 0x088};
 static const uint32_t share_offset[2] = {0x084, 0x08C};
@@ -176,6 +209,22 @@ static uint32_t fake_read(volatile void *base, uint32_t offset) {
       return err_info ? err_addr_lo : 0;
     case ERR_ADDR_HI:
       return err_info ? err_addr_hi : 0;
+    case REKEY_STATUS:
+      rekey_status_reads++;
+      if (rekey_status_reads > KEY_STS_LIMIT) {
+        printf("FAIL REKEY_STATUS polled %d times without leaving the loop\n", KEY_STS_LIMIT);
+        exit(1);
+      }
+      if (rekey_status_reads <= running_reads) {
+        /* STOPPING rises halfway, so that only STATE can end the poll */
+        uint32_t stopping = rekey_status_reads > running_reads / 2 ? bit(2) : 0;
+        return rekey_status_running | stopping;
+      }
+      return rekey_status_final;
+    case REKEY_PTR_LO:
+      return rekey_ptr_lo;
+    case REKEY_PTR_HI:
+      return rekey_ptr_hi;
     default:
       return 0;
   }
@@ -195,6 +244,8 @@ static void fake_write(volatile void *base, uint32_t offset, uint32_t value) {
 static void reset_trace(void) {
   trace_count = 0;
   key_sts_reads = 0;
+  rekey_status_reads = 0;
+  running_reads = 0;
 }
 
 /* TRACE COMPARE */
@@ -255,7 +306,7 @@ static int expect_key_data(const char *name, int words, const uint32_t *k1, cons
 
 /* MACROS AGAINST THE INTERFACE TABLES */
 
-#define MAX_CHECKED 160
+#define MAX_CHECKED 256
 #define NAME_SIZE   48
 
 static char checked[MAX_CHECKED][NAME_SIZE];
@@ -298,7 +349,7 @@ static void test_fields(void) {
   int before = failures;
 
   /* constants */
-  CHECK_MACRO(IME_VERSION_VALUE, 0x00010100);
+  CHECK_MACRO(IME_VERSION_VALUE, 0x00010200);
   CHECK_MACRO(IME_KEY_DATA_WORDS, 16);
   CHECK_MACRO(IME_NUM_PORTS, 2);
   CHECK_MACRO(IME_ERR_LOG_DEPTH, 16);
@@ -313,7 +364,8 @@ static void test_fields(void) {
   CHECK_MACRO(IME_IRQ_ECC_CE, bit(2));
   CHECK_MACRO(IME_IRQ_ECC_UE, bit(3));
   CHECK_MACRO(IME_IRQ_ERR_OVF, bit(4));
-  CHECK_MACRO(IME_IRQ_ALL, field(4, 0));
+  CHECK_MACRO(IME_IRQ_REKEY, bit(5));
+  CHECK_MACRO(IME_IRQ_ALL, field(5, 0));
 
   /* KEY_CMD */
   CHECK_MACRO(IME_KEY_CMD_OP_SHIFT, 0);
@@ -346,6 +398,7 @@ static void test_fields(void) {
   CHECK_MACRO(IME_KEY_ERR_K1_EQ_K2, 1);
   CHECK_MACRO(IME_KEY_ERR_WORDS_MISSING, 2);
   CHECK_MACRO(IME_KEY_ERR_CANCELLED, 3);
+  CHECK_MACRO(IME_KEY_ERR_REKEY_HELD, 4);
 
   /* KEY_INFO */
   CHECK_MACRO(IME_KEY_INFO_VALID, bit(0));
@@ -375,6 +428,7 @@ static void test_fields(void) {
   CHECK_MACRO(IME_ERR_INFO_KID_MASK, field(8, 0));
   CHECK_MACRO(IME_ERR_INFO_PORT, bit(12));
   CHECK_MACRO(IME_ERR_INFO_WRITE, bit(13));
+  CHECK_MACRO(IME_ERR_INFO_REKEY, bit(14));
   CHECK_MACRO(IME_ERR_INFO_CAUSE_SHIFT, 16);
   CHECK_MACRO(IME_ERR_INFO_CAUSE_MASK, field(19, 16));
   CHECK_MACRO(IME_ERR_INFO_VALID, bit(31));
@@ -388,6 +442,48 @@ static void test_fields(void) {
   CHECK_MACRO(IME_CAUSE_UNSUPPORTED, 7);
   CHECK_MACRO(IME_CAUSE_STRAY, 8);
   CHECK_MACRO(IME_CAUSE_MAC, 9);
+
+  /* re-key job */
+  CHECK_MACRO(IME_REKEY_KID_SHIFT, 0);
+  CHECK_MACRO(IME_REKEY_KID_MASK, field(8, 0));
+  CHECK_MACRO(IME_REKEY_LINE_HI_MASK, field(1, 0));
+  CHECK_MACRO(IME_REKEY_SHARE_WEIGHT_SHIFT, 0);
+  CHECK_MACRO(IME_REKEY_SHARE_WEIGHT_MASK, field(3, 0));
+  CHECK_MACRO(IME_REKEY_SHARE_CONTEXTS_SHIFT, 4);
+  CHECK_MACRO(IME_REKEY_SHARE_CONTEXTS_MASK, field(8, 4));
+  CHECK_MACRO(IME_REKEY_SHARE_CAP_SHIFT, 16);
+  CHECK_MACRO(IME_REKEY_SHARE_CAP_MASK, field(28, 16));
+  CHECK_MACRO(IME_REKEY_CONTEXTS_MAX, 16);
+  CHECK_MACRO(IME_REKEY_CTRL_START, bit(0));
+  CHECK_MACRO(IME_REKEY_CTRL_STOP, bit(1));
+  CHECK_MACRO(IME_REKEY_CTRL_RESUME, bit(2));
+  CHECK_MACRO(IME_REKEY_CTRL_RELEASE, bit(3));
+  CHECK_MACRO(IME_REKEY_STATUS_STATE_SHIFT, 0);
+  CHECK_MACRO(IME_REKEY_STATUS_STATE_MASK, field(1, 0));
+  CHECK_MACRO(IME_REKEY_STATUS_STOPPING, bit(2));
+  CHECK_MACRO(IME_REKEY_STATUS_ERROR, bit(3));
+  CHECK_MACRO(IME_REKEY_STATUS_REFUSED, bit(4));
+  CHECK_MACRO(IME_REKEY_STATUS_CODE_SHIFT, 8);
+  CHECK_MACRO(IME_REKEY_STATUS_CODE_MASK, field(11, 8));
+  CHECK_MACRO(IME_REKEY_STATUS_HOLES_SHIFT, 16);
+  CHECK_MACRO(IME_REKEY_STATUS_HOLES_MASK, field(20, 16));
+  CHECK_MACRO(IME_REKEY_IDLE, 0);
+  CHECK_MACRO(IME_REKEY_RUNNING, 1);
+  CHECK_MACRO(IME_REKEY_DONE, 2);
+  CHECK_MACRO(IME_REKEY_STOPPED, 3);
+  CHECK_MACRO(IME_REKEY_ERR_NONE, 0);
+  CHECK_MACRO(IME_REKEY_ERR_NOT_IDLE, 1);
+  CHECK_MACRO(IME_REKEY_ERR_SAME_KID, 2);
+  CHECK_MACRO(IME_REKEY_ERR_KID_INVALID, 3);
+  CHECK_MACRO(IME_REKEY_ERR_NO_LINES, 4);
+  CHECK_MACRO(IME_REKEY_ERR_PAST_TOP, 5);
+  CHECK_MACRO(IME_REKEY_ERR_KEY_BUSY, 6);
+  CHECK_MACRO(IME_REKEY_ERR_HOLES_FULL, 7);
+  CHECK_MACRO(IME_REKEY_ERR_BAD_STATE, 8);
+  CHECK_MACRO(IME_REKEY_ERR_BAD_CMD, 9);
+  CHECK_MACRO(IME_REKEY_HOLE_IDX_MASK, field(3, 0));
+  CHECK_MACRO(IME_REKEY_HOLE_HI_VALID, bit(31));
+  CHECK_MACRO(IME_REKEY_HOLES, 16);
   report("every field, encoding and constant of the header", before);
 }
 
@@ -724,6 +820,223 @@ static void test_err_pop(void) {
   report("ime_err_pop on an empty and a valid log", before);
 }
 
+/* RE-KEY JOB */
+
+/* REKEY_STATUS as the table lays it out */
+static uint32_t rekey_status(uint32_t state, uint32_t stopping, uint32_t error, uint32_t refused, uint32_t code,
+                             uint32_t holes) {
+  return state | stopping << 2 | error << 3 | refused << 4 | code << 8 | holes << 16;
+}
+
+static uint32_t rekey_share_word(uint32_t weight, uint32_t cap, uint32_t contexts) {
+  return weight | contexts << 4 | cap << 16;
+}
+
+static void test_rekey_share(void) {
+  static const uint32_t settings[][3] = {
+    {1, 4096, 8}, {15, 0, 16}, {7, 3500, 1}, {0, 1, 0}, {8, 4095, 12}, {3, 64, 5}, {1, 300, 16}, {2, 2048, 3},
+  };
+  int before = failures;
+
+  for (int s = 0; s < 8; s++) {
+    access_t expected = {1, REKEY_SHARE, rekey_share_word(settings[s][0], settings[s][1], settings[s][2])};
+    char name[96];
+
+    snprintf(name, sizeof(name), "ime_rekey_share weight %u cap %u contexts %u", settings[s][0], settings[s][1],
+             settings[s][2]);
+    reset_trace();
+    ime_rekey_share(block, settings[s][0], settings[s][1], settings[s][2]);
+    expect_trace(name, 0, &expected, 1);
+  }
+  report("ime_rekey_share", before);
+}
+
+/* A CAP above 4,096 is stored as 4,096, CONTEXTS 0 as 1 and above 16 as 16, WEIGHT 0 as 1. What
+   the sequence writes beyond a field's width the interface leaves open, so the stored value is
+   judged after those rules. */
+static void test_rekey_share_edges(void) {
+  static const uint32_t caps[] = {4097, 5000, 8191, 8192, 12288, 0xFFFFFFFFu};
+  static const uint32_t contexts[] = {17, 20, 31, 32, 48, 0xFFFFFFFFu};
+  int before = failures;
+
+  for (int c = 0; c < 6; c++) {
+    char name[96];
+
+    snprintf(name, sizeof(name), "ime_rekey_share cap %u contexts %u", caps[c], contexts[c]);
+    reset_trace();
+    ime_rekey_share(block, 6, caps[c], contexts[c]);
+    expect_trace(name, 0, &(access_t){1, REKEY_SHARE, ANY_VALUE}, 1);
+    if (trace_count != 1) continue;
+    uint32_t cap = (trace[0].value >> 16) & 0x1FFFu;
+    uint32_t stored_contexts = (trace[0].value >> 4) & 0x1Fu;
+    check_value(name, cap > 4096 ? 4096 : cap, 4096);
+    check_value(name, stored_contexts == 0 ? 1 : stored_contexts > 16 ? 16 : stored_contexts, 16);
+    check_value(name, trace[0].value & field(3, 0), 6);
+  }
+
+  /* a weight of 0 and contexts of 0 reach the register as written */
+  reset_trace();
+  ime_rekey_share(block, 0, 100, 0);
+  expect_trace("ime_rekey_share weight 0 contexts 0", 0, &(access_t){1, REKEY_SHARE, rekey_share_word(0, 100, 0)},
+               1);
+  report("ime_rekey_share edge cases the interface defines", before);
+}
+
+/* The table names the five job registers before REKEY_CTRL and not their order, so they are
+   compared as a set. */
+static int expect_job_writes(const char *name, const uint32_t *values) {
+  static const uint32_t offsets[5] = {REKEY_SRC, REKEY_DST, REKEY_BASE_LO, REKEY_BASE_HI, REKEY_LINES};
+  int seen[5] = {0};
+  int ok = trace_count >= 5;
+
+  for (int i = 0; ok && i < 5; i++) {
+    int slot = -1;
+    for (int r = 0; r < 5; r++)
+      if (trace[i].offset == offsets[r]) slot = r;
+    if (!trace[i].write || slot < 0 || seen[slot] || trace[i].value != values[slot]) ok = 0;
+    else seen[slot] = 1;
+  }
+  if (!ok) {
+    printf("FAIL %s: the first five accesses are not writes of SRC %#x, DST %#x, BASE_LO %#x, BASE_HI %#x and "
+           "LINES %#x\n",
+           name, values[0], values[1], values[2], values[3], values[4]);
+    print_trace();
+    failures++;
+  }
+  return 5;
+}
+
+/* REKEY_STATUS words after a REKEY_CTRL write: taken, then every refusal code, with other fields set */
+static uint32_t ctrl_outcome(int n, uint32_t *refused, uint32_t *code) {
+  static const uint32_t states[] = {1, 0, 2, 3};
+
+  *refused = n == 0 ? 0 : 1;
+  *code = n == 0 ? 0 : (uint32_t)n;
+  return rekey_status(states[n % 4], (uint32_t)n & 1u, (uint32_t)(n >> 1) & 1u, *refused, *code,
+                      (uint32_t)(n * 7 + 3) % 17);
+}
+
+static void check_reply(const char *name, struct ime_rekey_reply reply, uint32_t refused, uint32_t code) {
+  char what[128];
+
+  snprintf(what, sizeof(what), "%s REFUSED", name);
+  check_value(what, reply.refused, refused);
+  snprintf(what, sizeof(what), "%s CODE", name);
+  check_value(what, reply.code, code);
+}
+
+static void test_rekey_start(void) {
+  static const struct {
+    uint32_t src;
+    uint32_t dst;
+    uint64_t base_line;
+    uint32_t lines;
+  } jobs[] = {
+    {1, 2, 0, 1},
+    {0, 40, 0x1000, 4096},
+    {40, 0, 0x3FFFFFFFFull, 1},
+    {511, 0x0AA, 0x200000000ull, 0xFFFFFFFFu},
+    {0x155, 256, 0x123456789ull, 0x10000},
+    {17, 17, 0x0FFFFFFFFull, 0},
+    {300, 510, 0x100000000ull, 77},
+  };
+  int before = failures;
+
+  for (int j = 0; j < 7; j++) {
+    for (int n = 0; n <= 9; n++) {
+      uint32_t refused;
+      uint32_t code;
+      uint32_t values[5] = {jobs[j].src, jobs[j].dst, (uint32_t)jobs[j].base_line,
+                            (uint32_t)(jobs[j].base_line >> 32), jobs[j].lines};
+      access_t tail[2] = {{1, REKEY_CTRL, bit(0)}, {0, REKEY_STATUS, 0}};
+      char name[128];
+
+      snprintf(name, sizeof(name), "ime_rekey_start src %u dst %u base %#llx lines %u code %d", jobs[j].src,
+               jobs[j].dst, (unsigned long long)jobs[j].base_line, jobs[j].lines, n);
+      reset_trace();
+      rekey_status_final = ctrl_outcome(n, &refused, &code);
+      struct ime_rekey_reply reply = ime_rekey_start(block, jobs[j].src, jobs[j].dst, jobs[j].base_line, jobs[j].lines);
+      int from = expect_job_writes(name, values);
+      expect_trace(name, from, tail, 2);
+      check_reply(name, reply, refused, code);
+    }
+  }
+  report("ime_rekey_start, taken and refused with every code", before);
+}
+
+static void test_rekey_commands(void) {
+  static const struct {
+    const char *name;
+    struct ime_rekey_reply (*sequence)(volatile void *);
+    uint32_t command;
+  } commands[] = {
+    {"ime_rekey_stop", ime_rekey_stop, 1u << 1},
+    {"ime_rekey_resume", ime_rekey_resume, 1u << 2},
+    {"ime_rekey_release", ime_rekey_release, 1u << 3},
+  };
+  int before = failures;
+
+  for (int c = 0; c < 3; c++) {
+    for (int n = 0; n <= 9; n++) {
+      uint32_t refused;
+      uint32_t code;
+      access_t expected[2] = {{1, REKEY_CTRL, commands[c].command}, {0, REKEY_STATUS, 0}};
+      char name[96];
+
+      snprintf(name, sizeof(name), "%s code %d", commands[c].name, n);
+      reset_trace();
+      rekey_status_final = ctrl_outcome(n, &refused, &code);
+      struct ime_rekey_reply reply = commands[c].sequence(block);
+      expect_trace(name, 0, expected, 2);
+      check_reply(name, reply, refused, code);
+    }
+  }
+  report("ime_rekey_stop, ime_rekey_resume and ime_rekey_release", before);
+}
+
+static void test_rekey_wait(void) {
+  static const uint64_t ptrs[] = {0, 1, 0x1000, 0xFFFFFFFFull, 0x100000000ull, 0x3FFFFFFFFull, 0x2ABCDEF01ull};
+  int before = failures;
+  int run = 0;
+
+  for (uint32_t state = 2; state <= 3; state++) {
+    for (uint32_t error = 0; error <= 1; error++) {
+      for (int b = 0; b < BUSY_COUNTS; b++, run++) {
+        uint64_t ptr = ptrs[run % 7];
+        uint32_t holes = (uint32_t)(run * 5) % 17;
+        int busy = busy_counts[b];
+        access_t order_lo[8];
+        access_t order_hi[8];
+        char name[128];
+
+        snprintf(name, sizeof(name), "ime_rekey_wait state %u error %u holes %u busy %d ptr %#llx", state, error,
+                 holes, busy, (unsigned long long)ptr);
+        reset_trace();
+        /* ERROR and HOLES already show while RUNNING */
+        running_reads = busy;
+        rekey_status_running = rekey_status(1, 0, error, 0, 0, holes);
+        rekey_status_final = rekey_status(state, 0, error, run & 1, run & 1 ? 8 : 0, holes);
+        rekey_ptr_lo = (uint32_t)ptr;
+        rekey_ptr_hi = (uint32_t)(ptr >> 32);
+        struct ime_rekey_end end = ime_rekey_wait(block);
+        /* the table does not order the two PTR reads */
+        for (int i = 0; i <= busy; i++) order_lo[i] = order_hi[i] = (access_t){0, REKEY_STATUS, 0};
+        order_lo[busy + 1] = order_hi[busy + 2] = (access_t){0, REKEY_PTR_LO, 0};
+        order_lo[busy + 2] = order_hi[busy + 1] = (access_t){0, REKEY_PTR_HI, 0};
+        if (!trace_matches(0, order_hi, busy + 3)) expect_trace(name, 0, order_lo, busy + 3);
+        check_value(name, end.state, state);
+        check_value(name, end.error, error);
+        check_value(name, end.holes, holes);
+        if (end.ptr != ptr) {
+          printf("FAIL %s: PTR %#llx, expected %#llx\n", name, (unsigned long long)end.ptr, (unsigned long long)ptr);
+          failures++;
+        }
+      }
+    }
+  }
+  report("ime_rekey_wait on DONE and STOPPED", before);
+}
+
 int run_regs_direct(void);
 
 int run_regs_tests(const char *header_path) {
@@ -738,5 +1051,10 @@ int run_regs_tests(const char *header_path) {
   test_port_share();
   test_share_edges();
   test_err_pop();
+  test_rekey_share();
+  test_rekey_share_edges();
+  test_rekey_start();
+  test_rekey_commands();
+  test_rekey_wait();
   return failures + run_regs_direct();
 }

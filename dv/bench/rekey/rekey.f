@@ -1,0 +1,1 @@
+dv/bench/rekey/tb_rekey.sv

@@ -1,0 +1,2187 @@
+  // BACKGROUND RE-KEY
+
+  task run_rekey(string name, output bit found);
+    found = 1;
+    case (name)
+      "rekey_basic": rekey_basic();
+      "rekey_live": rekey_live();
+      "rekey_modes": rekey_modes();
+      "rekey_fetch_fail": rekey_fetch_fail();
+      "rekey_holes_log_full": rekey_holes_log_full();
+      "rekey_allow": rekey_allow();
+      "rekey_key_held": rekey_key_held();
+      "rekey_stop_resume": rekey_stop_resume();
+      "rekey_refusals": rekey_refusals();
+      "rekey_reset": rekey_reset();
+      "rekey_rate": rekey_rate();
+      "rekey_cap": rekey_cap();
+      "rekey_share_latency": rekey_share_latency();
+      "rekey_fair_share": rekey_fair_share();
+      default: found = 0;
+    endcase
+  endtask
+
+  localparam bit [31:0] REKEY_SHARE_RESET = 32'h1000_0081;  // WEIGHT 1, CONTEXTS 8, CAP 4096
+  localparam longint REKEY_LINE_TOP = 64'h4_0000_0000;  // 2^34 lines
+  localparam real REKEY_MIN_RATE = 0.07;  // lines per cycle, host idle
+  localparam int REKEY_ISOLATION_LIMIT = 4;
+  localparam int LIVE_MARGIN = 320;  // lines ahead of the job that another key ID may write
+
+  // job under test
+  kid_t job_src;
+  kid_t job_dst;
+  line_idx_t job_base;
+  int job_lines;
+  bit [255:0] saved_k1[kid_t];
+  bit [255:0] saved_k2[kid_t];
+
+  // KEYS
+
+  // The keys are kept, so that a key ID can be programmed again with them after a reset.
+  task rekey_key(kid_t kid, cipher_e mode, bit integrity);
+    bit [255:0] k1;
+    bit [255:0] k2;
+    k1 = random_key(mode);
+    do k2 = random_key(mode); while (k2 == k1);
+    saved_k1[kid] = k1;
+    saved_k2[kid] = k2;
+    mac_key(kid, mode, integrity, k1, k2);
+  endtask
+
+  task rekey_key_again(kid_t kid);
+    mac_key(kid, pool_mode[kid], kid_integrity[kid], saved_k1[kid], saved_k2[kid]);
+  endtask
+
+  // A new key ID of the mode, or kid 0 for bypass
+  task job_kid(cipher_e mode, bit integrity, output kid_t kid);
+    if (mode == CIPH_BYPASS) begin
+      kid = 0;
+      return;
+    end
+    kid = unused_kid();
+    rekey_key(kid, mode, integrity);
+  endtask
+
+  function string kid_label(kid_t kid);
+    string label;
+    if (kid == 0) return "bypass";
+    label = "xts128";
+    if (pool_mode[kid] == CIPH_XTS256) label = "xts256";
+    if (kid_integrity.exists(kid) && kid_integrity[kid]) label = {label, "_mac"};
+    return label;
+  endfunction
+
+  // JOB CONTROL
+
+  function line_idx_t job_end();
+    return job_base + line_idx_t'(job_lines);
+  endfunction
+
+  function bit job_kid_of(kid_t kid);
+    return kid == job_src || kid == job_dst;
+  endfunction
+
+  function bit in_job(line_idx_t line);
+    return line >= job_base && line < job_end();
+  endfunction
+
+  task start_job(kid_t src, kid_t dst, line_idx_t base, int lines);
+    bit refused;
+    int code;
+    env.job.forget();
+    fw.ime_rekey_start(src, dst, base, 32'(lines), refused, code);
+    if (refused)
+      tb_fail($sformatf("ime_rekey_start src %0d dst %0d base %h lines %0d refused with CODE %0d", src, dst, base,
+                        lines, code));
+    job_src = src;
+    job_dst = dst;
+    job_base = base;
+    job_lines = lines;
+  endtask
+
+  task job_command(bit [3:0] command, string what);
+    bit refused;
+    int code;
+    fw.rekey_command(32'(command), refused, code);
+    if (refused) tb_fail($sformatf("%s: REKEY_CTRL %b refused with CODE %0d", what, command, code));
+  endtask
+
+  task expect_refusal(bit [31:0] command, rekey_code_e code, string what);
+    bit refused;
+    int seen;
+    fw.rekey_command(command, refused, seen);
+    if (!refused || seen != int'(code))
+      tb_fail($sformatf("%s: REKEY_CTRL %h gave REFUSED %0d CODE %0d, expected CODE %0d (%s)", what, command, refused,
+                        seen, code, code.name()));
+  endtask
+
+  task expect_state(rekey_state_e want, bit stopping, string what);
+    bit [31:0] status;
+    fw.read_ok(REG_REKEY_STATUS, status);
+    if (status[1:0] != want || status[REKEY_STATUS_STOPPING] != stopping)
+      tb_fail($sformatf("%s: REKEY_STATUS %h, expected STATE %s STOPPING %0d", what, status, want.name(), stopping));
+  endtask
+
+  task wait_job(rekey_state_e want, bit want_error, int want_holes, line_idx_t want_ptr, string what);
+    rekey_state_e state;
+    bit error;
+    int holes;
+    line_idx_t ptr;
+    fw.ime_rekey_wait(state, error, holes, ptr);
+    if (state != want || error != want_error || holes != want_holes || ptr != want_ptr)
+      tb_fail($sformatf("%s: ime_rekey_wait gave %s ERROR %0d HOLES %0d PTR %h, expected %s %0d %0d %h", what,
+                        state.name(), error, holes, ptr, want.name(), want_error, want_holes, want_ptr));
+    if (env.job.in_flight != 0)
+      tb_fail($sformatf("%s: REKEY_STATUS reads %s with %0d job lines in flight", what, state.name(),
+                        env.job.in_flight));
+  endtask
+
+  // STOPPED with PTR at the line after the last one admitted
+  task wait_stopped(bit want_error, int want_holes, string what);
+    rekey_state_e state;
+    bit error;
+    int holes;
+    line_idx_t ptr;
+    fw.ime_rekey_wait(state, error, holes, ptr);
+    if (state != REKEY_STOPPED || error != want_error || holes != want_holes || ptr != env.job.next_line(job_base))
+      tb_fail($sformatf("%s: ime_rekey_wait gave %s ERROR %0d HOLES %0d PTR %h, expected STOPPED %0d %0d %h", what,
+                        state.name(), error, holes, ptr, want_error, want_holes, env.job.next_line(job_base)));
+    if (env.job.in_flight != 0)
+      tb_fail($sformatf("%s: REKEY_STATUS reads STOPPED with %0d job lines in flight", what, env.job.in_flight));
+  endtask
+
+  task wait_job_done(string what);
+    wait_job(REKEY_DONE, 0, 0, job_end(), what);
+  endtask
+
+  task release_job(string what);
+    job_command(REKEY_CMD_RELEASE, what);
+    expect_state(REKEY_IDLE, 0, what);
+  endtask
+
+  task expect_written(longint lines, string what);
+    bit [31:0] value;
+    fw.read_ok(REG_REKEY_WRITTEN, value);
+    if (value != 32'(lines)) tb_fail($sformatf("%s: REKEY_WRITTEN %0d, expected %0d", what, value, lines));
+  endtask
+
+  task expect_fail_line(bit valid, line_idx_t line, string what);
+    bit [31:0] low;
+    bit [31:0] high;
+    line_idx_t want;
+    want = valid ? line : '0;
+    fw.read_ok(REG_REKEY_FAIL_LO, low);
+    fw.read_ok(REG_REKEY_FAIL_HI, high);
+    if ({high[1:0], low} != want || high[31:2] != 0)
+      tb_fail($sformatf("%s: REKEY_FAIL %h_%h, expected %h", what, high, low, want));
+  endtask
+
+  // Every entry of the hole list over APB, and the entries past HOLES reading 0
+  task check_holes(line_idx_t expected[$], string what);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    fw.read_ok(REG_REKEY_STATUS, status);
+    if (status[REKEY_STATUS_HOLES+:5] != expected.size())
+      tb_fail($sformatf("%s: REKEY_STATUS %h shows %0d holes, expected %0d", what, status,
+                        status[REKEY_STATUS_HOLES+:5], expected.size()));
+    for (int i = 0; i < REKEY_HOLES; i++) begin
+      fw.write_ok(REG_REKEY_HOLE_IDX, i);
+      fw.read_ok(REG_REKEY_HOLE_LO, low);
+      fw.read_ok(REG_REKEY_HOLE_HI, high);
+      if (i < expected.size()) begin
+        if (!high[REKEY_HOLE_VALID] || high[30:2] != 0 || {high[1:0], low} != expected[i])
+          tb_fail($sformatf("%s: hole %0d reads %h_%h, expected line %h", what, i, high, low, expected[i]));
+      end else if (high != 0 || low != 0) begin
+        tb_fail($sformatf("%s: hole %0d of %0d reads %h_%h, expected 0", what, i, expected.size(), high, low));
+      end
+    end
+  endtask
+
+  // Lines of the job that ended without a write, in the order the job unit saw them
+  function void failed_lines(ref line_idx_t lines[$]);
+    lines.delete();
+    foreach (env.job.failures[i]) lines.push_back(env.job.failures[i].line);
+  endfunction
+
+  // The re-key registers against the model at a quiet point
+  task compare_rekey_registers(string what);
+    for (int offset = REG_REKEY_SRC; offset <= REG_REKEY_WRITTEN; offset += 4) begin
+      bit [31:0] value;
+      bit [31:0] known;
+      int expected;
+      fw.read_ok(offset[APB_ADDR_W-1:0], value);
+      known = count_expect(offset, expected);
+      if ((value & known) != (32'(expected) & known))
+        tb_fail($sformatf("%s: re-key register %h reads %h, the model expects %h (bits %h known)", what, offset, value,
+                          expected, known));
+    end
+  endtask
+
+  task expect_rekey_value(logic [APB_ADDR_W-1:0] addr, bit [31:0] expected, string what);
+    bit [31:0] value;
+    fw.read_ok(addr, value);
+    if (value != expected)
+      tb_fail($sformatf("%s: re-key register %h reads %h, expected %h", what, addr, value, expected));
+  endtask
+
+  task expect_job_irq(string what);
+    bit [31:0] value;
+    fw.read_ok(REG_IRQ_STATUS, value);
+    if (!value[IRQ_REKEY]) tb_fail($sformatf("%s: IRQ_STATUS %h without REKEY", what, value));
+    fw.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_REKEY);
+    fw.read_ok(REG_IRQ_STATUS, value);
+    if (value[IRQ_REKEY]) tb_fail($sformatf("%s: IRQ_STATUS %h, REKEY not cleared", what, value));
+  endtask
+
+  // One entry of a job line, with the line's address and SRC, port 0, direction write
+  task pop_expect_job(line_idx_t line, err_cause_e cause, string what);
+    ime_err_record expected;
+    ime_err_record seen;
+    expected = new(addr_of(line), job_src, 0, 1, cause, 1);
+    fw.ime_err_pop(seen);
+    if (!expected.agrees_with(seen))
+      tb_fail($sformatf("%s: ime_err_pop expected %s seen %s", what, expected.describe(),
+                        seen.valid ? seen.describe() : "an empty log"));
+  endtask
+
+  // Pops count job entries in any order, each of a different one of the lines
+  task pop_job_entries(line_idx_t lines[$], err_cause_e cause, int count, string what);
+    bit popped[line_idx_t];
+    for (int n = 0; n < count; n++) begin
+      ime_err_record seen;
+      bit found;
+      fw.ime_err_pop(seen);
+      found = 0;
+      foreach (lines[i]) begin
+        ime_err_record expected;
+        expected = new(addr_of(lines[i]), job_src, 0, 1, cause, 1);
+        if (expected.agrees_with(seen) && !popped.exists(lines[i])) begin
+          popped[lines[i]] = 1;
+          found = 1;
+          break;
+        end
+      end
+      if (!found)
+        tb_fail($sformatf("%s: entry %0d popped is %s, expected a job entry with cause %s of one of %0d lines", what,
+                          n, seen.valid ? seen.describe() : "an empty log", cause.name(), lines.size()));
+    end
+  endtask
+
+  task expect_log_count(int entries, int lost, string what);
+    bit [31:0] value;
+    fw.read_ok(REG_ERR_STATUS, value);
+    if (value[4:0] != entries || value[ERR_STATUS_OVERFLOW+:8] != lost)
+      tb_fail($sformatf("%s: ERR_STATUS %h, expected %0d entries and %0d lost", what, value, entries, lost));
+  endtask
+
+  // DATA CHECKS
+
+  function bit has_line(line_idx_t lines[$], line_idx_t line);
+    foreach (lines[i]) if (lines[i] == line) return 1;
+    return 0;
+  endfunction
+
+  function bit has_line_data(line_data_t values[$], line_data_t value);
+    foreach (values[i]) if (values[i] == value) return 1;
+    return 0;
+  endfunction
+
+  // Reads under SRC on one port and under DST on the other must agree, since both are served by the key the
+  // line holds.
+  task check_remap_pairs(line_idx_t first, int count, ref line_data_t seen[$], input string what);
+    ime_req src_reads[$];
+    ime_req dst_reads[$];
+    seen.delete();
+    for (int i = 0; i < count; i++) begin
+      src_reads.push_back(up[i%2].read(addr_of(first + i), 0, job_src));
+      dst_reads.push_back(up[(i+1)%2].read(addr_of(first + i), 0, job_dst));
+    end
+    wait_all(src_reads);
+    wait_all(dst_reads);
+    foreach (src_reads[i]) begin
+      expect_resp(src_reads[i], AXI_RESP_OKAY);
+      expect_resp(dst_reads[i], AXI_RESP_OKAY);
+      if (src_reads[i].r_data[0] != dst_reads[i].r_data[0])
+        tb_fail($sformatf("%s: line %h reads %s under SRC %0d and %s under DST %0d", what, first + i,
+                          line_text(src_reads[i].r_data[0]), job_src, line_text(dst_reads[i].r_data[0]), job_dst));
+      seen.push_back(src_reads[i].r_data[0]);
+    end
+  endtask
+
+  // Lines at or above count lines from first, read under kid, must not give the plaintext
+  task expect_not_plain(line_idx_t first, line_data_t plain[$], kid_t kid, string what);
+    ime_req reads[$];
+    foreach (plain[i]) reads.push_back(up[i%2].read(addr_of(first + i), 0, kid));
+    wait_all(reads);
+    foreach (reads[i]) begin
+      if (reads[i].r_resp[0] == AXI_RESP_OKAY && reads[i].r_data[0] == plain[i])
+        tb_fail($sformatf("%s: %s returned the plaintext", what, reads[i].describe()));
+    end
+  endtask
+
+  task wait_fetch(line_idx_t line, output ime_ds_job fetch, input string what);
+    longint start;
+    start = cycle;
+    fetch = ds.waiting_fetch(line);
+    while (fetch == null) begin
+      if (cycle - start > 20000) tb_fail($sformatf("%s: the job's fetch of line %h never reached the controller", what,
+                                                   line));
+      @(posedge env.ctrl.clk);
+      fetch = ds.waiting_fetch(line);
+    end
+  endtask
+
+  task wait_in_flight(int count, string what);
+    longint start;
+    start = cycle;
+    while (env.job.in_flight < count || ds.fetches_waiting() < count) begin
+      if (cycle - start > 20000)
+        tb_fail($sformatf("%s: %0d job lines in flight and %0d fetches at the controller, %0d expected", what,
+                          env.job.in_flight, ds.fetches_waiting(), count));
+      @(posedge env.ctrl.clk);
+    end
+  endtask
+
+  // Merge fetches held at the controller, each made to fail
+  function void fail_held_fetches(int count, ref line_idx_t lines[$]);
+    ime_ds_job held[$];
+    lines.delete();
+    foreach (ds.read_jobs[i]) if (ds.is_merge(ds.read_jobs[i].id)) held.push_back(ds.read_jobs[i]);
+    held.shuffle();
+    for (int i = 0; i < count && i < held.size(); i++) begin
+      held[i].error = 1;
+      lines.push_back(line_of(held[i].addr));
+    end
+  endfunction
+
+  // BASIC
+
+  task rekey_basic();
+    kid_t src;
+    kid_t dst;
+    kid_t third;
+    line_idx_t base;
+    line_idx_t no_holes[$];
+    line_data_t plain[$];
+    line_data_t region[$];
+    line_data_t below[$];
+    line_data_t above[$];
+    line_data_t seen[$];
+    bit [31:0] counted[6];
+    bit [31:0] value;
+    longint ds_writes;
+    int lines;
+    start();
+    fw.read_ok(REG_VERSION, value);
+    if (value != VERSION_1_2) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_2));
+    fw.read_ok(REG_REKEY_SHARE, value);
+    if (value != REKEY_SHARE_RESET) tb_fail($sformatf("REKEY_SHARE reads %h after reset, expected %h", value,
+                                                      REKEY_SHARE_RESET));
+    expect_state(REKEY_IDLE, 0, "after reset");
+    fw.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_REKEY);
+
+    job_kid(CIPH_XTS128, 0, src);
+    job_kid(CIPH_XTS256, chance(50), dst);
+    lines = 64 + $urandom_range(32);
+    base = page_lines(lines + 32) + 8;
+    write_batch(base - 4, lines + 8, src, plain);
+    for (int i = 0; i < lines; i++) region.push_back(plain[4+i]);
+    for (int i = 0; i < 4; i++) begin
+      below.push_back(plain[i]);
+      above.push_back(plain[lines+4+i]);
+    end
+    for (int i = 1; i <= 4; i++) begin
+      ds.forbidden_writes[base - i] = 1;
+      ds.forbidden_writes[base + lines + i - 1] = 1;
+    end
+    for (int c = 0; c < 3; c++) begin
+      fw.read_ok(REG_PORT0_RD_LINES + 4 * c, counted[c]);
+      fw.read_ok(REG_PORT1_RD_LINES + 4 * c, counted[3+c]);
+    end
+
+    // SRC to DST, host idle
+    ds_writes = sb.ds_writes;
+    start_job(src, dst, base, lines);
+    wait_job_done("XTS-128 to XTS-256");
+    expect_written(lines, "DONE");
+    expect_fail_line(0, 0, "DONE");
+    check_holes(no_holes, "DONE");
+    if (env.apb.vif.irq !== 1'b1) tb_fail("o_irq low with IRQ_STATUS.REKEY enabled at DONE");
+    expect_job_irq("DONE");
+    if (sb.ds_writes - ds_writes != lines)
+      tb_fail($sformatf("%0d controller writes for a job of %0d lines", sb.ds_writes - ds_writes, lines));
+    if (env.job.admissions.size() != lines || env.job.written != lines)
+      tb_fail($sformatf("%0d job lines admitted and %0d written for %0d lines", env.job.admissions.size(),
+                        env.job.written, lines));
+    foreach (env.job.admissions[i]) begin
+      if (env.job.admissions[i].line != base + i)
+        tb_fail($sformatf("job line %0d admitted line %h, expected %h", i, env.job.admissions[i].line, base + i));
+    end
+    for (int c = 0; c < 3; c++) begin
+      fw.read_ok(REG_PORT0_RD_LINES + 4 * c, value);
+      if (value != counted[c]) tb_fail($sformatf("port 0 counter %0d went from %0d to %0d with the host idle", c,
+                                                counted[c], value));
+      fw.read_ok(REG_PORT1_RD_LINES + 4 * c, value);
+      if (value != counted[3+c]) tb_fail($sformatf("port 1 counter %0d went from %0d to %0d with the host idle", c,
+                                                  counted[3+c], value));
+    end
+    compare_rekey_registers("DONE");
+
+    // both key IDs read the new ciphertext as the plaintext until RELEASE
+    check_remap_pairs(base, lines, seen, "DONE");
+    check_batch(base, region, dst);
+    check_batch(base - 4, below, src);
+    check_batch(base + lines, above, src);
+    release_job("after DONE");
+    check_batch(base, region, dst);
+    expect_not_plain(base, region, src, "SRC after RELEASE");
+    check_holes(no_holes, "IDLE");
+
+    // decrypt in place, then encrypt the plaintext in place
+    start_job(dst, 0, base, lines);
+    wait_job_done("to bypass");
+    expect_job_irq("decrypt in place");
+    release_job("decrypt in place");
+    foreach (region[i]) begin
+      if (env.ds.dram.read(base + i) != region[i])
+        tb_fail($sformatf("line %h holds %s after a job to key ID 0, expected the plaintext %s", base + i,
+                          line_text(env.ds.dram.read(base + i)), line_text(region[i])));
+    end
+    check_batch(base, region, 0);
+    job_kid(CIPH_XTS256, 1, third);
+    start_job(0, third, base, lines);
+    wait_job_done("from bypass");
+    release_job("encrypt in place");
+    foreach (region[i]) begin
+      if (env.ds.dram.read(base + i) == region[i])
+        tb_fail($sformatf("line %h still holds its plaintext after a job from key ID 0", base + i));
+    end
+    check_batch(base, region, third);
+    ds.forbidden_writes.delete();
+    compare_rekey_registers("the end");
+  endtask
+
+  // HOST TRAFFIC DURING A JOB
+
+  bit live_stop;
+  int live_running;
+  kid_t live_others[$];  // key IDs the job does not hold
+  int live_count[string];  // operations sent, by kind
+
+  function void live_note(string kind);
+    if (!live_count.exists(kind)) live_count[kind] = 0;
+    live_count[kind]++;
+  endfunction
+
+  // Another key ID writes a region line only well ahead of the job, so that the job still re-encrypts it and
+  // the region ends under DST.
+  function bit other_may_write(line_idx_t first, int count);
+    line_idx_t next;
+    next = env.job.next_line(job_base);
+    for (int i = 0; i < count; i++) begin
+      if (in_job(first + i) && first + i < next + LIVE_MARGIN) return 0;
+    end
+    return 1;
+  endfunction
+
+  function line_idx_t live_line(line_idx_t low, line_idx_t high);
+    line_idx_t line;
+    int choice;
+    choice = $urandom_range(99);
+    if (choice < 25) line = env.job.next_line(job_base) + $urandom_range(12) - 6;
+    else if (choice < 35) line = job_base + $urandom_range(5) - 3;
+    else if (choice < 45) line = job_end() + $urandom_range(5) - 3;
+    else if (choice < 80) line = job_base + $urandom_range(job_lines - 1);
+    else if (chance(50)) line = job_base - 1 - $urandom_range(6);
+    else line = job_end() + $urandom_range(6);
+    if (line < low) line = low;
+    if (line >= high) line = high - 1;
+    return line;
+  endfunction
+
+  function ime_req full_burst(int port, line_idx_t first, int len, kid_t kid, bit write);
+    line_data_t beats[$];
+    line_mask_t masks[$];
+    if (!write) return up[port].read(addr_of(first), len, kid);
+    for (int b = 0; b <= len; b++) begin
+      beats.push_back(random_line());
+      masks.push_back('1);
+    end
+    return up[port].write(addr_of(first), len, kid, beats, masks);
+  endfunction
+
+  // Beats of mixed strobes over whole lines, so the lines are written, merged or left alone
+  function ime_req partial_burst(line_idx_t first, int len, kid_t kid);
+    line_data_t beats[$];
+    line_mask_t masks[$];
+    for (int b = 0; b <= len; b++) begin
+      beats.push_back(random_line());
+      masks.push_back(chance(70) ? partial_mask() : chance(50) ? '1 : '0);
+    end
+    return up[PORT_IO].write(addr_of(first), len, kid, beats, masks);
+  endfunction
+
+  // One operation of SRC, DST or another key ID, within [low, high)
+  task live_op(line_idx_t low, line_idx_t high);
+    int port;
+    int choice;
+    kid_t kid;
+    line_idx_t line;
+    bit other;
+    port = $urandom_range(1);
+    choice = $urandom_range(99);
+    kid = (choice < 35) ? job_src : (choice < 70) ? job_dst : live_others[$urandom_range(live_others.size() - 1)];
+    other = !job_kid_of(kid);
+    line = live_line(low, high);
+    wait_room(port, 8);
+    if (port == PORT_COH) begin
+      if (chance(50) || (other && !other_may_write(line, 1))) begin
+        void'(up[PORT_COH].read(addr_of(line), 0, kid));
+        live_note("coherent read");
+      end else begin
+        void'(up[PORT_COH].write_line(addr_of(line), kid, random_line()));
+        live_note("coherent write");
+      end
+      return;
+    end
+
+    case ($urandom_range(4))
+      0: begin
+        // four lines across BASE or across the end
+        line = (chance(50) ? job_base : job_end()) - 2;
+        if (other && !other_may_write(line, 4)) choice = 0;
+        else choice = $urandom_range(2);
+        case (choice)
+          0: void'(up[PORT_IO].read(addr_of(line), 3, kid));
+          1: void'(full_burst(PORT_IO, line, 3, kid, 1));
+          default: void'(partial_burst(line, 3, kid));
+        endcase
+        if (line == job_base - 2) live_note("I/O burst across BASE");
+        else live_note("I/O burst across the end");
+      end
+      1: begin
+        if (line[5:0] > 57) line = line - 8;
+        if (other && !other_may_write(line, 6)) void'(up[PORT_IO].read(addr_of(line), 0, kid));
+        else void'(io_mixed_request(line, 1, kid, 40));
+        live_note("I/O narrow");
+      end
+      2: begin
+        int len;
+        len = $urandom_range(3);
+        if (int'(line[5:0]) + len > 63) len = 63 - int'(line[5:0]);
+        void'(full_burst(PORT_IO, line, len, kid, chance(50) && (!other || other_may_write(line, len + 1))));
+        live_note("I/O full lines");
+      end
+      default: begin
+        if (other && !other_may_write(line, 1)) void'(up[PORT_IO].read(addr_of(line), 0, kid));
+        else void'(merge_write(line, kid, random_line(), partial_mask()));
+        live_note("I/O partial write");
+      end
+    endcase
+  endtask
+
+  task live_traffic(line_idx_t low, line_idx_t high);
+    live_running++;
+    while (!live_stop) begin
+      live_op(low, high);
+      if (chance(30)) @(posedge env.ctrl.clk);
+    end
+    live_running--;
+  endtask
+
+  task stop_live();
+    live_stop = 1;
+    while (live_running != 0) @(posedge env.ctrl.clk);
+    env.wait_idle();
+    live_stop = 0;
+  endtask
+
+  task rekey_live();
+    cipher_e modes[3];
+    cipher_e src_mode;
+    cipher_e dst_mode;
+    kid_t src;
+    kid_t dst;
+    kid_t other;
+    line_idx_t page;
+    line_idx_t base;
+    line_idx_t no_holes[$];
+    line_data_t seen[$];
+    line_data_t plain[$];
+    ime_req reads[$];
+    ime_req outside[$];
+    int lines;
+    int total;
+    start();
+    modes = '{CIPH_BYPASS, CIPH_XTS128, CIPH_XTS256};
+    src_mode = chance(15) ? CIPH_BYPASS : modes[$urandom_range(2, 1)];
+    dst_mode = (src_mode != CIPH_BYPASS && chance(15)) ? CIPH_BYPASS : modes[$urandom_range(2, 1)];
+    job_kid(src_mode, 0, src);
+    job_kid(dst_mode, 0, dst);
+    job_kid(CIPH_XTS128, 0, other);
+    live_others.push_back(other);
+    job_kid(CIPH_XTS256, 0, other);
+    live_others.push_back(other);
+    if (src != 0 && dst != 0) live_others.push_back(0);
+
+    // the region starts and ends inside a 4 KB page, so bursts can cross both edges
+    lines = 64 * $urandom_range(7, 5) + $urandom_range(50, 2);
+    page = page_lines(lines + 32);
+    base = page + 5;
+    write_batch(base - 8, lines + 16, src, plain);
+    fw.ime_rekey_share($urandom_range(4, 1), CAP_WINDOW, $urandom_range(RMW_TAGS, 2));
+    tb_info($sformatf("job %s kid %0d to %s kid %0d over %0d lines from %h", kid_label(src), src, kid_label(dst), dst,
+                      lines, base));
+
+    start_job(src, dst, base, lines);
+    fork
+      live_traffic(base - 8, base + lines + 8);
+      live_traffic(base - 8, base + lines + 8);
+    join_none
+    wait_job_done("with traffic on both ports");
+    stop_live();
+    total = 0;
+    foreach (live_count[kind]) begin
+      tb_info($sformatf("%0d %s operations during the job", live_count[kind], kind));
+      total += live_count[kind];
+    end
+    $display("FIGURE rekey_live_host_operations %0d", total);
+    if (live_count.size() < 7) tb_fail($sformatf("only %0d kinds of host operation ran during the job",
+                                                 live_count.size()));
+    expect_written(lines, "DONE");
+    check_holes(no_holes, "DONE");
+    compare_rekey_registers("DONE");
+
+    // the region under either key ID, then under DST alone once released, and the lines around it unchanged
+    check_remap_pairs(base, lines, seen, "DONE");
+    for (int i = 0; i < 8; i++) begin
+      outside.push_back(up[i%2].read(addr_of(base - 8 + i), 0, src));
+      outside.push_back(up[i%2].read(addr_of(base + lines + i), 0, src));
+    end
+    wait_all(outside);
+    release_job("after DONE");
+    for (int i = 0; i < lines; i++) reads.push_back(up[i%2].read(addr_of(base + i), 0, dst));
+    foreach (outside[i]) reads.push_back(up[(i+1)%2].read(outside[i].addr, 0, src));
+    wait_all(reads);
+    for (int i = 0; i < lines; i++) expect_data(reads[i], 0, seen[i]);
+    foreach (outside[i]) begin
+      expect_resp(outside[i], AXI_RESP_OKAY);
+      expect_data(reads[lines+i], 0, outside[i].r_data[0]);
+    end
+  endtask
+
+  // MODE PAIRS
+
+  bit modes_writing;
+  bit modes_started;  // DST may write the region only once the START has been taken
+  int modes_running;
+  int modes_sent;
+  kid_t modes_kids[2];  // an XTS-128 and an XTS-256 key ID outside the job
+  line_idx_t modes_first;
+  line_data_t modes_outside[$];
+  line_data_t modes_region[$];
+
+  // Writes of both modes outside the region, and of SRC and DST inside it, each waited for, so every
+  // line's plaintext stays known. Each port keeps to its own lines.
+  task modes_writes(int port);
+    modes_running++;
+    for (int n = 0; modes_writing; n++) begin
+      ime_req req;
+      int i;
+      if (n % 3 == 2) begin
+        i = 2 * $urandom_range(modes_region.size() / 2 - 1) + port;
+        modes_region[i] = random_line();
+        req = up[port].write_line(addr_of(job_base + i), (modes_started && chance(50)) ? job_dst : job_src,
+                                  modes_region[i]);
+      end else begin
+        i = 4 * $urandom_range(modes_outside.size() / 4 - 1) + 2 * port + $urandom_range(1);
+        modes_outside[i] = random_line();
+        req = up[port].write_line(addr_of(modes_first + i), modes_kids[i%2], modes_outside[i]);
+      end
+      env.wait_req(req);
+      expect_resp(req, AXI_RESP_OKAY);
+      modes_sent++;
+    end
+    modes_running--;
+  endtask
+
+  task rekey_modes();
+    cipher_e modes[3];
+    ime_req reads[$];
+    int jobs;
+    start();
+    modes = '{CIPH_BYPASS, CIPH_XTS128, CIPH_XTS256};
+    job_kid(CIPH_XTS128, 0, modes_kids[0]);
+    job_kid(CIPH_XTS256, 0, modes_kids[1]);
+    modes_first = fresh_lines(32);
+    for (int i = 0; i < 32; i++) begin
+      ime_req req;
+      modes_outside.push_back(random_line());
+      write_and_wait(i % 2, modes_first + i, modes_kids[i%2], modes_outside[i], req);
+    end
+    fw.ime_rekey_share(1, CAP_WINDOW, RMW_TAGS);
+
+    foreach (modes[s]) begin
+      foreach (modes[d]) begin
+        if (modes[s] == CIPH_BYPASS && modes[d] == CIPH_BYPASS) continue;
+        for (int src_mac = 0; src_mac <= int'(modes[s] != CIPH_BYPASS); src_mac++) begin
+          for (int dst_mac = 0; dst_mac <= int'(modes[d] != CIPH_BYPASS); dst_mac++) begin
+            kid_t src;
+            kid_t dst;
+            line_idx_t base;
+            string name;
+            int lines;
+            int sent;
+            job_kid(modes[s], src_mac[0], src);
+            job_kid(modes[d], dst_mac[0], dst);
+            name = $sformatf("%s to %s", kid_label(src), kid_label(dst));
+            lines = 32 + $urandom_range(16);
+            base = fresh_lines(lines);
+            write_batch(base, lines, src, modes_region);
+            job_src = src;
+            job_dst = dst;
+            job_base = base;
+
+            // the writes run from before the START to DONE
+            sent = modes_sent;
+            modes_started = 0;
+            modes_writing = 1;
+            fork
+              modes_writes(0);
+              modes_writes(1);
+            join_none
+            env.wait_cycles($urandom_range(40, 5));
+            start_job(src, dst, base, lines);
+            modes_started = 1;
+            wait_job_done(name);
+            modes_writing = 0;
+            while (modes_running != 0) @(posedge env.ctrl.clk);
+            check_batch(base, modes_region, src);
+            check_batch(base, modes_region, dst);
+            release_job(name);
+            check_batch(base, modes_region, dst);
+            tb_info($sformatf("%s: %0d lines, %0d host writes", name, lines, modes_sent - sent));
+            jobs++;
+          end
+        end
+      end
+    end
+    foreach (modes_outside[i]) reads.push_back(up[i%2].read(addr_of(modes_first + i), 0, modes_kids[i%2]));
+    wait_all(reads);
+    foreach (reads[i]) expect_data(reads[i], 0, modes_outside[i]);
+    $display("FIGURE rekey_modes_jobs %0d", jobs);
+    if (jobs != 24) tb_fail($sformatf("%0d mode and integrity pairs ran, expected 24", jobs));
+  endtask
+
+  // FAILED JOB LINES
+
+  // The job line of hole fails by cause while reads and writes of the line on both ports wait behind it.
+  task fetch_fail_case(err_cause_e cause);
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_idx_t hole;
+    line_idx_t stop_ptr;
+    line_idx_t holes[$];
+    line_data_t plain[$];
+    line_data_t write_data;
+    line_data_t merge_data;
+    line_mask_t merge_mask;
+    line_data_t allowed[$];
+    line_data_t final_value;
+    ime_ds_job fetch;
+    ime_req behind[$];
+    ime_req reads[$];
+    ime_req req;
+    longint since;
+    longint failed_at;
+    string name;
+    int lines;
+    bit refused;
+    int code;
+    name = cause.name();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, cause == ERR_MAC || chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    lines = 64;
+    base = fresh_lines(lines);
+    hole = base + $urandom_range(20, 6);
+    write_batch(base, lines, src, plain);
+    fw.ime_rekey_share(1, CAP_WINDOW, cause == ERR_KEY_UE ? 1 : 8);
+
+    // the fetch of the hole is held at the controller
+    ds.hold_fetch_lines[hole] = 1;
+    start_job(src, dst, base, lines);
+    wait_fetch(hole, fetch, name);
+    case (cause)
+      ERR_RMW_FETCH: fetch.error = 1;
+      ERR_MAC: ds.tamper_ids[fetch.id] = 1;
+      default: double_flip(BANK_WK1, dst);
+    endcase
+
+    // host operations on the line wait at admission behind the job line
+    ds.events.delete();
+    ds.log_events = 1;
+    since = cycle;
+    write_data = random_line();
+    merge_data = random_line();
+    merge_mask = partial_mask();
+    behind.push_back(up[PORT_COH].read(addr_of(hole), 0, src));
+    behind.push_back(up[PORT_IO].read(addr_of(hole), 0, dst));
+    behind.push_back(up[PORT_COH].write_line(addr_of(hole), dst, write_data));
+    behind.push_back(merge_write(hole, src, merge_data, merge_mask));
+    wait_handshakes(behind);
+    env.wait_cycles(300);
+    foreach (behind[i]) begin
+      if (behind[i].done)
+        tb_fail($sformatf("%s: %s ended while the job line of its line was in flight", name, behind[i].describe()));
+    end
+    if (ds.first_event("AR", DS_KIND_READ, hole, since) >= 0 || ds.first_event("AR", DS_KIND_RMW, hole, since) >= 0 ||
+        ds.first_event("AW", DS_KIND_WRITE, hole, since) >= 0 || ds.first_event("AW", DS_KIND_RMW, hole, since) >= 0)
+      tb_fail($sformatf("%s: a host operation on line %h reached the controller while the job line was in flight",
+                        name, hole));
+    if (!env.job.in_flight_line(hole)) tb_fail($sformatf("%s: the job line of %h is not in flight", name, hole));
+    ds.hold_fetch_lines.delete(hole);
+    wait_all(behind);
+    foreach (behind[i]) expect_resp(behind[i], AXI_RESP_OKAY);
+
+    // the job line ended first, without a write
+    failed_lines(holes);
+    if (holes.size() == 0 || holes[0] != hole)
+      tb_fail($sformatf("%s: the first failed job line is %s, expected %h", name,
+                        holes.size() ? $sformatf("%h", holes[0]) : "none", hole));
+    failed_at = env.job.failures[0].cycle;
+    foreach (ds.events[i]) begin
+      if (line_of(ds.events[i].addr) == hole && ds.events[i].id != fetch.id && ds.events[i].cycle >= since &&
+          ds.events[i].cycle <= failed_at)
+        tb_fail($sformatf("%s: controller %s of line %h at cycle %0d, before its job line ended at %0d", name,
+                          ds.events[i].channel, hole, ds.events[i].cycle, failed_at));
+    end
+    ds.log_events = 0;
+    ds.events.delete();
+
+    // what the host saw: the old plaintext or either write
+    allowed = '{plain[hole-base], merged(plain[hole-base], merge_data, merge_mask), write_data,
+                merged(write_data, merge_data, merge_mask)};
+    foreach (behind[i]) begin
+      if (behind[i].write) continue;
+      if (!has_line_data(allowed, behind[i].r_data[0]))
+        tb_fail($sformatf("%s: %s returned %s, neither the old line nor one of the writes", name,
+                          behind[i].describe(), line_text(behind[i].r_data[0])));
+    end
+
+    wait_stopped(1, 1, {name, " stop"});
+    stop_ptr = env.job.next_line(base);
+    tb_info($sformatf("%s: job line %h failed at cycle %0d with 4 host operations behind it, STOPPED at PTR %h", name,
+                      hole, failed_at, stop_ptr));
+    check_holes(holes, name);
+    expect_fail_line(1, hole, name);
+    expect_written(env.job.written, name);
+    pop_expect_job(hole, cause, name);
+    expect_job_irq(name);
+
+    // the hole stays on SRC, so both key IDs read the same line
+    req = up[PORT_IO].read(addr_of(hole), 0, src);
+    env.wait_req(req);
+    final_value = req.r_data[0];
+    if (final_value != write_data && final_value != merged(write_data, merge_data, merge_mask))
+      tb_fail($sformatf("%s: line %h reads %s after both writes", name, hole, line_text(final_value)));
+    read_and_wait(PORT_COH, hole, dst, req);
+    expect_data(req, 0, final_value);
+    plain[hole-base] = final_value;
+
+    job_command(REKEY_CMD_RESUME, {name, " RESUME"});
+    if (cause != ERR_KEY_UE) begin
+      wait_job(REKEY_DONE, 1, 1, base + lines, {name, " after RESUME"});
+      check_holes(holes, {name, " after RESUME"});
+      expect_written(lines - 1, name);
+      release_job(name);
+      read_and_wait(PORT_IO, hole, src, req);
+      expect_data(req, 0, final_value);
+      for (int i = 0; i < lines; i++) reads.push_back(up[i%2].read(addr_of(base + i), 0, base + i == hole ? src : dst));
+      wait_all(reads);
+      foreach (reads[i]) expect_data(reads[i], 0, plain[i]);
+      return;
+    end
+
+    // the bad word is still there, so the next line fails as well, and DST is programmed again after RELEASE
+    wait_job(REKEY_STOPPED, 1, 2, stop_ptr + 1, {name, " after RESUME"});
+    holes.push_back(stop_ptr);
+    check_holes(holes, {name, " after RESUME"});
+    pop_expect_job(stop_ptr, cause, {name, " after RESUME"});
+    expect_job_irq({name, " after RESUME"});
+    release_job(name);
+    rekey_key_again(dst);
+    start_job(src, dst, stop_ptr, int'(base + lines - stop_ptr));
+    wait_job_done({name, " rest of the region"});
+    release_job(name);
+    start_job(src, dst, hole, 1);
+    wait_job_done({name, " hole"});
+    release_job(name);
+    check_batch(base, plain, dst);
+  endtask
+
+  // A controller error on the job's write is logged as DS_WR and stops the job. The line counts as written
+  // and is no hole, and the controller kept the line as it was.
+  task write_fail_case();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_idx_t line;
+    line_idx_t no_holes[$];
+    line_idx_t ptr;
+    line_data_t plain[$];
+    ime_job_event ended;
+    ime_req reads[$];
+    rekey_state_e state;
+    bit error;
+    int holes;
+    int lines;
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    lines = 64;
+    base = fresh_lines(lines);
+    line = base + $urandom_range(20, 6);
+    write_batch(base, lines, src, plain);
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+    ds.write_error_lines[line] = 1;
+    start_job(src, dst, base, lines);
+    while (ended == null) begin
+      @(posedge env.ctrl.clk);
+      foreach (env.job.ends[i]) if (env.job.ends[i].line == line) ended = env.job.ends[i];
+    end
+    ds.write_error_lines.delete(line);
+    if (!ended.written || !ended.write_error)
+      tb_fail($sformatf("DS_WR: the job line of %h ended %s, expected written with a controller error", line,
+                        ended.written ? "written without an error" : "without a write"));
+
+    // ERROR and FAIL are not checked here, the model accepts either reading of them
+    fw.ime_rekey_wait(state, error, holes, ptr);
+    if (state != REKEY_STOPPED || holes != 0 || ptr != env.job.next_line(base))
+      tb_fail($sformatf("DS_WR: ime_rekey_wait gave %s HOLES %0d PTR %h, expected STOPPED 0 %h", state.name(), holes,
+                        ptr, env.job.next_line(base)));
+    tb_info($sformatf("DS_WR: job write of line %h failed at cycle %0d, STOPPED at PTR %h with ERROR %0d", line,
+                      ended.cycle, ptr, error));
+    check_holes(no_holes, "DS_WR");
+    expect_written(env.job.written, "DS_WR");
+    pop_expect_job(line, ERR_DS_WR, "DS_WR");
+    expect_job_irq("DS_WR");
+    release_job("DS_WR");
+    for (int i = 0; i < lines; i++) begin
+      bit on_dst;
+      on_dst = base + i < ptr && base + i != line;
+      reads.push_back(up[i%2].read(addr_of(base + i), 0, on_dst ? dst : src));
+    end
+    wait_all(reads);
+    foreach (reads[i]) expect_data(reads[i], 0, plain[i]);
+  endtask
+
+  task rekey_fetch_fail();
+    err_cause_e causes[$];
+    start();
+    causes = '{ERR_RMW_FETCH, ERR_MAC, ERR_KEY_UE, ERR_DS_WR};
+    causes.shuffle();
+    foreach (causes[i]) begin
+      if (causes[i] == ERR_DS_WR) write_fail_case();
+      else fetch_fail_case(causes[i]);
+    end
+  endtask
+
+  // Job fetches held until the job has room for no more, then count of them failed by the controller. Returns
+  // the lines failed.
+  task fail_together(int in_flight, int count, ref line_idx_t failed[$], input string what);
+    int admitted;
+    wait_in_flight(in_flight, what);
+    admitted = env.job.admissions.size();
+    env.wait_cycles(200);
+    if (env.job.admissions.size() != admitted || env.job.in_flight != in_flight)
+      tb_fail($sformatf("%s: %0d job lines in flight, %0d admitted while %0d were held, expected %0d in flight", what,
+                        env.job.in_flight, env.job.admissions.size() - admitted, in_flight, in_flight));
+    fail_held_fetches(count, failed);
+    ds.hold_fetches = 0;
+  endtask
+
+  task rekey_holes_log_full();
+    kid_t src;
+    kid_t dst;
+    kid_t bad;
+    line_idx_t base;
+    line_idx_t failed[$];
+    line_idx_t all_failed[$];
+    line_idx_t holes[$];
+    line_idx_t stop_ptr;
+    line_data_t plain[$];
+    ime_req host[$];
+    ime_req reads[$];
+    int rounds[3][2];
+    int lost;
+    int lines;
+    start();
+    job_kid(CIPH_XTS128, chance(50), src);
+    job_kid(CIPH_XTS256, chance(50), dst);
+    bad = unused_kid();
+    lines = 256;
+    base = fresh_lines(lines);
+    write_batch(base, lines, src, plain);
+    fw.ime_rekey_share(1, CAP_WINDOW, RMW_TAGS);
+
+    // the log is left two entries short of full
+    for (int i = 0; i < ERR_LOG_DEPTH - 2; i++) begin
+      ime_req req;
+      line_idx_t line;
+      line = fresh_lines(1);
+      ds.forbid_line(line);
+      read_and_wait(i % 2, line, bad, req);
+      expect_resp(req, AXI_RESP_SLVERR);
+      host.push_back(req);
+    end
+    expect_log_count(ERR_LOG_DEPTH - 2, 0, "before the job");
+
+    // five fail together with room in the log for two, then six, then the last five entries of the hole list
+    rounds = '{'{16, 5}, '{11, 6}, '{5, 5}};
+    lost = 0;
+    ds.hold_fetches = 1;
+    start_job(src, dst, base, lines);
+    foreach (rounds[r]) begin
+      string what;
+      what = $sformatf("round %0d", r);
+      fail_together(rounds[r][0], rounds[r][1], failed, what);
+      foreach (failed[i]) all_failed.push_back(failed[i]);
+      wait_stopped(1, all_failed.size(), what);
+      stop_ptr = env.job.next_line(base);
+
+      // holes in the order the job unit saw the failures, and the same lines the controller failed
+      failed_lines(holes);
+      if (holes.size() != all_failed.size()) tb_fail($sformatf("%s: %0d job lines failed, the controller failed %0d",
+                                                                 what, holes.size(), all_failed.size()));
+      foreach (all_failed[i]) begin
+        if (!has_line(holes, all_failed[i]))
+          tb_fail($sformatf("%s: the controller failed the fetch of %h, which is not among the failed lines", what,
+                            all_failed[i]));
+      end
+      check_holes(holes, what);
+      expect_fail_line(1, holes[0], what);
+      expect_written(env.job.written, what);
+      expect_job_irq(what);
+
+      // the first round overflows the log
+      if (r == 0) begin
+        bit [31:0] value;
+        lost = rounds[0][1] - 2;
+        expect_log_count(ERR_LOG_DEPTH, lost, what);
+        fw.read_ok(REG_IRQ_STATUS, value);
+        if (!value[IRQ_ERR_OVF]) tb_fail($sformatf("%s: IRQ_STATUS %h without ERR_OVF", what, value));
+        foreach (host[i]) pop_expect_request(host[i], ERR_KID_INVALID);
+        pop_job_entries(failed, ERR_RMW_FETCH, 2, what);
+      end else begin
+        expect_log_count(failed.size(), lost, what);
+        pop_job_entries(failed, ERR_RMW_FETCH, failed.size(), what);
+      end
+      expect_log_count(0, lost, what);
+      if (r < 2) begin
+        ds.hold_fetches = 1;
+        job_command(REKEY_CMD_RESUME, what);
+      end
+    end
+
+    // a full hole list refuses RESUME, and RELEASE empties it
+    expect_refusal(32'(REKEY_CMD_RESUME), REKEY_HOLES_FULL, "16 holes");
+    expect_state(REKEY_STOPPED, 0, "RESUME refused");
+    check_holes(holes, "RESUME refused");
+    $display("FIGURE rekey_holes %0d", holes.size());
+    release_job("16 holes");
+    holes.delete();
+    check_holes(holes, "after RELEASE");
+
+    // holes and the lines from PTR on kept SRC, the rest is under DST
+    for (int i = 0; i < lines; i++) begin
+      bit on_src;
+      on_src = base + i >= stop_ptr || has_line(all_failed, base + i);
+      reads.push_back(up[i%2].read(addr_of(base + i), 0, on_src ? src : dst));
+    end
+    wait_all(reads);
+    foreach (reads[i]) expect_data(reads[i], 0, plain[i]);
+    ds.forbidden.delete();
+  endtask
+
+  // ALLOW RANGES UNDER THE REMAP
+
+  // One line operation with the outcome the served key ID gives. A failed one is logged with logged, the
+  // served key ID, or the requested one when it fails at the handshake.
+  task allow_case(int port, bit write, line_idx_t line, kid_t kid, bit ok, kid_t logged, ref line_data_t plain[$],
+                  input string what);
+    ime_req req;
+    line_data_t data;
+    if (!ok) ds.forbid_line(line);
+    data = random_line();
+    if (write) write_and_wait(port, line, kid, data, req);
+    else read_and_wait(port, line, kid, req);
+    if (ok) begin
+      expect_resp(req, AXI_RESP_OKAY);
+      if (write) plain[line-job_base] = data;
+      else expect_data(req, 0, plain[line-job_base]);
+      return;
+    end
+    expect_resp(req, AXI_RESP_SLVERR);
+    if (!write && req.r_data[0] != '0) tb_fail($sformatf("%s: %s failed with data %s", what, req.describe(),
+                                                         line_text(req.r_data[0])));
+    pop_expect(addr_of(line), logged, port, write, ERR_KID_RANGE);
+    ds.forbidden.delete(line);
+  endtask
+
+  // Port 0 takes only SRC and port 1 only DST. Lines below PTR are served by DST and the rest by SRC.
+  task allow_sides(line_idx_t ptr, int distance, ref line_data_t plain[$], input string what);
+    for (int write = 0; write < 2; write++) begin
+      allow_case(0, write, ptr - distance, job_src, 0, job_dst, plain, {what, ", SRC on port 0 below PTR"});
+      allow_case(0, write, ptr + distance, job_src, 1, 0, plain, {what, ", SRC on port 0 above PTR"});
+      allow_case(1, write, ptr - distance - 1, job_dst, 1, 0, plain, {what, ", DST on port 1 below PTR"});
+      allow_case(1, write, ptr + distance + 1, job_dst, 0, job_src, plain, {what, ", DST on port 1 above PTR"});
+    end
+  endtask
+
+  task rekey_allow();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_idx_t ptr;
+    line_data_t plain[$];
+    line_data_t beats[$];
+    line_mask_t masks[$];
+    ime_err_record expected[$];
+    ime_req req;
+    int lines;
+    int checks;
+    start();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    lines = 128;
+    base = page_lines(lines + 32) + 16;
+    write_batch(base, lines, src, plain);
+    fw.ime_rekey_share(1, CAP_WINDOW, 4);
+    start_job(src, dst, base, lines);
+    checks = 40 + $urandom_range(16);
+    while (env.job.admissions.size() < checks) @(posedge env.ctrl.clk);
+    checks = 0;
+    job_command(REKEY_CMD_STOP, "STOP");
+    wait_stopped(0, 0, "STOP");
+    ptr = env.job.next_line(base);
+    fw.ime_port_allow(0, src, src);
+    fw.ime_port_allow(1, dst, dst);
+
+    // STOPPED, so PTR stays put
+    allow_sides(ptr, 1, plain, "next to PTR");
+    allow_sides(ptr, 6, plain, "near PTR");
+    allow_case(0, 0, ptr, src, 1, 0, plain, "SRC on port 0 at PTR");
+    allow_case(1, 0, ptr, dst, 0, src, plain, "DST on port 1 at PTR");
+    allow_case(0, 0, ptr - 3, dst, 0, dst, plain, "DST on port 0");
+    allow_case(0, 1, ptr + 3, dst, 0, dst, plain, "DST on port 0");
+    allow_case(1, 0, ptr - 4, src, 0, src, plain, "SRC on port 1");
+    allow_case(1, 1, ptr + 4, src, 0, src, plain, "SRC on port 1");
+
+    // bursts across PTR on port 1 fail line by line
+    ds.forbid_line(ptr);
+    ds.forbid_line(ptr + 1);
+    req = up[PORT_IO].read(addr_of(ptr - 2), 3, dst);
+    env.wait_req(req);
+    expect_data(req, 0, plain[ptr-2-base]);
+    expect_data(req, 1, plain[ptr-1-base]);
+    for (int b = 2; b < 4; b++) begin
+      if (req.r_resp[b] != AXI_RESP_SLVERR || req.r_data[b] != '0)
+        tb_fail($sformatf("%s beat %0d: resp %0d %s, expected SLVERR with zero data", req.describe(), b, req.r_resp[b],
+                          line_text(req.r_data[b])));
+    end
+    expected = '{line_entry(addr_of(ptr), src, 1, 0, ERR_KID_RANGE),
+                 line_entry(addr_of(ptr + 1), src, 1, 0, ERR_KID_RANGE)};
+    pop_expect_set(expected);
+    full_masks(4, beats, masks);
+    req = up[PORT_IO].write(addr_of(ptr - 2), 3, dst, beats, masks);
+    env.wait_req(req);
+    expect_resp(req, AXI_RESP_SLVERR);
+    plain[ptr-2-base] = beats[0];
+    plain[ptr-1-base] = beats[1];
+    expected = '{line_entry(addr_of(ptr), src, 1, 1, ERR_KID_RANGE),
+                 line_entry(addr_of(ptr + 1), src, 1, 1, ERR_KID_RANGE)};
+    pop_expect_set(expected);
+    ds.forbidden.delete();
+
+    // RUNNING slowly, far enough from PTR that it cannot pass the line first
+    fw.ime_rekey_share(1, 64, 2);
+    job_command(REKEY_CMD_RESUME, "RESUME");
+    while (env.job.next_line(base) + 48 < base + lines) begin
+      bit write;
+      write = chance(50);
+      allow_case(0, write, env.job.next_line(base) - 24, src, 0, dst, plain, "running, SRC on port 0 below PTR");
+      allow_case(0, write, env.job.next_line(base) + 24, src, 1, 0, plain, "running, SRC on port 0 above PTR");
+      allow_case(1, write, env.job.next_line(base) - 25, dst, 1, 0, plain, "running, DST on port 1 below PTR");
+      allow_case(1, write, env.job.next_line(base) + 25, dst, 0, src, plain, "running, DST on port 1 above PTR");
+      checks++;
+    end
+    $display("FIGURE rekey_allow_running_rounds %0d", checks);
+    if (checks < 2) tb_fail($sformatf("only %0d rounds of checks while the job ran", checks));
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+    wait_job_done("ALLOW");
+    fw.ime_port_allow(0, 0, NUM_KIDS - 1);
+    fw.ime_port_allow(1, 0, NUM_KIDS - 1);
+    release_job("ALLOW");
+    check_batch(base, plain, dst);
+  endtask
+
+  // KEY COMMANDS ON HELD KEY IDS
+
+  // PROGRAM, RANDOM and ZEROIZE of SRC and DST are taken and refused with REKEY_HELD, and the keys stay
+  task held_commands(string what);
+    key_op_e ops[3];
+    kid_t kids[2];
+    ops = '{KEY_OP_PROGRAM, KEY_OP_RANDOM, KEY_OP_ZEROIZE};
+    kids = '{job_src, job_dst};
+    foreach (kids[k]) begin
+      if (kids[k] == 0) continue;
+      foreach (ops[o]) begin
+        bit [31:0] status;
+        bit [31:0] value;
+        bit slverr;
+        bit valid;
+        bit integrity;
+        cipher_e mode;
+        int code;
+        bit error;
+        mode = pool_mode[kids[k]] == CIPH_XTS128 ? CIPH_XTS256 : CIPH_XTS128;
+        if (ops[o] == KEY_OP_PROGRAM) fw.write_key_data(mode, random_key(mode), random_key(mode));
+        fw.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_KEY_DONE);
+        fw.start_command(ops[o], kids[k], mode, slverr, !kid_integrity[kids[k]]);
+        if (slverr) tb_fail($sformatf("%s: KEY_CMD %s of held kid %0d returned PSLVERR", what, ops[o].name(), kids[k]));
+        fw.finish_command(kids[k], code, error);
+        read_key_status(status);
+        if (!error || code != KEY_ERR_REKEY_HELD || !status[2] || status[KEY_STS_KID+:KID_W] != kids[k])
+          tb_fail($sformatf("%s: %s of held kid %0d ended with KEY_STS %h, expected DONE, ERROR and CODE %0d", what,
+                            ops[o].name(), kids[k], status, KEY_ERR_REKEY_HELD));
+        fw.read_ok(REG_IRQ_STATUS, value);
+        if (!value[IRQ_KEY_DONE]) tb_fail($sformatf("%s: IRQ_STATUS %h without KEY_DONE after a refused %s", what,
+                                                    value, ops[o].name()));
+        fw.ime_key_info(kids[k], valid, mode, integrity);
+        if (!valid || mode != pool_mode[kids[k]] || integrity != kid_integrity[kids[k]])
+          tb_fail($sformatf("%s: KEY_INFO of held kid %0d changed after a refused %s", what, kids[k], ops[o].name()));
+      end
+    end
+  endtask
+
+  task rekey_key_held();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_idx_t lines_5;
+    line_idx_t lines_17;
+    line_idx_t quiet_17;
+    line_data_t plain[$];
+    line_data_t quiet_plain[$];
+    longint starts[$];
+    longint ends[$];
+    longint measure_from;
+    longint admitted;
+    key_op_e ops[6];
+    cipher_e modes[6];
+    int read_quiet;
+    int read_busy;
+    int write_quiet;
+    int write_busy;
+    int added[2];
+    int code;
+    start();
+    program_key(5, CIPH_XTS128);
+    program_key(17, CIPH_XTS128);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(50), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(50), dst);
+    base = fresh_lines(3000);
+    write_batch(base, 64, src, plain);
+
+    // held from the START that is taken, in every state to the RELEASE
+    fw.ime_rekey_share(1, 64, 2);
+    start_job(src, dst, base, 64);
+    held_commands("RUNNING");
+    job_command(REKEY_CMD_STOP, "STOP");
+    wait_stopped(0, 0, "STOP");
+    held_commands("STOPPED");
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+    job_command(REKEY_CMD_RESUME, "RESUME");
+    wait_job_done("held");
+    held_commands("DONE");
+    check_batch(base, plain, src);
+    check_batch(base, plain, dst);
+    release_job("held");
+    check_batch(base, plain, dst);
+
+    // taken once released
+    fw.ime_key_zeroize(src, code);
+    if (code != 0) tb_fail($sformatf("ZEROIZE of released kid %0d returned code %0d", src, code));
+    fw.ime_key_random(src, CIPH_XTS256, code);
+    if (code != 0) tb_fail($sformatf("RANDOM of released kid %0d returned code %0d", src, code));
+    pool_mode[src] = CIPH_XTS256;
+    kid_integrity[src] = 0;
+    rekey_key(dst, pool_mode[dst] == CIPH_XTS128 ? CIPH_XTS256 : CIPH_XTS128, !kid_integrity[dst]);
+    begin
+      bit valid;
+      bit integrity;
+      cipher_e mode;
+      line_idx_t first;
+      fw.ime_key_info(src, valid, mode, integrity);
+      if (!valid || mode != CIPH_XTS256 || integrity)
+        tb_fail($sformatf("KEY_INFO of kid %0d: VALID %0d MODE %s INTEGRITY %0d after RANDOM XTS-256", src, valid,
+                          mode_name(mode), integrity));
+      first = fresh_lines(8);
+      write_batch(first, 4, src, plain);
+      check_batch(first, plain, src);
+      write_batch(first + 4, 4, dst, plain);
+      check_batch(first + 4, plain, dst);
+    end
+
+    // commands on other key IDs while a job runs, as in key_isolation
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 60;
+    foreach (up[p]) begin
+      up[p].set_timing(10, 100);
+      up[p].w_early_rate = 0;
+    end
+    fw.ime_rekey_share(1, 300, 8);
+    start_job(src, dst, base, 3000);
+    lines_5 = fresh_lines(40000);
+    lines_17 = page_lines(16);
+    quiet_17 = page_lines(16);
+    write_batch(quiet_17, 16, 17, quiet_plain);
+    fork
+      stall_monitor();
+      isolation_traffic(lines_5, lines_17, quiet_17);
+    join_none
+    env.wait_cycles(1000);
+    measure_from = cycle;
+    stall_measuring = 1;
+    ops = '{KEY_OP_PROGRAM, KEY_OP_ZEROIZE, KEY_OP_RANDOM, KEY_OP_PROGRAM, KEY_OP_ZEROIZE, KEY_OP_PROGRAM};
+    modes = '{CIPH_XTS256, CIPH_BYPASS, CIPH_XTS128, CIPH_XTS256, CIPH_BYPASS, CIPH_XTS128};
+    admitted = env.job.admissions.size();
+    foreach (ops[i]) begin
+      env.wait_cycles($urandom_range(1200, 600));
+      isolation_command(ops[i], modes[i], starts, ends);
+      if (ops[i] != KEY_OP_ZEROIZE) paused.delete(17);
+    end
+    env.wait_cycles(1000);
+    stall_measuring = 0;
+    admitted = env.job.admissions.size() - admitted;
+    expect_state(REKEY_RUNNING, 0, "after the key commands");
+    job_command(REKEY_CMD_STOP, "STOP");
+    wait_stopped(0, 0, "STOP after the key commands");
+    stop_kid_traffic();
+
+    worst_latency(kid5_log, 0, starts, ends, measure_from, read_quiet, read_busy);
+    worst_latency(kid5_log, 1, starts, ends, measure_from, write_quiet, write_busy);
+    added = '{read_busy - read_quiet, write_busy - write_quiet};
+    $display("FIGURE rekey_key_isolation_stall_cycles %0d", stall_worst[1]);
+    $display("FIGURE rekey_key_isolation_baseline_stall_cycles %0d", stall_worst[0]);
+    $display("FIGURE rekey_key_isolation_read_latency_added %0d", added[0]);
+    $display("FIGURE rekey_key_isolation_write_latency_added %0d", added[1]);
+    $display("FIGURE rekey_key_isolation_job_lines %0d", admitted);
+    tb_info($sformatf("kid 5 worst latency without and with a command: read %0d/%0d, write %0d/%0d", read_quiet,
+                      read_busy, write_quiet, write_busy));
+    if (read_busy == 0 || write_busy == 0)
+      tb_fail("bench error: no kid 5 request of some kind overlapped a key command");
+    if (admitted == 0) tb_fail("the job admitted no line while the key commands ran");
+    if (stall_worst[1] > REKEY_ISOLATION_LIMIT)
+      tb_fail($sformatf("a key command held VALID without READY for %0d cycles during a job, limit %0d",
+                        stall_worst[1], REKEY_ISOLATION_LIMIT));
+    foreach (added[i]) begin
+      if (added[i] > REKEY_ISOLATION_LIMIT)
+        tb_fail($sformatf("a key command added %0d cycles to kid 5 latency during a job, limit %0d", added[i],
+                          REKEY_ISOLATION_LIMIT));
+    end
+    release_job("after the key commands");
+  endtask
+
+  // STOP AND RESUME
+
+  // STOP, STOPPED once the lines in flight end, nothing admitted while stopped, RESUME from PTR
+  task stop_round(string what, bit hold);
+    longint admitted;
+    line_idx_t ptr;
+    if (hold) begin
+      ds.hold_fetches = 1;
+      wait_in_flight(1, what);
+    end
+    job_command(REKEY_CMD_STOP, what);
+    if (hold) begin
+      expect_state(REKEY_RUNNING, 1, {what, ", lines held"});
+      expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, {what, ", STOP while STOPPING"});
+      expect_refusal(32'(REKEY_CMD_RESUME), REKEY_BAD_STATE, {what, ", RESUME while STOPPING"});
+      ds.hold_fetches = 0;
+    end
+    ptr = env.job.next_line(job_base);
+    wait_job(REKEY_STOPPED, 0, 0, ptr, what);
+    admitted = env.job.admissions.size();
+    expect_written(env.job.written, what);
+    expect_job_irq(what);
+    env.wait_cycles($urandom_range(600, 100));
+    expect_state(REKEY_STOPPED, 0, what);
+    if (env.job.admissions.size() != admitted)
+      tb_fail($sformatf("%s: %0d job lines admitted while STOPPED", what, env.job.admissions.size() - admitted));
+    expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, {what, ", STOP while STOPPED"});
+    job_command(REKEY_CMD_RESUME, what);
+    expect_refusal(32'(REKEY_CMD_RESUME), REKEY_BAD_STATE, {what, ", RESUME while RUNNING"});
+    while (env.job.admissions.size() == admitted && env.job.next_line(job_base) != job_end())
+      @(posedge env.ctrl.clk);
+    if (env.job.admissions.size() > admitted && env.job.admissions[admitted].line != ptr)
+      tb_fail($sformatf("%s: RESUME admitted line %h first, PTR was %h", what, env.job.admissions[admitted].line, ptr));
+  endtask
+
+  task rekey_stop_resume();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_idx_t lines[$];
+    line_data_t plain[$];
+    line_data_t seen[$];
+    line_idx_t last;
+    int count;
+    bit refused;
+    int code;
+    start();
+    fw.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_REKEY);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(50), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(50), dst);
+    count = 600;
+    base = fresh_lines(count);
+    write_batch(base, count, src, plain);
+    fw.ime_rekey_share(1, 300, 8);
+
+    // host traffic of SRC and DST on the region throughout
+    pool = {src, dst};
+    bypass_rate = 0;
+    line_set(base, count, lines);
+    start_job(src, dst, base, count);
+    background(lines);
+    for (int round = 0; round < 5; round++) begin
+      env.wait_cycles($urandom_range(1500, 300));
+      stop_round($sformatf("round %0d", round), round % 2 == 0);
+    end
+
+    // STOP with nothing in flight is STOPPED at once. The host goes quiet first, because an operation on the
+    // line at PTR would wait for a job line that CAP 0 never admits.
+    stop_background = 1;
+    while (background_running || !up[0].idle() || !up[1].idle()) @(posedge env.ctrl.clk);
+    fw.ime_rekey_share(1, 0, 8);
+    while (env.job.in_flight != 0) @(posedge env.ctrl.clk);
+    env.wait_cycles(20);
+    job_command(REKEY_CMD_STOP, "STOP with nothing in flight");
+    expect_state(REKEY_STOPPED, 0, "STOP with nothing in flight");
+    expect_job_irq("STOP with nothing in flight");
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+    job_command(REKEY_CMD_RESUME, "RESUME");
+    stop_background = 0;
+    background(lines);
+
+    // STOP as the last line goes, and RESUME with PTR at the end
+    last = base + count - 1;
+    while (!env.job.admitted_line(last)) @(posedge env.ctrl.clk);
+    job_command(REKEY_CMD_STOP, "STOP after the last admission");
+    wait_job(REKEY_STOPPED, 0, 0, base + count, "STOP after the last admission");
+    expect_job_irq("STOP after the last admission");
+    job_command(REKEY_CMD_RESUME, "RESUME with PTR at the end");
+    wait_job_done("RESUME with PTR at the end");
+    expect_job_irq("DONE");
+    expect_written(count, "DONE");
+    stop_traffic();
+    check_remap_pairs(base, count, seen, "DONE");
+    release_job("DONE");
+    check_batch(base, seen, dst);
+    pool.delete();
+  endtask
+
+  // REFUSALS
+
+  // START with the given registers, refused with code, and nothing else changed
+  task expect_start_refused(kid_t src, kid_t dst, line_idx_t base, bit [31:0] lines, rekey_code_e code, string what);
+    bit refused;
+    int seen;
+    int admitted;
+    admitted = env.job.admissions.size();
+    fw.ime_rekey_start(src, dst, base, lines, refused, seen);
+    if (!refused || seen != int'(code))
+      tb_fail($sformatf("%s: START src %0d dst %0d base %h lines %0d gave REFUSED %0d CODE %0d, expected %0d (%s)",
+                        what, src, dst, base, lines, refused, seen, code, code.name()));
+    expect_state(REKEY_IDLE, 0, what);
+    env.wait_cycles(8);
+    if (env.job.admissions.size() != admitted) tb_fail($sformatf("%s: a refused START admitted a line", what));
+  endtask
+
+  // Config writes outside IDLE return PSLVERR and keep the value
+  task expect_config_locked(string what);
+    logic [APB_ADDR_W-1:0] registers[5];
+    registers = '{REG_REKEY_SRC, REG_REKEY_DST, REG_REKEY_BASE_LO, REG_REKEY_BASE_HI, REG_REKEY_LINES};
+    foreach (registers[i]) begin
+      bit [31:0] kept;
+      bit [31:0] seen;
+      bit slverr;
+      fw.read_ok(registers[i], kept);
+      fw.apb.write(registers[i], ~kept, slverr);
+      if (!slverr) tb_fail($sformatf("%s: write of re-key register %h outside IDLE returned no PSLVERR", what,
+                                     registers[i]));
+      fw.read_ok(registers[i], seen);
+      if (seen != kept)
+        tb_fail($sformatf("%s: re-key register %h went from %h to %h outside IDLE", what, registers[i], kept, seen));
+    end
+  endtask
+
+  task rekey_refusals();
+    kid_t src;
+    kid_t dst;
+    kid_t invalid;
+    kid_t zeroized;
+    line_idx_t base;
+    line_idx_t top;
+    line_idx_t failed[$];
+    bit [31:0] bad_commands[$];
+    bit [31:0] value;
+    bit slverr;
+    int code;
+    bit error;
+    start();
+    job_kid(CIPH_XTS128, 0, src);
+    job_kid(CIPH_XTS256, 0, dst);
+    job_kid(CIPH_XTS128, 0, zeroized);
+    fw.ime_key_zeroize(zeroized, code);
+    invalid = unused_kid();
+    pool_mode[invalid] = CIPH_XTS128;
+    base = fresh_lines(64);
+    top = line_idx_t'(REKEY_LINE_TOP - 64);
+    bad_commands = '{32'h0, 32'h3, 32'h5, 32'h6, 32'h9, 32'hc, 32'hf, 32'h10, 32'hffff_fff0, 32'hffff_ffff};
+
+    // IDLE: malformed commands, and commands of other states
+    foreach (bad_commands[i]) expect_refusal(bad_commands[i], REKEY_BAD_CMD, "IDLE");
+    expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, "STOP in IDLE");
+    expect_refusal(32'(REKEY_CMD_RESUME), REKEY_BAD_STATE, "RESUME in IDLE");
+    expect_refusal(32'(REKEY_CMD_RELEASE), REKEY_BAD_STATE, "RELEASE in IDLE");
+    fw.read_ok(REG_REKEY_CTRL, value);
+    if (value != 0) tb_fail($sformatf("REKEY_CTRL reads %h", value));
+
+    // START checks in their order
+    expect_start_refused(src, src, base, 0, REKEY_SAME_KID, "SRC equal to DST, no lines");
+    expect_start_refused(0, 0, base, 8, REKEY_SAME_KID, "key ID 0 both sides");
+    expect_start_refused(invalid, dst, base, 0, REKEY_KID_INVALID, "SRC never programmed, no lines");
+    expect_start_refused(src, invalid, base, 8, REKEY_KID_INVALID, "DST never programmed");
+    expect_start_refused(src, zeroized, base, 8, REKEY_KID_INVALID, "DST zeroized");
+    expect_start_refused(zeroized, 0, base, 8, REKEY_KID_INVALID, "SRC zeroized");
+    expect_start_refused(src, dst, base, 0, REKEY_NO_LINES, "no lines");
+    expect_start_refused(src, dst, top, 0, REKEY_NO_LINES, "no lines at the top");
+    expect_start_refused(src, dst, top, 65, REKEY_PAST_TOP, "one line past the top");
+    expect_start_refused(src, dst, line_idx_t'(REKEY_LINE_TOP - 1), 32'hffff_ffff, REKEY_PAST_TOP, "far past the top");
+
+    // KEY_BUSY while a RANDOM of SRC or DST waits for entropy, checked ahead of KID_INVALID
+    env.ent.stopped = 1;
+    fw.start_command(KEY_OP_RANDOM, dst, CIPH_XTS256, slverr);
+    if (slverr) tb_fail("PSLVERR on KEY_CMD RANDOM");
+    env.wait_cycles(20);
+    expect_start_refused(src, dst, base, 8, REKEY_KEY_BUSY, "RANDOM of DST running");
+    expect_start_refused(dst, 0, base, 8, REKEY_KEY_BUSY, "RANDOM of SRC running");
+    expect_start_refused(dst, dst, base, 8, REKEY_SAME_KID, "RANDOM running, SRC equal to DST");
+    env.ent.stopped = 0;
+    fw.finish_command(dst, code, error);
+    if (error) tb_fail($sformatf("RANDOM of kid %0d ended with CODE %0d", dst, code));
+    env.ent.stopped = 1;
+    fw.start_command(KEY_OP_RANDOM, invalid, CIPH_XTS128, slverr);
+    if (slverr) tb_fail("PSLVERR on KEY_CMD RANDOM");
+    env.wait_cycles(20);
+    expect_start_refused(invalid, dst, base, 0, REKEY_KEY_BUSY, "RANDOM of an invalid SRC running");
+    env.ent.stopped = 0;
+    fw.finish_command(invalid, code, error);
+    if (error) tb_fail($sformatf("RANDOM of kid %0d ended with CODE %0d", invalid, code));
+
+    // the region may end exactly at the top
+    fw.ime_rekey_share(1, CAP_WINDOW, 1);
+    start_job(src, dst, top, 64);
+    job_command(REKEY_CMD_STOP, "STOP at the top");
+    wait_stopped(0, 0, "STOP at the top");
+    release_job("STOP at the top");
+
+    // RUNNING and STOPPING, with the fetches held
+    fw.ime_rekey_share(1, CAP_WINDOW, 4);
+    ds.hold_fetches = 1;
+    start_job(src, dst, base, 64);
+    wait_in_flight(4, "RUNNING");
+    expect_refusal(32'(REKEY_CMD_START), REKEY_NOT_IDLE, "START while RUNNING");
+    expect_refusal(32'h3, REKEY_BAD_CMD, "two commands while RUNNING");
+    expect_refusal(32'(REKEY_CMD_RESUME), REKEY_BAD_STATE, "RESUME while RUNNING");
+    expect_refusal(32'(REKEY_CMD_RELEASE), REKEY_BAD_STATE, "RELEASE while RUNNING");
+    expect_config_locked("RUNNING");
+    job_command(REKEY_CMD_STOP, "STOP");
+    expect_state(REKEY_RUNNING, 1, "STOPPING");
+    expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, "STOP while STOPPING");
+    expect_refusal(32'(REKEY_CMD_START), REKEY_NOT_IDLE, "START while STOPPING");
+    expect_refusal(32'(REKEY_CMD_RELEASE), REKEY_BAD_STATE, "RELEASE while STOPPING");
+    ds.hold_fetches = 0;
+    wait_job(REKEY_STOPPED, 0, 0, base + 4, "STOP");
+
+    // STOPPED
+    expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, "STOP while STOPPED");
+    expect_refusal(32'(REKEY_CMD_START), REKEY_NOT_IDLE, "START while STOPPED");
+    expect_config_locked("STOPPED");
+    job_command(REKEY_CMD_RESUME, "RESUME");
+    wait_job_done("RESUME");
+
+    // DONE
+    expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, "STOP while DONE");
+    expect_refusal(32'(REKEY_CMD_RESUME), REKEY_BAD_STATE, "RESUME while DONE");
+    expect_refusal(32'(REKEY_CMD_START), REKEY_NOT_IDLE, "START while DONE");
+    expect_refusal(32'hf, REKEY_BAD_CMD, "every command while DONE");
+    expect_config_locked("DONE");
+    release_job("DONE");
+
+    // HOLES_FULL: sixteen fetches failed together
+    drain_log();
+    fw.ime_rekey_share(1, CAP_WINDOW, RMW_TAGS);
+    ds.hold_fetches = 1;
+    start_job(dst, src, base, 64);
+    fail_together(REKEY_HOLES, REKEY_HOLES, failed, "HOLES_FULL");
+    wait_job(REKEY_STOPPED, 1, REKEY_HOLES, base + REKEY_HOLES, "sixteen holes");
+    expect_refusal(32'(REKEY_CMD_RESUME), REKEY_HOLES_FULL, "RESUME with sixteen holes");
+    expect_state(REKEY_STOPPED, 0, "RESUME refused");
+    pop_job_entries(failed, ERR_RMW_FETCH, REKEY_HOLES, "sixteen holes");
+    release_job("sixteen holes");
+    expect_start_refused(src, src, base, 8, REKEY_SAME_KID, "after RELEASE");
+    compare_rekey_registers("the end");
+  endtask
+
+  // RESET
+
+  // Reset, released with a REKEY_STATUS read and host requests presented in the first cycle after it
+  task reset_with_access(int cycles, output ime_apb_txn txn, ref ime_req early[$], input line_idx_t lines[$]);
+    @(posedge env.ctrl.clk);
+    env.ctrl.rst_n <= 0;
+    repeat (cycles) @(posedge env.ctrl.clk);
+    env.ctrl.rst_n <= 1;
+    @(negedge env.ctrl.clk);
+    txn = new();
+    txn.write = 0;
+    txn.addr = REG_REKEY_STATUS;
+    fw.apb.queue.push_back(txn);
+    early.delete();
+    early.push_back(up[0].read(addr_of(lines[0]), 0, 0));
+    early.push_back(up[1].write_line(addr_of(lines[1]), 0, random_line()));
+    early.push_back(up[1].read(addr_of(lines[2]), 0, 0));
+    early.push_back(up[0].write_line(addr_of(lines[3]), 0, random_line()));
+  endtask
+
+  task rekey_reset();
+    kid_t src;
+    kid_t dst;
+    kid_t other;
+    line_idx_t base;
+    line_idx_t other_lines[$];
+    line_data_t plain[$];
+    int lines;
+    start();
+    for (int round = 0; round < 2; round++) begin
+      ime_apb_txn txn;
+      ime_req early[$];
+      ime_req src_reads[$];
+      ime_req dst_reads[$];
+      bit on_dst[$];
+      longint reset_cycle;
+      string what;
+      what = "reset at DONE";
+      if (round == 0) what = "reset while RUNNING";
+      job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(50), src);
+      job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(50), dst);
+      job_kid(CIPH_XTS128, 0, other);
+      lines = 160;
+      base = fresh_lines(lines);
+      write_batch(base, lines, src, plain);
+      line_set(fresh_lines(64), 64, other_lines);
+      pool = {other};
+      fw.ime_rekey_share(1, CAP_WINDOW, $urandom_range(RMW_TAGS, 2));
+      start_job(src, dst, base, lines);
+      background(other_lines);
+      if (round == 0) begin
+        int target;
+        target = $urandom_range(lines - 40, 20);
+        while (env.job.admissions.size() < target) @(posedge env.ctrl.clk);
+        env.wait_cycles($urandom_range(60));
+      end else begin
+        wait_job_done(what);
+      end
+
+      // the first cycle after the reset
+      stop_background = 1;
+      reset_cycle = cycle;
+      reset_with_access($urandom_range(20, 2), txn, early, other_lines);
+      while (background_running) @(posedge env.ctrl.clk);
+      stop_background = 0;
+      while (!txn.done) @(posedge env.ctrl.clk);
+      if (txn.aborted || txn.slverr || txn.rdata != 0)
+        tb_fail($sformatf("%s: REKEY_STATUS read in the first cycle after the reset gave %h PSLVERR %0d%s", what,
+                          txn.rdata, txn.slverr, txn.aborted ? ", aborted" : ""));
+      fw.wait_scrub();
+      foreach (early[i]) begin
+        env.wait_req(early[i]);
+        expect_resp(early[i], AXI_RESP_OKAY);
+      end
+      expect_state(REKEY_IDLE, 0, what);
+      expect_rekey_value(REG_REKEY_SHARE, REKEY_SHARE_RESET, what);
+      expect_rekey_value(REG_REKEY_PTR_LO, 0, what);
+      expect_rekey_value(REG_REKEY_WRITTEN, 0, what);
+      compare_rekey_registers(what);
+
+      // keys are gone until programmed again, and each line holds SRC's or DST's ciphertext
+      pool.delete();
+      rekey_key_again(src);
+      rekey_key_again(dst);
+      for (int i = 0; i < lines; i++) begin
+        src_reads.push_back(up[i%2].read(addr_of(base + i), 0, src));
+        dst_reads.push_back(up[(i+1)%2].read(addr_of(base + i), 0, dst));
+      end
+      wait_all(src_reads);
+      wait_all(dst_reads);
+      for (int i = 0; i < lines; i++) begin
+        bit src_plain;
+        bit dst_plain;
+        bit written;
+        src_plain = src_reads[i].r_resp[0] == AXI_RESP_OKAY && src_reads[i].r_data[0] == plain[i];
+        dst_plain = dst_reads[i].r_resp[0] == AXI_RESP_OKAY && dst_reads[i].r_data[0] == plain[i];
+        if (src_plain == dst_plain)
+          tb_fail($sformatf("%s: line %h reads the plaintext under %s", what, base + i,
+                            src_plain ? "both SRC and DST" : "neither SRC nor DST"));
+        written = 0;
+        foreach (env.job.ends[e]) begin
+          if (env.job.ends[e].line == base + i && env.job.ends[e].cycle < reset_cycle) written = 1;
+        end
+        if (written && !dst_plain)
+          tb_fail($sformatf("%s: line %h was written by the job but is not under DST", what, base + i));
+        if (!env.job.admitted_line(base + i) && !src_plain)
+          tb_fail($sformatf("%s: line %h was never admitted but is not under SRC", what, base + i));
+        on_dst.push_back(dst_plain);
+      end
+      drain_log();
+
+      // the lines still under SRC are re-keyed by new jobs, one per run of lines
+      fw.ime_rekey_share(1, CAP_WINDOW, 8);
+      for (int i = 0; i < lines; i++) begin
+        int first;
+        if (on_dst[i]) continue;
+        first = i;
+        while (i + 1 < lines && !on_dst[i+1]) i++;
+        start_job(src, dst, base + first, i - first + 1);
+        wait_job_done($sformatf("%s, lines %0d to %0d", what, first, i));
+        release_job(what);
+      end
+      check_batch(base, plain, dst);
+      tb_info($sformatf("%s: %0d lines were under DST after the reset", what, on_dst.sum() with (int'(item))));
+    end
+  endtask
+
+  // TARGETS
+
+  // Lines per cycle from the first admission of the job to the end of its last line
+  function real job_rate();
+    longint first;
+    longint last;
+    if (env.job.admissions.size() == 0 || env.job.ends.size() == 0) return 0;
+    first = env.job.admissions[0].cycle;
+    last = env.job.ends[$].cycle;
+    return real'(env.job.ends.size()) / real'(last - first + 1);
+  endfunction
+
+  task rekey_rate();
+    cipher_e modes[3];
+    string failures[$];
+    real worst;
+    int lines;
+    start();
+    modes = '{CIPH_BYPASS, CIPH_XTS128, CIPH_XTS256};
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 60;
+    foreach (up[p]) up[p].set_timing(0, 100);
+    fw.ime_rekey_share(1, CAP_WINDOW, RMW_TAGS);
+    lines = 512;
+    worst = 1.0;
+    foreach (modes[s]) begin
+      foreach (modes[d]) begin
+        if (modes[s] == CIPH_BYPASS && modes[d] == CIPH_BYPASS) continue;
+        for (int src_mac = 0; src_mac <= int'(modes[s] != CIPH_BYPASS); src_mac++) begin
+          for (int dst_mac = 0; dst_mac <= int'(modes[d] != CIPH_BYPASS); dst_mac++) begin
+            kid_t src;
+            kid_t dst;
+            line_idx_t base;
+            line_data_t plain[$];
+            string name;
+            real rate;
+            job_kid(modes[s], src_mac[0], src);
+            job_kid(modes[d], dst_mac[0], dst);
+            name = $sformatf("%s_to_%s", kid_label(src), kid_label(dst));
+            base = fresh_lines(lines);
+            write_batch(base, lines, src, plain);
+            env.wait_idle();
+            start_job(src, dst, base, lines);
+            wait_job_done(name);
+            rate = job_rate();
+            $display("FIGURE rekey_rate_%s %0.4f", name, rate);
+            if (rate < worst) worst = rate;
+            if (rate < REKEY_MIN_RATE) begin
+              failures.push_back($sformatf("%s re-keyed %0.4f lines per cycle, target %0.2f", name, rate,
+                                           REKEY_MIN_RATE));
+              $display("CHECK FAILED: %s", failures[$]);
+            end
+            release_job(name);
+            check_batch(base, plain, dst);
+          end
+        end
+      end
+    end
+    $display("FIGURE rekey_rate_worst %0.4f", worst);
+    if (failures.size() != 0)
+      tb_fail($sformatf("%0d mode pair(s) under the re-key rate, the first: %s", failures.size(), failures[0]));
+  endtask
+
+  // Job admissions in every window of CAP_WINDOW cycles that starts in [first, last - CAP_WINDOW]
+  function void admission_windows(longint first, longint last, output int fewest, output int most,
+                                  output longint fewest_at, output longint most_at);
+    int per_cycle[];
+    int total;
+    per_cycle = new[last - first];
+    foreach (env.job.admissions[i]) begin
+      if (env.job.admissions[i].cycle >= first && env.job.admissions[i].cycle < last)
+        per_cycle[env.job.admissions[i].cycle - first]++;
+    end
+    total = 0;
+    for (int c = 0; c < CAP_WINDOW; c++) total += per_cycle[c];
+    fewest = total;
+    most = total;
+    fewest_at = first;
+    most_at = first;
+    for (longint start = 1; start + CAP_WINDOW <= last - first; start++) begin
+      total += per_cycle[start + CAP_WINDOW - 1] - per_cycle[start - 1];
+      if (total < fewest) begin
+        fewest = total;
+        fewest_at = first + start;
+      end
+      if (total > most) begin
+        most = total;
+        most_at = first + start;
+      end
+    end
+  endfunction
+
+  // REKEY_SHARE written with the job running; returns the cycle it takes effect
+  task rekey_share_now(int weight, int cap, int contexts, output longint effect);
+    ime_apb_txn txn;
+    txn = new();
+    txn.write = 1;
+    txn.addr = REG_REKEY_SHARE;
+    txn.wdata = (32'(cap) << REKEY_SHARE_CAP) | (32'(contexts) << REKEY_SHARE_CONTEXTS) | 32'(weight);
+    fw.apb.run(txn);
+    if (txn.slverr) tb_fail($sformatf("PSLVERR on a write of %h to REKEY_SHARE", txn.wdata));
+    effect = txn.cycle + SHARE_DELAY;
+  endtask
+
+  // Windows from effect over span cycles: never above CAP, at least min(CAP, rate alone) - CAP_SLACK
+  function void cap_windows(string name, int cap, real rate, longint effect, longint span, ref string failures[$]);
+    int fewest;
+    int most;
+    longint fewest_at;
+    longint most_at;
+    int floor;
+    admission_windows(effect, effect + span, fewest, most, fewest_at, most_at);
+    floor = int'(rate * CAP_WINDOW);
+    if (cap < floor) floor = cap;
+    floor -= CAP_SLACK;
+    $display("FIGURE rekey_cap_%s_most_lines_per_window %0d", name, most);
+    $display("FIGURE rekey_cap_%s_fewest_lines_per_window %0d", name, fewest);
+    tb_info($sformatf("CAP %0d (%s) from cycle %0d: %0d (at %0d) to %0d (at %0d) job lines per window, floor %0d", cap,
+                      name, effect, fewest, fewest_at, most, most_at, floor));
+    if (cap < CAP_WINDOW && most > cap)
+      failures.push_back($sformatf("CAP %0d (%s): %0d job lines admitted in the window from cycle %0d", cap, name, most,
+                                   most_at));
+    if (fewest < floor)
+      failures.push_back($sformatf("CAP %0d (%s): %0d job lines admitted in the window from cycle %0d, floor %0d", cap,
+                                   name, fewest, fewest_at, floor));
+  endfunction
+
+  task rekey_cap();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    longint first;
+    longint effect;
+    longint span;
+    string failures[$];
+    int caps[4];
+    real rate;
+    bit refused;
+    int code;
+    start();
+    env.max_cycles = 600000;
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 60;
+    job_kid(CIPH_XTS128, 0, src);
+    job_kid(CIPH_XTS256, 0, dst);
+    base = fresh_lines(1000000);
+    span = 2 * CAP_WINDOW + 1024;
+
+    // the job's rate alone, uncapped
+    fw.ime_rekey_share(1, CAP_WINDOW, RMW_TAGS);
+    start_job(src, dst, base, 1000000);
+    env.wait_cycles(1024);
+    first = cycle;
+    env.wait_cycles(3 * CAP_WINDOW);
+    rate = 0;
+    foreach (env.job.admissions[i]) if (env.job.admissions[i].cycle >= first) rate += 1.0;
+    rate = rate / real'(cycle - first);
+    $display("FIGURE rekey_cap_rate_alone %0.4f", rate);
+    cap_windows("none_at_start", CAP_WINDOW, rate, first, cycle - first, failures);
+
+    // new caps written while the job runs, each checked from the cycle it takes effect
+    caps = '{64, 300, CAP_WINDOW, 64};
+    foreach (caps[i]) begin
+      rekey_share_now(1, caps[i], RMW_TAGS, effect);
+      while (cycle < effect + span) @(posedge env.ctrl.clk);
+      cap_windows($sformatf("%0d_written_mid_job_%0d", caps[i], i), caps[i], rate, effect, span, failures);
+    end
+    job_command(REKEY_CMD_STOP, "STOP");
+    wait_stopped(0, 0, "STOP");
+    release_job("capped");
+
+    // a job started under CAP 300
+    fw.ime_rekey_share(1, 300, RMW_TAGS);
+    base = fresh_lines(100000);
+    env.job.forget();
+    fw.ime_rekey_start(src, dst, base, 100000, refused, code);
+    if (refused) tb_fail($sformatf("START refused with CODE %0d", code));
+    job_src = src;
+    job_dst = dst;
+    job_base = base;
+    job_lines = 100000;
+    first = cycle;
+    while (cycle < first + span) @(posedge env.ctrl.clk);
+    cap_windows("300_at_start", 300, rate, first, span, failures);
+    job_command(REKEY_CMD_STOP, "STOP");
+    wait_stopped(0, 0, "STOP");
+    release_job("capped from the start");
+    if (failures.size() != 0)
+      tb_fail($sformatf("%0d job cap check(s) failed, the first: %s", failures.size(), failures[0]));
+  endtask
+
+  // A job at the defaults over a region that it will not finish, on key IDs that the host does not use
+  task background_job(string what);
+    kid_t src;
+    kid_t dst;
+    job_kid(CIPH_XTS128, 0, src);
+    job_kid(CIPH_XTS256, 0, dst);
+    fw.write_ok(REG_REKEY_SHARE, REKEY_SHARE_RESET);
+    start_job(src, dst, fresh_lines(1000000), 1000000);
+    tb_info($sformatf("%s: job from kid %0d to kid %0d", what, src, dst));
+  endtask
+
+  task end_background_job(string what);
+    job_command(REKEY_CMD_STOP, what);
+    wait_stopped(0, 0, what);
+    release_job(what);
+  endtask
+
+  // Coherent reads at about 0.5 and 0.9 line per cycle, each without a job and then with one at the defaults.
+  // Latency is from the AR handshake to the last R beat. As in rmw_share_latency, the coherent port gets
+  // weight 7 at 0.9 so that its read-tag quota allows the rate.
+  task rekey_share_latency();
+    int gaps[2];
+    int weights[2];
+    string loads[2];
+    string failures[$];
+    line_idx_t next_read;
+    start();
+    env.max_cycles = 600000;
+    program_pool(16);
+    bypass_rate = 0;
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 60;
+    next_read = fresh_lines(100000);
+    gaps = '{50, 10};
+    weights = '{1, 7};
+    loads = '{"_load_0p5", "_load_0p9"};
+
+    foreach (gaps[load]) begin
+      int latency[2][$];
+      int medians[2];
+      real rate[2];
+      real rise;
+      longint admitted;
+      up[PORT_COH].set_timing(gaps[load], 100);
+      fw.ime_port_share(PORT_COH, weights[load], CAP_WINDOW);
+      for (int phase = 0; phase < 2; phase++) begin
+        ime_req reads[$];
+        longint first;
+        longint lines;
+        if (phase == 1) background_job(loads[load]);
+        stop_background = 0;
+        fork
+          while (!stop_background) begin
+            while (up[PORT_COH].ar_queue.size() < 4) begin
+              reads.push_back(up[PORT_COH].read(addr_of(next_read), 0, pick_kid()));
+              next_read++;
+            end
+            @(posedge env.ctrl.clk);
+          end
+        join_none
+        env.wait_cycles(2000);
+        reads.delete();
+        first = cycle;
+        admitted = env.job.admissions.size();
+        env.wait_cycles(8000);
+        admitted = env.job.admissions.size() - admitted;
+        lines = 0;
+        foreach (reads[i]) if (reads[i].hs_cycle >= 0 && reads[i].hs_cycle < cycle) lines++;
+        rate[phase] = real'(lines) / real'(cycle - first);
+        stop_background = 1;
+        while (!up[PORT_COH].idle()) @(posedge env.ctrl.clk);
+        foreach (reads[i]) latency[phase].push_back(int'(reads[i].done_cycle - reads[i].hs_cycle));
+        medians[phase] = median(latency[phase]);
+        if (phase == 1) begin
+          $display("FIGURE rekey_share_job_lines_per_cycle%s %0.4f", loads[load], real'(admitted) / 8000.0);
+          if (admitted == 0) tb_fail($sformatf("the job admitted no line at %s", loads[load]));
+          end_background_job(loads[load]);
+        end
+        env.wait_idle();
+      end
+
+      rise = 100.0 * real'(medians[1] - medians[0]) / real'(medians[0]);
+      $display("FIGURE rekey_share_coherent_read_lines_per_cycle%s_alone %0.3f", loads[load], rate[0]);
+      $display("FIGURE rekey_share_coherent_read_lines_per_cycle%s_with_job %0.3f", loads[load], rate[1]);
+      $display("FIGURE rekey_share_coherent_median_read_latency%s_alone %0d", loads[load], medians[0]);
+      $display("FIGURE rekey_share_coherent_median_read_latency%s_with_job %0d", loads[load], medians[1]);
+      $display("FIGURE rekey_share_coherent_median_rise_percent%s %0.1f", loads[load], rise);
+      if (rate[0] < 0.45 + 0.4 * load)
+        tb_fail($sformatf("bench error: the coherent port read only %0.3f lines per cycle without a job", rate[0]));
+      if (medians[1] * 4 > medians[0] * 5) begin
+        failures.push_back($sformatf({"at %0.2f read lines per cycle the coherent median read latency rose from %0d ",
+                                      "to %0d cycles with a job running, limit 25%%"}, rate[1], medians[0],
+                                     medians[1]));
+        $display("CHECK FAILED: %s", failures[$]);
+      end
+    end
+    if (failures.size() != 0)
+      tb_fail($sformatf("%0d load(s) over the limit, the first: %s", failures.size(), failures[0]));
+  endtask
+
+  // FAIR SHARE WITH A JOB
+
+  bit share_feeding;
+  ime_req share_log[$];
+
+  // Both ports, both channels, one fresh line per request
+  task share_feed(line_idx_t next[NUM_PORTS]);
+    while (share_feeding) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        while (up[p].ar_queue.size() < 8) begin
+          share_log.push_back(up[p].read(addr_of(next[p]), 0, pick_kid()));
+          next[p]++;
+        end
+        while (up[p].aw_queue.size() < 8) begin
+          share_log.push_back(up[p].write_line(addr_of(next[p]), pick_kid(), random_line()));
+          next[p]++;
+        end
+      end
+      @(posedge env.ctrl.clk);
+    end
+  endtask
+
+  task rekey_fair_share();
+    int weights[2][NUM_PORTS];
+    line_idx_t next[NUM_PORTS];
+    string failures[$];
+    start();
+    env.max_cycles = 600000;
+    program_pool(16);
+    bypass_rate = 0;
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 60;
+    foreach (up[p]) begin
+      up[p].set_timing(0, 100);
+      up[p].w_early_rate = 0;
+    end
+    weights = '{'{3, 1}, '{1, 1}};
+    foreach (weights[phase]) begin
+      longint first;
+      longint last;
+      int per_cycle[NUM_PORTS][];
+      int job_per_cycle[];
+      real share[NUM_PORTS];
+      real worst;
+      real rate;
+      int job_fewest;
+      longint total_lines;
+      string name;
+      name = $sformatf("%0dto%0d", weights[phase][0], weights[phase][1]);
+      fw.ime_port_share(0, weights[phase][0], CAP_WINDOW);
+      fw.ime_port_share(1, weights[phase][1], CAP_WINDOW);
+      background_job(name);
+      next[0] = fresh_lines(80000);
+      next[1] = fresh_lines(80000);
+      share_log.delete();
+      share_feeding = 1;
+      fork
+        share_feed(next);
+      join_none
+      env.wait_cycles(1500);
+      first = cycle;
+      env.wait_cycles(4 * CAP_WINDOW);
+      last = cycle;
+      share_feeding = 0;
+      end_background_job(name);
+      env.wait_idle();
+
+      // each port's part of the ports' lines, and the job's lines, in windows every 256 cycles
+      foreach (per_cycle[p]) per_cycle[p] = new[last - first];
+      job_per_cycle = new[last - first];
+      total_lines = 0;
+      foreach (share_log[i]) begin
+        if (share_log[i].hs_cycle >= first && share_log[i].hs_cycle < last) begin
+          per_cycle[share_log[i].port][share_log[i].hs_cycle - first] += share_log[i].beats();
+          total_lines += share_log[i].beats();
+        end
+      end
+      foreach (env.job.admissions[i]) begin
+        if (env.job.admissions[i].cycle >= first && env.job.admissions[i].cycle < last)
+          job_per_cycle[env.job.admissions[i].cycle - first]++;
+      end
+      for (int p = 0; p < NUM_PORTS; p++)
+        share[p] = real'(weights[phase][p]) / real'(weights[phase][0] + weights[phase][1]);
+      worst = 0;
+      job_fewest = -1;
+      for (longint s = 0; s + CAP_WINDOW <= last - first; s += 256) begin
+        longint lines[NUM_PORTS];
+        int job_lines_seen;
+        lines = '{0, 0};
+        job_lines_seen = 0;
+        for (longint c = s; c < s + CAP_WINDOW; c++) begin
+          lines[0] += per_cycle[0][c];
+          lines[1] += per_cycle[1][c];
+          job_lines_seen += job_per_cycle[c];
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          real deviation;
+          deviation = (real'(lines[p]) / real'(lines[0] + lines[1]) - share[p]) / share[p];
+          if (deviation < 0) deviation = -deviation;
+          if (deviation > worst) worst = deviation;
+        end
+        if (job_fewest < 0 || job_lines_seen < job_fewest) job_fewest = job_lines_seen;
+      end
+      rate = real'(total_lines) / real'(last - first);
+      $display("FIGURE rekey_fair_share_%s_worst_deviation_percent %0.2f", name, 100.0 * worst);
+      $display("FIGURE rekey_fair_share_%s_port_lines_per_cycle %0.4f", name, rate);
+      $display("FIGURE rekey_fair_share_%s_job_fewest_lines_per_window %0d", name, job_fewest);
+      if (worst > 0.05) begin
+        failures.push_back($sformatf("weights %0d:%0d with a job: a port was %0.2f%% off its share in a window",
+                                     weights[phase][0], weights[phase][1], 100.0 * worst));
+        $display("CHECK FAILED: %s", failures[$]);
+      end
+      if (job_fewest <= 0) begin
+        failures.push_back($sformatf("weights %0d:%0d: the job admitted no line in a window", weights[phase][0],
+                                     weights[phase][1]));
+        $display("CHECK FAILED: %s", failures[$]);
+      end
+    end
+    if (failures.size() != 0)
+      tb_fail($sformatf("%0d fair share check(s) failed, the first: %s", failures.size(), failures[0]));
+  endtask
