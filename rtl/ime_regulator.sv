@@ -49,10 +49,8 @@ module ime_regulator
     input kid_t                      i_rekey_dst,
     input cipher_e                   i_src_cipher,
     input logic                      i_src_integrity,
-    input logic                      i_src_epoch,
     input cipher_e                   i_dst_cipher,
     input logic                      i_dst_integrity,
-    input logic                      i_dst_epoch,
 
     // TAG RELEASES
     input logic [NUM_PORTS-1:0]      i_rd_rel,       // one read tag of the port freed
@@ -363,6 +361,8 @@ module ime_regulator
   // REMAP SELECT
   // The ALLOW checks of SRC and DST use settled inputs only, so the served
   // line is a select by the remap flags at the end of the admission path.
+  // The epoch is never remapped. A host line was counted by its intake in
+  // the epoch of its handshake, and the count is closed in that epoch.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       src_allowed[p] = (i_rekey_src >= i_cfg[p].kid_lo) && (i_rekey_src <= i_cfg[p].kid_hi);
@@ -383,7 +383,6 @@ module ime_regulator
         rd.kid = rd_dst ? i_rekey_dst : i_rekey_src;
         rd.cipher = rd_dst ? i_dst_cipher : i_src_cipher;
         rd.integrity = rd_dst ? i_dst_integrity : i_src_integrity;
-        rd.epoch = rd_dst ? i_dst_epoch : i_src_epoch;
         if (!(rd_dst ? dst_allowed[p] : src_allowed[p])) rd.err = ERR_KID_RANGE;
       end
       rd_served[p] = rd;
@@ -395,7 +394,6 @@ module ime_regulator
         wr.kid = wr_dst ? i_rekey_dst : i_rekey_src;
         wr.cipher = wr_dst ? i_dst_cipher : i_src_cipher;
         wr.integrity = wr_dst ? i_dst_integrity : i_src_integrity;
-        wr.epoch = wr_dst ? i_dst_epoch : i_src_epoch;
         wr_range_fail[p] = !(wr_dst ? dst_allowed[p] : src_allowed[p]);
         if (wr_range_fail[p]) wr.err = ERR_KID_RANGE;
       end

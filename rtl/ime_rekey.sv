@@ -30,11 +30,11 @@ module ime_rekey
     input  logic    i_src_valid,      // flags of i_cfg.src and i_cfg.dst
     input  cipher_e i_src_cipher,
     input  logic    i_src_integrity,
-    input  logic    i_src_epoch,
     input  logic    i_dst_valid,
     input  cipher_e i_dst_cipher,
     input  logic    i_dst_integrity,
-    input  logic    i_dst_epoch,
+    input  logic    i_epoch,
+    input  logic    i_bank_stall_early,  // a switch stall starts in the next cycle
 
     // JOB LINES TO THE REGULATOR
     output logic     o_req_valid,  // a job line may be admitted this cycle
@@ -58,10 +58,8 @@ module ime_rekey
     output logic      [3:0] o_cand_wait,      // not eligible this cycle
     output cipher_e         o_src_cipher,     // SRC and DST flags latched at START
     output logic            o_src_integrity,
-    output logic            o_src_epoch,
     output cipher_e         o_dst_cipher,
-    output logic            o_dst_integrity,
-    output logic            o_dst_epoch
+    output logic            o_dst_integrity
 );
 
   localparam int CANDS = 4;
@@ -96,10 +94,8 @@ module ime_rekey
   kid_t                                            dst_r;
   cipher_e                                         src_cipher_r;
   logic                                            src_integrity_r;
-  logic                                            src_epoch_r;
   cipher_e                                         dst_cipher_r;
   logic                                            dst_integrity_r;
-  logic                                            dst_epoch_r;
   line_idx_t                                       base_r;
   ptr_t                                            region_end_r;
 
@@ -208,10 +204,8 @@ module ime_rekey
       dst_r           <= '0;
       src_cipher_r    <= CIPH_BYPASS;
       src_integrity_r <= 1'b0;
-      src_epoch_r     <= 1'b0;
       dst_cipher_r    <= CIPH_BYPASS;
       dst_integrity_r <= 1'b0;
-      dst_epoch_r     <= 1'b0;
       base_r          <= '0;
       region_end_r    <= '0;
     end else if (take_start) begin
@@ -219,10 +213,8 @@ module ime_rekey
       dst_r           <= i_cfg.dst;
       src_cipher_r    <= i_src_cipher;
       src_integrity_r <= i_src_integrity;
-      src_epoch_r     <= i_src_epoch;
       dst_cipher_r    <= i_dst_cipher;
       dst_integrity_r <= i_dst_integrity;
-      dst_epoch_r     <= i_dst_epoch;
       base_r          <= i_cfg.base;
       region_end_r    <= cfg_end_r;
     end
@@ -408,30 +400,31 @@ module ime_rekey
   assign o_dst = dst_r;
   assign o_src_cipher = src_cipher_r;
   assign o_src_integrity = src_integrity_r;
-  assign o_src_epoch = src_epoch_r;
   assign o_dst_cipher = dst_cipher_r;
   assign o_dst_integrity = dst_integrity_r;
-  assign o_dst_epoch = dst_epoch_r;
 
-  // A job line is an RMW with nothing to merge. It has no handshake, so it
-  // is in no epoch count and has no B slot.
-  assign o_req_valid = req_valid_r;
+  // JOB LINE
+  // A job line is an RMW with nothing to merge and no B slot. It takes the
+  // epoch of its admission cycle for both passes and is counted in it as an
+  // RMW is. Its second W-K2 lookup falls in the cycle after the grant, so no
+  // grant is offered in the cycle before a switch stall.
+  assign o_req_valid = req_valid_r && !i_bank_stall_early;
   always_comb begin
     o_req_line = '0;
     o_req_line.line = ptr_r[LINE_IDX_W-1:0];
     o_req_line.kid = dst_r;
     o_req_line.cipher = dst_cipher_r;
     o_req_line.integrity = dst_integrity_r;
-    o_req_line.epoch = dst_epoch_r;
+    o_req_line.epoch = i_epoch;
     o_req_line.err = ERR_NONE;
-    o_req_line.counted = 1'b0;
+    o_req_line.counted = 1'b1;
     o_req_line.rmw = 1'b1;
     o_req_line.noop = 1'b0;
     o_req_line.job = 1'b1;
     o_req_line.src_kid = src_r;
     o_req_line.src_cipher = src_cipher_r;
     o_req_line.src_integrity = src_integrity_r;
-    o_req_line.src_epoch = src_epoch_r;
+    o_req_line.src_epoch = i_epoch;
   end
 
   // ASSERTIONS
@@ -440,7 +433,7 @@ module ime_rekey
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_valid |-> $stable(i_cfg));
 
   a_grant_has_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> req_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req_valid);
 
   a_grant_tag_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

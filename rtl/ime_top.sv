@@ -202,8 +202,6 @@ module ime_top
   logic                              wr_adm_valid;
   logic                              wr_adm_port;
   logic                              wr_adm_job;
-  rd_line_t                          rd_adm_served;
-  wr_line_t                          wr_adm_served;
   wr_line_t                          wr_adm_line;
   line_data_t                        wr_adm_data;
   line_mask_t                        wr_adm_mask;
@@ -347,12 +345,8 @@ module ime_top
   kid_t                              rekey_dst;
   cipher_e                           rekey_src_cipher;
   logic                              rekey_src_integrity;
-  logic                              rekey_src_epoch;
   cipher_e                           rekey_dst_cipher;
   logic                              rekey_dst_integrity;
-  logic                              rekey_dst_epoch;
-  logic                              job_req_valid;
-  wr_line_t                          job_req_line;
   logic                              job_valid;
   wr_line_t                          job_line;
   logic                              job_grant;
@@ -389,31 +383,7 @@ module ime_top
   assign err_valid[ERR_SRC_TRK_WR] = trk_err_valid[1];
   assign err[ERR_SRC_TRK_WR] = trk_err[1];
 
-  // A host line keeps the epoch of its handshake through a remap, because its intake counted it
-  // in that epoch and the bit is global. It can differ from the epoch at admission after a key
-  // command.
-  always_comb begin
-    rd_adm_line = rd_adm_served;
-    rd_adm_line.epoch = rd_req_line[rd_adm_port].epoch;
-    wr_adm_line = wr_adm_served;
-    if (!wr_adm_job) begin
-      wr_adm_line.epoch = wr_req_line[wr_adm_port].epoch;
-      wr_adm_line.src_epoch = wr_req_line[wr_adm_port].epoch;
-    end
-  end
-
   // RE-KEY GLUE
-  // A job line takes the epoch of its admission cycle, as a host line takes that of its
-  // handshake, and closes its count as an RMW does. Its second W-K2 lookup falls in the cycle
-  // after the grant, so no grant is made in the cycle before a switch stall.
-  always_comb begin
-    job_line = job_req_line;
-    job_line.epoch = epoch;
-    job_line.src_epoch = epoch;
-    job_line.counted = 1'b1;
-  end
-  assign job_valid = job_req_valid && !bank_stall_early;
-
   // The count is opened a cycle after the grant, which keeps the count adders off the grant
   // path. The epoch cannot flip in between, because no job grant is made from S-1 to S+1.
   always_ff @(posedge i_clk) begin
@@ -601,7 +571,7 @@ module ime_top
     .o_rd_grant(rd_grant),
     .o_rd_adm_valid(rd_adm_valid),
     .o_rd_adm_port(rd_adm_port),
-    .o_rd_adm_line(rd_adm_served),
+    .o_rd_adm_line(rd_adm_line),
     .i_wr_valid(wr_req_valid),
     .i_wr_line(wr_req_line),
     .i_wr_data(wr_req_data),
@@ -610,7 +580,7 @@ module ime_top
     .o_wr_adm_valid(wr_adm_valid),
     .o_wr_adm_port(wr_adm_port),
     .o_wr_adm_job(wr_adm_job),
-    .o_wr_adm_line(wr_adm_served),
+    .o_wr_adm_line(wr_adm_line),
     .o_wr_adm_data(wr_adm_data),
     .o_wr_adm_mask(wr_adm_mask),
     .i_job_valid(job_valid),
@@ -624,10 +594,8 @@ module ime_top
     .i_rekey_dst(rekey_dst),
     .i_src_cipher(rekey_src_cipher),
     .i_src_integrity(rekey_src_integrity),
-    .i_src_epoch(rekey_src_epoch),
     .i_dst_cipher(rekey_dst_cipher),
     .i_dst_integrity(rekey_dst_integrity),
-    .i_dst_epoch(rekey_dst_epoch),
     .i_rd_rel(rd_free_valid),
     .i_wr_rel_cnt(wr_rel_cnt),
     .i_rmw_rel_cnt(rmw_rel_cnt),
@@ -657,13 +625,13 @@ module ime_top
     .i_src_valid(flag_valid[FLAG_SRC]),
     .i_src_cipher(cipher_of(rekey_cfg.src, flag_xts256[FLAG_SRC])),
     .i_src_integrity(flag_integrity[FLAG_SRC]),
-    .i_src_epoch(epoch),
     .i_dst_valid(flag_valid[FLAG_DST]),
     .i_dst_cipher(cipher_of(rekey_cfg.dst, flag_xts256[FLAG_DST])),
     .i_dst_integrity(flag_integrity[FLAG_DST]),
-    .i_dst_epoch(epoch),
-    .o_req_valid(job_req_valid),
-    .o_req_line(job_req_line),
+    .i_epoch(epoch),
+    .i_bank_stall_early(bank_stall_early),
+    .o_req_valid(job_valid),
+    .o_req_line(job_line),
     .i_grant(job_grant),
     .i_grant_tag(rmw_adm_tag),
     .i_done_valid(job_done_valid),
@@ -679,10 +647,8 @@ module ime_top
     .o_cand_wait(cand_wait),
     .o_src_cipher(rekey_src_cipher),
     .o_src_integrity(rekey_src_integrity),
-    .o_src_epoch(rekey_src_epoch),
     .o_dst_cipher(rekey_dst_cipher),
-    .o_dst_integrity(rekey_dst_integrity),
-    .o_dst_epoch(rekey_dst_epoch)
+    .o_dst_integrity(rekey_dst_integrity)
   );
 
   ime_tracker u_tracker (

@@ -58,10 +58,8 @@ module tb_regulator;
   kid_t rekey_dst;
   cipher_e src_cipher;
   logic src_integrity;
-  logic src_epoch;
   cipher_e dst_cipher;
   logic dst_integrity;
-  logic dst_epoch;
   logic [NUM_PORTS-1:0] rd_rel;
   logic [NUM_PORTS-1:0][1:0] wr_rel_cnt;
   logic [NUM_PORTS-1:0][1:0] rmw_rel_cnt;
@@ -192,10 +190,8 @@ module tb_regulator;
       .i_rekey_dst    (rekey_dst),
       .i_src_cipher   (src_cipher),
       .i_src_integrity(src_integrity),
-      .i_src_epoch    (src_epoch),
       .i_dst_cipher   (dst_cipher),
       .i_dst_integrity(dst_integrity),
-      .i_dst_epoch    (dst_epoch),
       .i_rd_rel       (rd_rel),
       .i_wr_rel_cnt   (wr_rel_cnt),
       .i_rmw_rel_cnt  (rmw_rel_cnt),
@@ -303,7 +299,7 @@ module tb_regulator;
     line.kid = rekey_dst;
     line.cipher = dst_cipher;
     line.integrity = dst_integrity;
-    line.epoch = dst_epoch;
+    line.epoch = 1'($urandom);
     line.err = ERR_NONE;
     line.counted = 1'b1;
     line.rmw = 1'($urandom);
@@ -313,7 +309,7 @@ module tb_regulator;
     line.src_kid = rekey_src;
     line.src_cipher = src_cipher;
     line.src_integrity = src_integrity;
-    line.src_epoch = src_epoch;
+    line.src_epoch = 1'($urandom);
     return line;
   endfunction
 
@@ -326,49 +322,60 @@ module tb_regulator;
     return (kid >= port_cfg.kid_lo) && (kid <= port_cfg.kid_hi);
   endfunction
 
+  // Key of a head candidate as served: SRC or DST with their flags where the
+  // head is remapped and carries no error, else the key of its handshake.
+  // The epoch is never part of it, because a head stays in the epoch its
+  // intake counted it in.
+  typedef struct packed {
+    kid_t       kid;
+    cipher_e    cipher;
+    logic       integrity;
+    err_cause_e err;
+  } served_t;
+
+  function automatic served_t expected_key(input int cand);
+    served_t key;
+    int port;
+    port = cand % NUM_PORTS;
+    if (cand < NUM_PORTS) begin
+      key = '{rd_line[port].kid, rd_line[port].cipher, rd_line[port].integrity, rd_line[port].err};
+    end else begin
+      key = '{wr_line[port].kid, wr_line[port].cipher, wr_line[port].integrity, wr_line[port].err};
+    end
+    if (remap[cand] && key.err == ERR_NONE) begin
+      if (remap_dst[cand]) key = '{rekey_dst, dst_cipher, dst_integrity, ERR_NONE};
+      else key = '{rekey_src, src_cipher, src_integrity, ERR_NONE};
+      if (!allowed(port, key.kid)) key.err = ERR_KID_RANGE;
+    end
+    return key;
+  endfunction
+
   function automatic rd_line_t expected_rd(input int port);
     rd_line_t line;
+    served_t key;
+    key = expected_key(port);
     line = rd_line[port];
-    if (remap[port] && line.err == ERR_NONE) begin
-      if (remap_dst[port]) begin
-        line.kid = rekey_dst;
-        line.cipher = dst_cipher;
-        line.integrity = dst_integrity;
-        line.epoch = dst_epoch;
-      end else begin
-        line.kid = rekey_src;
-        line.cipher = src_cipher;
-        line.integrity = src_integrity;
-        line.epoch = src_epoch;
-      end
-      if (!allowed(port, line.kid)) line.err = ERR_KID_RANGE;
-    end
+    line.kid = key.kid;
+    line.cipher = key.cipher;
+    line.integrity = key.integrity;
+    line.err = key.err;
     return line;
   endfunction
 
+  // A host line fetches and writes under its served key, in the epoch of its handshake
   function automatic wr_line_t expected_wr(input int port);
     wr_line_t line;
-    int cand;
-    cand = NUM_PORTS + port;
+    served_t key;
+    key = expected_key(NUM_PORTS + port);
     line = wr_line[port];
-    if (remap[cand] && line.err == ERR_NONE) begin
-      if (remap_dst[cand]) begin
-        line.kid = rekey_dst;
-        line.cipher = dst_cipher;
-        line.integrity = dst_integrity;
-        line.epoch = dst_epoch;
-      end else begin
-        line.kid = rekey_src;
-        line.cipher = src_cipher;
-        line.integrity = src_integrity;
-        line.epoch = src_epoch;
-      end
-      if (!allowed(port, line.kid)) line.err = ERR_KID_RANGE;
-    end
+    line.kid = key.kid;
+    line.cipher = key.cipher;
+    line.integrity = key.integrity;
+    line.err = key.err;
     line.job = 1'b0;
-    line.src_kid = line.kid;
-    line.src_cipher = line.cipher;
-    line.src_integrity = line.integrity;
+    line.src_kid = key.kid;
+    line.src_cipher = key.cipher;
+    line.src_integrity = key.integrity;
     line.src_epoch = line.epoch;
     return line;
   endfunction
@@ -851,8 +858,6 @@ module tb_regulator;
     dst_cipher = CIPH_XTS256;
     src_integrity = 1'b0;
     dst_integrity = 1'b0;
-    src_epoch = 1'b0;
-    dst_epoch = 1'b0;
     for (int r = 0; r < REQS; r++) slide_rate[r] = 2 * WINDOW;
   endtask
 
@@ -1129,8 +1134,6 @@ module tb_regulator;
     if (rekey_dst == '0) dst_cipher = CIPH_BYPASS;
     src_integrity = (rekey_src != '0) && 1'($urandom);
     dst_integrity = (rekey_dst != '0) && 1'($urandom);
-    src_epoch = 1'($urandom);
-    dst_epoch = 1'($urandom);
   endtask
 
   task automatic start_job();

@@ -68,11 +68,10 @@ module tb_rekey;
   logic src_valid;
   cipher_e src_cipher;
   logic src_integrity;
-  logic src_epoch;
   logic dst_valid;
   cipher_e dst_cipher;
   logic dst_integrity;
-  logic dst_epoch;
+  logic stall_early;
   logic req_valid;
   wr_line_t req_line;
   logic grant;
@@ -90,10 +89,8 @@ module tb_rekey;
   logic [CANDIDATES-1:0] cand_wait;
   cipher_e out_src_cipher;
   logic out_src_integrity;
-  logic out_src_epoch;
   cipher_e out_dst_cipher;
   logic out_dst_integrity;
-  logic out_dst_epoch;
 
   // SETTINGS
   string test_name;
@@ -123,7 +120,8 @@ module tb_rekey;
   bit kid_valid[NUM_KIDS];
   cipher_e kid_cipher[NUM_KIDS];
   bit kid_integrity[NUM_KIDS];
-  bit epoch[2];  // one global bit in the design, driven apart here so that SRC and DST differ
+  bit epoch;
+  int stall_pct;  // per thousand cycles, a switch stall starts in the next cycle
 
   // MODEL OF THE JOB
   int m_state;
@@ -135,10 +133,8 @@ module tb_rekey;
   int m_dst;
   cipher_e m_src_cipher;
   bit m_src_integrity;
-  bit m_src_epoch;
   cipher_e m_dst_cipher;
   bit m_dst_integrity;
-  bit m_dst_epoch;
   longint m_base;
   longint m_end;
   longint m_ptr;
@@ -212,11 +208,11 @@ module tb_rekey;
       .i_src_valid    (src_valid),
       .i_src_cipher   (src_cipher),
       .i_src_integrity(src_integrity),
-      .i_src_epoch    (src_epoch),
       .i_dst_valid    (dst_valid),
       .i_dst_cipher   (dst_cipher),
       .i_dst_integrity(dst_integrity),
-      .i_dst_epoch    (dst_epoch),
+      .i_epoch        (epoch),
+      .i_bank_stall_early(stall_early),
       .o_req_valid    (req_valid),
       .o_req_line     (req_line),
       .i_grant        (grant),
@@ -234,21 +230,17 @@ module tb_rekey;
       .o_cand_wait    (cand_wait),
       .o_src_cipher   (out_src_cipher),
       .o_src_integrity(out_src_integrity),
-      .o_src_epoch    (out_src_epoch),
       .o_dst_cipher   (out_dst_cipher),
-      .o_dst_integrity(out_dst_integrity),
-      .o_dst_epoch    (out_dst_epoch)
+      .o_dst_integrity(out_dst_integrity)
   );
 
   // The top looks up the flags of the key IDs in the job registers
   assign src_valid = kid_valid[cfg.src];
   assign src_cipher = kid_cipher[cfg.src];
   assign src_integrity = kid_integrity[cfg.src];
-  assign src_epoch = epoch[0];
   assign dst_valid = kid_valid[cfg.dst];
   assign dst_cipher = kid_cipher[cfg.dst];
   assign dst_integrity = kid_integrity[cfg.dst];
-  assign dst_epoch = epoch[1];
 
   // CHECKING
   function automatic void fail(input string reason);
@@ -361,10 +353,8 @@ module tb_rekey;
           m_dst = int'(cfg.dst);
           m_src_cipher = kid_cipher[cfg.src];
           m_src_integrity = kid_integrity[cfg.src];
-          m_src_epoch = epoch[0];
           m_dst_cipher = kid_cipher[cfg.dst];
           m_dst_integrity = kid_integrity[cfg.dst];
-          m_dst_epoch = epoch[1];
           m_base = longint'(cfg.base);
           m_end = m_base + longint'(cfg.lines);
           m_ptr = m_base;
@@ -462,24 +452,25 @@ module tb_rekey;
     expect_true(held == (m_state != S_IDLE), "held key IDs");
     if (m_state != S_IDLE) begin
       expect_true(int'(src) == m_src && int'(dst) == m_dst, "SRC and DST held");
-      expect_true(out_src_cipher == m_src_cipher && out_src_integrity == m_src_integrity
-                  && out_src_epoch == m_src_epoch, "SRC flags");
-      expect_true(out_dst_cipher == m_dst_cipher && out_dst_integrity == m_dst_integrity
-                  && out_dst_epoch == m_dst_epoch, "DST flags");
+      expect_true(out_src_cipher == m_src_cipher && out_src_integrity == m_src_integrity,
+                  "SRC flags");
+      expect_true(out_dst_cipher == m_dst_cipher && out_dst_integrity == m_dst_integrity,
+                  "DST flags");
     end
 
     request = m_request();
-    expect_true(req_valid == request, $sformatf(
-                "job request %0b, expected %0b (in flight %0d, holes %0d, CONTEXTS %0d)",
-                req_valid, request, m_flight.num(), m_holes.size(), m_contexts));
+    expect_true(req_valid == (request && !stall_early), $sformatf(
+                "job request %0b, expected %0b (in flight %0d, holes %0d, CONTEXTS %0d, stall %0b)",
+                req_valid, request, m_flight.num(), m_holes.size(), m_contexts, stall_early));
     if (request) begin
       expect_true(longint'(req_line.line) == m_ptr && req_line.job && int'(req_line.kid) == m_dst
                   && int'(req_line.src_kid) == m_src, "job line: line or key IDs");
-      expect_true(req_line.cipher == m_dst_cipher && req_line.integrity == m_dst_integrity
-                  && req_line.epoch == m_dst_epoch, "job line: DST flags");
-      expect_true(req_line.src_cipher == m_src_cipher
-                  && req_line.src_integrity == m_src_integrity
-                  && req_line.src_epoch == m_src_epoch, "job line: SRC flags");
+      expect_true(req_line.cipher == m_dst_cipher && req_line.integrity == m_dst_integrity,
+                  "job line: DST flags");
+      expect_true(req_line.src_cipher == m_src_cipher && req_line.src_integrity == m_src_integrity,
+                  "job line: SRC flags");
+      expect_true(req_line.epoch == epoch && req_line.src_epoch == epoch && req_line.counted,
+                  "job line: not counted in the epoch of this cycle");
       expect_true(req_line.err == ERR_NONE && !req_line.noop, "job line: error or empty");
     end
 
@@ -611,7 +602,8 @@ module tb_rekey;
         default: key_busy_kid = pick_kid();
       endcase
     end
-    if ($urandom_range(999) < 5) epoch[$urandom_range(1)] ^= 1'b1;
+    if ($urandom_range(999) < 5) epoch ^= 1'b1;
+    stall_early = ($urandom_range(999) < stall_pct);
     if ($urandom_range(99) < 2) change_key_flags();
     if (scramble && m_state != S_IDLE && apb_wait > 1 && $urandom_range(999) < 5) begin
       new_region();
@@ -667,7 +659,7 @@ module tb_rekey;
       end
     end
 
-    if (m_request() && $urandom_range(99) < grant_pct) begin
+    if (m_request() && !stall_early && $urandom_range(99) < grant_pct) begin
       for (int t = 0; t < TAGS; t++) if (owner[t] == TAG_FREE) free_tags.push_back(t);
       if (ending.size() > 0 && (free_tags.size() == 0 || $urandom_range(99) < reuse_pct)) begin
         free_tags.delete();
@@ -793,6 +785,7 @@ module tb_rekey;
     wild_contexts = 1'b0;
     reset_gap = 0;
     ctx_fixed = 0;
+    stall_pct = 20;
   endtask
 
   task automatic settings();
@@ -910,7 +903,8 @@ module tb_rekey;
     settling = 1'b0;
     apb_wait = 0;
     reset_left = 0;
-    epoch = '{1'b0, 1'b1};
+    epoch = 1'b0;
+    stall_early = 1'b0;
     for (int k = 0; k < NUM_KIDS; k++) begin
       kid_valid[k] = (k == 0) || ($urandom_range(99) >= invalid_pct);
       kid_cipher[k] = (k == 0) ? CIPH_BYPASS : ($urandom_range(1) ? CIPH_XTS256 : CIPH_XTS128);
