@@ -44,7 +44,8 @@ module ime_regulator
     // REMAP OF THE HEAD CANDIDATES (read heads 0 and 1, write heads 2 and 3)
     input logic    [2*NUM_PORTS-1:0] i_remap,
     input logic    [2*NUM_PORTS-1:0] i_remap_dst,      // served with DST, else SRC
-    input logic    [2*NUM_PORTS-1:0] i_remap_wait,
+    input logic    [2*NUM_PORTS-1:0] i_remap_wait,     // line has a job line in flight
+    input logic    [2*NUM_PORTS-1:0] i_remap_ptr_wait, // line PTR while the job asks
     input kid_t                      i_rekey_src,
     input kid_t                      i_rekey_dst,
     input cipher_e                   i_src_cipher,
@@ -92,6 +93,8 @@ module ime_regulator
 
   // ELIGIBILITY
   logic [NUM_PORTS-1:0] rd_ready;  // eligible but for a remap wait
+  logic job_room;  // the job could be granted, but for its request
+  logic [2*NUM_PORTS-1:0] remap_wait;
   logic [2*NUM_PORTS-1:0] wait_r;  // remap waits of the last cycle
   logic [NUM_PORTS-1:0] rd_eligible;
   logic [NUM_PORTS-1:0] wr_ready;
@@ -229,6 +232,14 @@ module ime_regulator
   endfunction
 
   // REMAP WAITS
+  // A head on line PTR waits only for a job line that could be granted in
+  // this cycle, because a job held back by its cap, the RMW pool or the slot
+  // after its last grant would leave the head waiting with no bound. The
+  // term is taken from flags registered in the last cycle, which keeps the
+  // grant logic out of it. A head that goes ahead is served with SRC.
+  assign job_room = rmw_tag_ok_r && (no_cap[JOB] || token_ge1_r[JOB]) && !job_block_r;
+  assign remap_wait = i_remap_wait | (i_remap_ptr_wait & {2 * NUM_PORTS{job_room}});
+
   // The waits leave the remap compare late in the cycle, so the picks use
   // the waits of the last cycle and a wait of this cycle only drops the
   // grant. The first cycle of a wait then loses its slot, and the cycle after
@@ -237,14 +248,14 @@ module ime_regulator
   // charge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) wait_r <= '0;
-    else wait_r <= i_remap_wait;
+    else wait_r <= remap_wait;
   end
 
   // READ PICK
   assign rd_pick = drr_grant(rd_eligible, rd_turn_r);
-  assign o_rd_grant = rd_pick & ~i_remap_wait[RD_CAND+:NUM_PORTS];
+  assign o_rd_grant = rd_pick & ~remap_wait[RD_CAND+:NUM_PORTS];
   assign rd_hold = rd_ready[rd_turn_r] && wait_r[RD_CAND+rd_turn_r];
-  assign rd_lost = (rd_pick & i_remap_wait[RD_CAND+:NUM_PORTS]) != '0;
+  assign rd_lost = (rd_pick & remap_wait[RD_CAND+:NUM_PORTS]) != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,8 +299,8 @@ module ime_regulator
   assign wr_pick = drr_grant(wr_eligible, wr_turn_r);
   assign wr_port1 = wr_pick[1];
   assign o_job_grant = job_pick;
-  assign o_wr_grant = job_pick ? '0 : wr_pick & ~i_remap_wait[WR_CAND+:NUM_PORTS];
-  assign wr_lost = !job_pick && (wr_pick & i_remap_wait[WR_CAND+:NUM_PORTS]) != '0;
+  assign o_wr_grant = job_pick ? '0 : wr_pick & ~remap_wait[WR_CAND+:NUM_PORTS];
+  assign wr_lost = !job_pick && (wr_pick & remap_wait[WR_CAND+:NUM_PORTS]) != '0;
   assign wr_advance = !i_bank_stall && !job_block_r && !wr_hold && !wr_lost;
 
   // The ports keep their place through the job's turn, and a job line
@@ -582,7 +593,11 @@ module ime_regulator
 
   a_no_grant_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ({o_wr_grant, o_rd_grant} & i_remap_wait) == '0);
+    ({o_wr_grant, o_rd_grant} & remap_wait) == '0);
+
+  a_no_grant_beside_job_at_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_grant |-> ({o_wr_grant, o_rd_grant} & i_remap_ptr_wait) == '0);
 
   a_job_slot_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -55,7 +55,8 @@ module ime_rekey
     input  kid_t      [3:0] i_cand_kid,
     output logic      [3:0] o_cand_remap,     // kid is SRC or DST, line in the region, job held
     output logic      [3:0] o_cand_dst,       // served with DST, else SRC
-    output logic      [3:0] o_cand_wait,      // not eligible this cycle
+    output logic      [3:0] o_cand_wait,      // line has a job line in flight
+    output logic      [3:0] o_cand_ptr_wait,  // line PTR while the job asks
     output cipher_e         o_src_cipher,     // SRC and DST flags latched at START
     output logic            o_src_integrity,
     output cipher_e         o_dst_cipher,
@@ -357,9 +358,11 @@ module ime_rekey
 
   // REMAP COMPARES
   // Every operand is a register or a registered candidate, and no sum is
-  // formed here: this is on the admission path. The wait leaves out the
+  // formed here: this is on the admission path. The waits leave out the
   // region compares, because a line in flight and the line at PTR while a
-  // request is up both lie in the region of a held job.
+  // request is up both lie in the region of a held job. The wait at PTR is
+  // reported apart, and the regulator drops it when the job cannot be
+  // granted there.
   always_comb begin
     for (int c = 0; c < CANDS; c++) begin
       ptr_t line;
@@ -376,8 +379,8 @@ module ime_rekey
       end
       o_cand_remap[c] = i_cand_valid[c] && held && kid_hit[c] && in_region[c];
       o_cand_dst[c] = below_ptr[c] && (hole_match[c] == '0);
-      o_cand_wait[c] = i_cand_valid[c] && kid_hit[c]
-                    && ((flight_match[c] != '0) || (at_ptr[c] && req_valid_r));
+      o_cand_wait[c] = i_cand_valid[c] && kid_hit[c] && (flight_match[c] != '0);
+      o_cand_ptr_wait[c] = i_cand_valid[c] && kid_hit[c] && at_ptr[c] && req_valid_r;
     end
   end
 
@@ -505,7 +508,8 @@ module ime_rekey
   ) == REKEY_RUNNING);
 
   a_wait_remapped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cand_wait & ~o_cand_remap) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_cand_wait | o_cand_ptr_wait) & ~o_cand_remap) == '0);
 
   a_remap_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cand_remap & ~i_cand_valid) == '0);

@@ -360,6 +360,7 @@ module ime_top
   logic [2*NUM_PORTS-1:0]            cand_remap;
   logic [2*NUM_PORTS-1:0]            cand_dst;
   logic [2*NUM_PORTS-1:0]            cand_wait;
+  logic [2*NUM_PORTS-1:0]            cand_ptr_wait;
 
   // ERROR LOG SOURCES
   logic [ERR_SRCS-1:0]               err_valid;
@@ -590,6 +591,7 @@ module ime_top
     .i_remap(cand_remap),
     .i_remap_dst(cand_dst),
     .i_remap_wait(cand_wait),
+    .i_remap_ptr_wait(cand_ptr_wait),
     .i_rekey_src(rekey_src),
     .i_rekey_dst(rekey_dst),
     .i_src_cipher(rekey_src_cipher),
@@ -645,6 +647,7 @@ module ime_top
     .o_cand_remap(cand_remap),
     .o_cand_dst(cand_dst),
     .o_cand_wait(cand_wait),
+    .o_cand_ptr_wait(cand_ptr_wait),
     .o_src_cipher(rekey_src_cipher),
     .o_src_integrity(rekey_src_integrity),
     .o_dst_cipher(rekey_dst_cipher),

@@ -12,7 +12,7 @@ bind ime_regulator regulator_checker #(
     .i_wr_valid    (i_wr_valid),
     .i_wr_line     (i_wr_line),
     .i_job_valid   (i_job_valid),
-    .i_remap_wait  (i_remap_wait),
+    .i_remap_wait  (remap_wait),
     .i_rd_grant    (o_rd_grant),
     .i_wr_grant    (o_wr_grant),
     .i_job_grant   (o_job_grant),

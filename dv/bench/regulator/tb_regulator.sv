@@ -54,6 +54,7 @@ module tb_regulator;
   logic [CANDS-1:0] remap;
   logic [CANDS-1:0] remap_dst;
   logic [CANDS-1:0] remap_wait;
+  logic [CANDS-1:0] remap_ptr_wait;
   kid_t rekey_src;
   kid_t rekey_dst;
   cipher_e src_cipher;
@@ -78,6 +79,8 @@ module tb_regulator;
   int wait_pct;  // percent of remapped candidates that wait
   bit scramble;  // host write lines arrive with their job and src_* fields at random
   bit force_wait[CANDS];  // directed waits
+  bit force_ptr_wait[CANDS];  // heads on line PTR while the job asks
+  bit check_ptr_room;  // every head on line PTR waits while the job could be granted
   bit job_on;
   int job_lat_min;
   int job_lat_max;
@@ -119,6 +122,7 @@ module tb_regulator;
   int err_kept;
   int refunds;
   int waited;
+  int ptr_passed;  // heads on line PTR admitted because the job could not be
 
   // SLIDING WINDOWS (index port, then the job)
   int slide_lines[REQS][WINDOW];  // lines admitted per cycle, by cycle modulo the window
@@ -186,6 +190,7 @@ module tb_regulator;
       .i_remap        (remap),
       .i_remap_dst    (remap_dst),
       .i_remap_wait   (remap_wait),
+      .i_remap_ptr_wait(remap_ptr_wait),
       .i_rekey_src    (rekey_src),
       .i_rekey_dst    (rekey_dst),
       .i_src_cipher   (src_cipher),
@@ -437,6 +442,16 @@ module tb_regulator;
       end
     end
 
+    // The re-key unit reports a head on line PTR only while the job asks
+    remap_ptr_wait = '0;
+    for (int c = 0; c < CANDS; c++) begin
+      if (force_ptr_wait[c] && job_valid) begin
+        remap[c] = 1'b1;
+        remap_dst[c] = 1'b0;
+        remap_ptr_wait[c] = 1'b1;
+      end
+    end
+
     // Key switch stalls are two cycles long
     if (stall_left > 0) begin
       bank_stall = 1'b1;
@@ -508,6 +523,18 @@ module tb_regulator;
                 && (wr_grant & remap_wait[CANDS-1:NUM_PORTS]) == '0, "a waiting head was admitted");
     if (job_taken) begin
       expect_true(wr_grant == '0 && !job_grant, "write admitted in the slot after a job line");
+    end
+
+    // A head on line PTR is never admitted beside the job's line, and waits
+    // for it only while the job has a token, a free RMW tag and its slot
+    if (({wr_grant, rd_grant} & remap_ptr_wait) != '0) begin
+      ptr_passed++;
+      expect_true(!job_grant, "a head on line PTR was admitted beside the job's line");
+      if (check_ptr_room) begin
+        expect_true(!(job_valid && pool_held(POOL_RMW) < RMW_TAGS && cap_of(JOB) >= CAP_WINDOW
+                      && !job_taken && !bank_stall),
+                    "a head on line PTR was admitted while the job could be granted");
+      end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -834,6 +861,8 @@ module tb_regulator;
     wait_pct = 0;
     scramble = 1'b0;
     for (int c = 0; c < CANDS; c++) force_wait[c] = 1'b0;
+    for (int c = 0; c < CANDS; c++) force_ptr_wait[c] = 1'b0;
+    check_ptr_room = 1'b0;
     wait_side = 0;
     wait_expect.delete();
     job_on = 1'b0;
@@ -879,6 +908,7 @@ module tb_regulator;
     remap = '0;
     remap_dst = '0;
     remap_wait = '0;
+    remap_ptr_wait = '0;
     for (int r = 0; r < REQS; r++) begin
       for (int i = 0; i < WINDOW; i++) begin
         slide_lines[r][i] = 0;
@@ -1404,6 +1434,114 @@ module tb_regulator;
                 want));
   endtask
 
+  // Heads on line PTR against a job that cannot be granted there: with CAP
+  // 0 and with the RMW pool full, every head goes ahead at once. Then, with
+  // the job free to go, port 0's write head waits on line PTR until the
+  // job's line is granted, which must come within one round of the pick.
+  task automatic test_job_ptr_wait();
+    int rd_before[NUM_PORTS];
+    int wr_before[NUM_PORTS];
+    int bound;
+    int longest;
+    int rounds;
+    set_weights($urandom_range(1, 8), $urandom_range(1, 8));
+    rd_load = '{100, 100};
+    wr_load = '{100, 100};
+    lat_min = 20;
+    lat_max = 40;
+    new_keys();
+    set_job($urandom_range(1, 15), 0, 16);
+    start_job();
+    run(100);
+    for (int c = 0; c < CANDS; c++) force_ptr_wait[c] = 1'b1;
+    check_ptr_room = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_before[p] = total_rd[p];
+      wr_before[p] = total_wr[p];
+    end
+    run(3000);
+    $display("CAP 0: reads %0d and %0d, writes %0d and %0d with every head on line PTR",
+             total_rd[0] - rd_before[0], total_rd[1] - rd_before[1], total_wr[0] - wr_before[0],
+             total_wr[1] - wr_before[1]);
+    expect_true(total_job == 0, "a job line was admitted under CAP 0");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int share;
+      share = 3000 * weight[p] / (weight[0] + weight[1]);
+      expect_true(total_rd[p] - rd_before[p] >= share * 9 / 10
+                  && total_wr[p] - wr_before[p] >= share * 9 / 10,
+                  $sformatf("port %0d heads on line PTR were held back by a job under CAP 0", p));
+    end
+
+    // Port 0 fills the RMW pool for a long time, then the job asks with no tag to take
+    for (int c = 0; c < CANDS; c++) force_ptr_wait[c] = 1'b0;
+    job_on = 1'b0;
+    set_job($urandom_range(1, 15), CAP_WINDOW, 16);
+    rmw_pct = 100;
+    rd_load = '{0, 0};
+    wr_load = '{100, 0};
+    lat_min = 6000;
+    lat_max = 6000;
+    run(300);
+    expect_true(pool_held(POOL_RMW) == RMW_TAGS, "port 0 did not fill the RMW pool");
+    lat_min = 20;
+    lat_max = 40;
+    rd_load = '{100, 100};
+    job_on = 1'b1;
+    force_ptr_wait[0] = 1'b1;
+    force_ptr_wait[1] = 1'b1;
+    rd_before[0] = total_rd[0];
+    rd_before[1] = total_rd[1];
+    run(1000);
+    $display("RMW pool full: reads %0d and %0d with both read heads on line PTR",
+             total_rd[0] - rd_before[0], total_rd[1] - rd_before[1]);
+    expect_true(total_job == 0, "a job line was admitted with the RMW pool full");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_true(total_rd[p] - rd_before[p] >= 900 * weight[p] / (weight[0] + weight[1]),
+                  $sformatf("port %0d read heads on line PTR were held back by a job with no RMW tag",
+                            p));
+    end
+
+    // Drain, then the job is free to go
+    force_ptr_wait[0] = 1'b0;
+    force_ptr_wait[1] = 1'b0;
+    job_on = 1'b0;
+    rd_load = '{0, 0};
+    wr_load = '{0, 0};
+    run(6100);
+    expect_true(holds.size() == 0, "tags still held after the drain");
+    rmw_pct = 0;
+    lat_min = 20;
+    lat_max = 40;
+    job_lat_min = 20;
+    job_lat_max = 24;
+    rd_load = '{100, 100};
+    wr_load = '{100, 100};
+    job_on = 1'b1;
+    bound = 2 * (weight[0] + weight[1] + job_weight()) + job_lat_max + 8;
+    longest = 0;
+    rounds = 0;
+    run(50);
+    while (rounds < 200) begin
+      int waited_cycles;
+      int job_lines;
+      force_ptr_wait[NUM_PORTS] = 1'b1;
+      waited_cycles = 0;
+      job_lines = total_job;
+      while (total_job == job_lines && waited_cycles <= bound) begin
+        run(1);
+        waited_cycles++;
+      end
+      force_ptr_wait[NUM_PORTS] = 1'b0;
+      if (waited_cycles > longest) longest = waited_cycles;
+      expect_true(total_job > job_lines, $sformatf(
+                  "port 0's write head waited %0d cycles on line PTR with no job line", waited_cycles));
+      rounds++;
+      run($urandom_range(1, 30));
+    end
+    $display("job free: %0d waits on line PTR, the longest %0d cycles (bound %0d), %0d passed",
+             rounds, longest, bound, ptr_passed);
+  endtask
+
   // Everything at once, with REKEY_SHARE and the port shares changed in mid-traffic
   task automatic test_job_mixed();
     scramble  = 1'b1;
@@ -1482,6 +1620,8 @@ module tb_regulator;
       test_job_remap();
     end else if (test_name == "reg_job_wait") begin
       test_job_wait();
+    end else if (test_name == "reg_job_ptr_wait") begin
+      test_job_ptr_wait();
     end else if (test_name == "reg_job_mixed") begin
       test_job_mixed();
     end else begin

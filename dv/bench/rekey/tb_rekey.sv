@@ -87,6 +87,7 @@ module tb_rekey;
   logic [CANDIDATES-1:0] cand_remap;
   logic [CANDIDATES-1:0] cand_dst;
   logic [CANDIDATES-1:0] cand_wait;
+  logic [CANDIDATES-1:0] cand_ptr_wait;
   cipher_e out_src_cipher;
   logic out_src_integrity;
   cipher_e out_dst_cipher;
@@ -228,6 +229,7 @@ module tb_rekey;
       .o_cand_remap   (cand_remap),
       .o_cand_dst     (cand_dst),
       .o_cand_wait    (cand_wait),
+      .o_cand_ptr_wait(cand_ptr_wait),
       .o_src_cipher   (out_src_cipher),
       .o_src_integrity(out_src_integrity),
       .o_dst_cipher   (out_dst_cipher),
@@ -479,10 +481,12 @@ module tb_rekey;
       bit remap;
       bit dst_expect;
       bit must_wait;
+      bit ptr_wait;
       line = longint'(cand_line[c]);
       remap = m_remapped(cand_valid[c], line, int'(cand_kid[c]));
       dst_expect = (line < m_ptr) && !m_is_hole(line);
-      must_wait = remap && (m_in_flight(line) || (line == m_ptr && request));
+      must_wait = remap && m_in_flight(line);
+      ptr_wait = remap && line == m_ptr && request;
       expect_true(cand_remap[c] == remap, $sformatf(
                   "candidate %0d line %h kid %0d: remap %0b, expected %0b", c, line, cand_kid[c],
                   cand_remap[c], remap));
@@ -494,9 +498,12 @@ module tb_rekey;
       expect_true(cand_wait[c] == must_wait, $sformatf(
                   "candidate %0d line %h: wait %0b, expected %0b", c, line, cand_wait[c],
                   must_wait));
+      expect_true(cand_ptr_wait[c] == ptr_wait, $sformatf(
+                  "candidate %0d line %h: wait at PTR %0b, expected %0b", c, line,
+                  cand_ptr_wait[c], ptr_wait));
       if (remap) begin
-        if (must_wait && m_in_flight(line)) waits_flight++;
-        else if (must_wait) waits_ptr++;
+        if (must_wait) waits_flight++;
+        else if (ptr_wait) waits_ptr++;
         else if (dst_expect) served_dst++;
         else if (line < m_ptr) served_src_below++;
         else served_src_above++;
