@@ -43,10 +43,9 @@ module ime_rekey
     input  rmw_tag_t i_grant_tag,
 
     // JOB LINE ENDS FROM THE TRACKER
-    input logic     i_done_valid,  // B of the job's write
+    input logic     i_done_valid,  // OKAY B of the job's write
     input rmw_tag_t i_done_tag,
-    input logic     i_done_err,    // DS_WR, written all the same
-    input logic     i_fail_valid,  // fetch error, MAC or KEY_UE, nothing written
+    input logic     i_fail_valid,  // fetch error, MAC, KEY_UE or DS_WR
     input rmw_tag_t i_fail_tag,
 
     // REMAP OF THE REGULATOR'S CANDIDATES (read heads 0 and 1, write heads 2 and 3)
@@ -252,7 +251,7 @@ module ime_rekey
   // STATE
   // A stop waits for the lines in flight, and a stop seen in the cycle that
   // ends the last line wins over DONE.
-  assign stop_seen = take_stop || i_fail_valid || (i_done_valid && i_done_err);
+  assign stop_seen = take_stop || i_fail_valid;
 
   always_comb begin
     state_nxt = state_r;

@@ -351,7 +351,6 @@ module ime_top
   wr_line_t                          job_line;
   logic                              job_grant;
   logic                              job_done_valid;
-  logic                              job_done_err;
   logic                              job_fail_valid;
   rmw_tag_t                          job_tag;
   logic [2*NUM_PORTS-1:0]            cand_valid;
@@ -638,7 +637,6 @@ module ime_top
     .i_grant_tag(rmw_adm_tag),
     .i_done_valid(job_done_valid),
     .i_done_tag(job_tag),
-    .i_done_err(job_done_err),
     .i_fail_valid(job_fail_valid),
     .i_fail_tag(job_tag),
     .i_cand_valid(cand_valid),
@@ -673,6 +671,7 @@ module ime_top
     .i_wt_valid(wt_valid),
     .i_wt_tag(wt_tag),
     .i_wt_ue(wt_ue),
+    .i_wt_pass(wt_pass),
     .o_rd_tweak_done(rd_tweak_done),
     .o_go_valid(go_valid),
     .o_go_tag(go_tag),
@@ -703,7 +702,6 @@ module ime_top
     .o_wr_done_bslot(wr_done_bslot),
     .o_wr_done_err(wr_done_err),
     .o_job_done_valid(job_done_valid),
-    .o_job_done_err(job_done_err),
     .o_job_fail_valid(job_fail_valid),
     .o_job_tag(job_tag),
     .i_rd_free_valid(rd_free_valid),

@@ -28,6 +28,7 @@ module ime_tracker
     input  logic                  i_wt_valid,
     input  wr_tag_t               i_wt_tag,
     input  logic                  i_wt_ue,
+    input  logic                  i_wt_pass,  // DST pass of a re-key line
     output logic    [RD_TAGS-1:0] o_rd_tweak_done,
 
     // WRITE LANE ENTRY
@@ -67,9 +68,8 @@ module ime_tracker
     output logic    [1:0] o_wr_done_err,
 
     // RE-KEY LINE ENDS (one per cycle)
-    output logic     o_job_done_valid,  // controller B of the line's write
-    output logic     o_job_done_err,    // that B was an error
-    output logic     o_job_fail_valid,  // the line failed and wrote nothing
+    output logic     o_job_done_valid,  // controller B of the line's write, OKAY
+    output logic     o_job_fail_valid,  // the line failed, DS_WR included
     output rmw_tag_t o_job_tag,
 
     // TAG RELEASES
@@ -160,6 +160,7 @@ module ime_tracker
   logic                            wt_rmw;
   rmw_tag_t                        wt_rmw_tag;
   logic                            wt_job;
+  logic                            wt_ue_dst;  // the failing k2 word is DST's
 
   // CAM
   logic          [  NUM_CPL-1:0]   cam_cpl_valid;
@@ -327,6 +328,9 @@ module ime_tracker
   assign wt_job = wt_rmw && job_r[wt_rmw_tag];
   assign wt_fail = i_wt_valid &&
       (wt_job ? pass_seen_r[wt_rmw_tag] && (i_wt_ue || pass_ue_r[wt_rmw_tag]) : i_wt_ue);
+
+  // The log names DST only when SRC's pass was good
+  assign wt_ue_dst = wt_job && (i_wt_pass ? !pass_ue_r[wt_rmw_tag] : !i_wt_ue);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -582,6 +586,7 @@ module ime_tracker
       .i_rt_tag(i_rt_tag),
       .i_wt_ue_valid(wt_fail),
       .i_wt_ue_wt(wt_ue_wt),
+      .i_wt_ue_dst(wt_ue_dst),
       .i_drop_valid(cam_drop_valid),
       .i_drop_tag(cam_drop_tag),
       .i_b_valid(b_write),
@@ -602,7 +607,6 @@ module ime_tracker
       .o_wr_done_bslot(o_wr_done_bslot),
       .o_wr_done_err(o_wr_done_err),
       .o_job_done_valid(o_job_done_valid),
-      .o_job_done_err(o_job_done_err),
       .o_job_fail_valid(o_job_fail_valid),
       .o_job_tag(o_job_tag),
       .o_wr_free_valid(wr_free_valid),

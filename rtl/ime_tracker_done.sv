@@ -32,6 +32,7 @@ module ime_tracker_done
     input rd_tag_t                  i_rt_tag,
     input logic                     i_wt_ue_valid,
     input logic     [     WT_W-1:0] i_wt_ue_wt,
+    input logic                     i_wt_ue_dst,  // the bad k2 word is a re-key line's DST
     input logic     [NUM_DROPS-1:0] i_drop_valid,
     input cam_tag_t [NUM_DROPS-1:0] i_drop_tag,
     input logic                     i_b_valid,
@@ -58,7 +59,6 @@ module ime_tracker_done
 
     // RE-KEY LINE ENDS
     output logic                  o_job_done_valid,
-    output logic                  o_job_done_err,
     output logic                  o_job_fail_valid,
     output rmw_tag_t              o_job_tag,
 
@@ -114,6 +114,10 @@ module ime_tracker_done
   logic          [    WT_TAGS-1:0]      wt_done_r;  // completion owed to the intake or the job
   logic          [    WT_TAGS-1:0]      wt_log_r;  // error log entry owed
   logic          [    WT_TAGS-1:0]      wt_job_r;  // re-key line, ends go to the job
+  kid_t          [   RMW_TAGS-1:0]      rmw_dst_kid_r;  // DST of a re-key line
+  logic          [   RMW_TAGS-1:0]      rmw_log_dst_r;  // its log entry names DST
+  logic                                 log_dst;
+  kid_t                                 log_dst_kid;
 
   // READ COMPLETIONS
   logic                                 rd_pick_valid;
@@ -169,7 +173,6 @@ module ime_tracker_done
   logic          [  NUM_PORTS-1:0][1:0] rmw_rel;
   logic          [            1:0]      job_rel;
   logic                                 job_done_valid_r;
-  logic                                 job_done_err_r;
   logic                                 job_fail_valid_r;
   rmw_tag_t                             job_tag_r;
 
@@ -224,7 +227,7 @@ module ime_tracker_done
   // WRITE RECORDS
   // ---------------------------------------------------------------------------
 
-  // A re-key line is logged with SRC on port 0
+  // A re-key line is logged on port 0, with SRC unless the word or transfer that failed is DST's
   always_ff @(posedge i_clk) begin
     if (i_wr_takes_tag) begin
       wt_line_r[i_wr_adm_wt]    <= i_wr_adm_line.line;
@@ -243,6 +246,23 @@ module ime_tracker_done
     if (i_b_valid) wt_cause_r[i_b_wt] <= i_b_err ? ERR_DS_WR : ERR_NONE;
     if (i_wk1_ue_valid) wt_cause_r[i_wk1_ue_wt] <= ERR_KEY_UE;
     if (i_rmw_fail_valid) wt_cause_r[i_rmw_fail_wt] <= i_rmw_fail_cause;
+  end
+
+  // Fetch failures keep SRC. A bad DST k2 word, a bad k1 or W-MAC word and a DS_WR name DST.
+  always_ff @(posedge i_clk) begin
+    if (i_wr_takes_tag && (i_wr_adm_wt >= WT_W'(WR_TAGS))) begin
+      rmw_dst_kid_r[rmw_tag_t'(i_wr_adm_wt - WT_W'(WR_TAGS))] <= i_wr_adm_line.kid;
+      rmw_log_dst_r[rmw_tag_t'(i_wr_adm_wt - WT_W'(WR_TAGS))] <= 1'b0;
+    end
+    if (i_wt_ue_valid && i_wt_ue_dst) begin
+      rmw_log_dst_r[rmw_tag_t'(i_wt_ue_wt - WT_W'(WR_TAGS))] <= 1'b1;
+    end
+    if (i_wk1_ue_valid && (i_wk1_ue_wt >= WT_W'(WR_TAGS))) begin
+      rmw_log_dst_r[rmw_tag_t'(i_wk1_ue_wt - WT_W'(WR_TAGS))] <= 1'b1;
+    end
+    if (i_b_valid && i_b_err && (i_b_wt >= WT_W'(WR_TAGS))) begin
+      rmw_log_dst_r[rmw_tag_t'(i_b_wt - WT_W'(WR_TAGS))] <= 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -472,7 +492,10 @@ module ime_tracker_done
     end
   end
 
-  // A re-key line that failed wrote nothing. One whose B came back, error or not, is done.
+  assign log_dst = wt_job_r[log_wt] && rmw_log_dst_r[rmw_tag_t'(log_wt - WT_W'(WR_TAGS))];
+  assign log_dst_kid = rmw_dst_kid_r[rmw_tag_t'(log_wt - WT_W'(WR_TAGS))];
+
+  // A re-key line is done only on an OKAY B. Any other end, DS_WR included, makes it a hole.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_done_valid_r  <= '0;
@@ -482,15 +505,12 @@ module ime_tracker_done
     end else begin
       wr_done_valid_r  <= {done1_valid || wr_no_tag, done0_valid && !done0_job};
       wr_err_valid_r   <= adm_log || log_valid;
-      job_done_valid_r <= done0_valid && done0_job &&
-          (wt_cause_r[done0_wt] inside {ERR_NONE, ERR_DS_WR});
-      job_fail_valid_r <= done0_valid && done0_job &&
-          !(wt_cause_r[done0_wt] inside {ERR_NONE, ERR_DS_WR});
+      job_done_valid_r <= done0_valid && done0_job && (wt_cause_r[done0_wt] == ERR_NONE);
+      job_fail_valid_r <= done0_valid && done0_job && (wt_cause_r[done0_wt] != ERR_NONE);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    job_done_err_r <= (wt_cause_r[done0_wt] == ERR_DS_WR);
     job_tag_r      <= rmw_tag_t'(done0_wt - WT_W'(WR_TAGS));
   end
 
@@ -520,7 +540,7 @@ module ime_tracker_done
       wr_err_r.cause <= i_wr_adm_line.err;
     end else begin
       wr_err_r.addr  <= line_addr(wt_line_r[log_wt]);
-      wr_err_r.kid   <= wt_kid_r[log_wt];
+      wr_err_r.kid   <= log_dst ? log_dst_kid : wt_kid_r[log_wt];
       wr_err_r.port  <= wt_port_r[log_wt];
       wr_err_r.rekey <= wt_job_r[log_wt];
       wr_err_r.cause <= wt_cause_r[log_wt];
@@ -537,7 +557,6 @@ module ime_tracker_done
   assign o_job_rel_cnt   = job_rel;
 
   assign o_job_done_valid = job_done_valid_r;
-  assign o_job_done_err   = job_done_err_r;
   assign o_job_fail_valid = job_fail_valid_r;
   assign o_job_tag        = job_tag_r;
 

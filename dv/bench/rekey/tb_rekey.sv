@@ -41,7 +41,7 @@ module tb_rekey;
 
   typedef enum int {
     END_DONE,
-    END_DONE_ERR,
+    END_DS_WR,  // the write's B was an error, which fails the line as a bad fetch does
     END_FAIL
   } end_kind_e;
 
@@ -78,7 +78,6 @@ module tb_rekey;
   rmw_tag_t grant_tag;
   logic done_valid;
   rmw_tag_t done_tag;
-  logic done_err;
   logic fail_valid;
   rmw_tag_t fail_tag;
   logic [CANDIDATES-1:0] cand_valid;
@@ -220,7 +219,6 @@ module tb_rekey;
       .i_grant_tag    (grant_tag),
       .i_done_valid   (done_valid),
       .i_done_tag     (done_tag),
-      .i_done_err     (done_err),
       .i_fail_valid   (fail_valid),
       .i_fail_tag     (fail_tag),
       .i_cand_valid   (cand_valid),
@@ -328,7 +326,6 @@ module tb_rekey;
     if (done_valid) begin
       m_flight.delete(int'(done_tag));
       m_written = (m_written + 1) % WORD_SPACE;
-      if (done_err) stop_seen = 1'b1;
     end
     if (fail_valid) begin
       longint line;
@@ -628,7 +625,6 @@ module tb_rekey;
     fail_valid = 1'b0;
     grant = 1'b0;
     done_tag = rmw_tag_t'($urandom);
-    done_err = 1'($urandom);
     fail_tag = rmw_tag_t'($urandom);
     grant_tag = rmw_tag_t'($urandom);
 
@@ -652,17 +648,16 @@ module tb_rekey;
       int t;
       t = order[i];
       if (owner[t] != TAG_JOB || due[t] > cycle) continue;
-      if (fate[t] == END_FAIL && !fail_valid) begin
+      if (fate[t] != END_DONE && !fail_valid) begin
         fail_valid = 1'b1;
         fail_tag = rmw_tag_t'(t);
         ending.push_back(t);
         fails++;
-      end else if (fate[t] != END_FAIL && !done_valid) begin
+        if (fate[t] == END_DS_WR) done_errs++;
+      end else if (fate[t] == END_DONE && !done_valid) begin
         done_valid = 1'b1;
         done_tag = rmw_tag_t'(t);
-        done_err = (fate[t] == END_DONE_ERR);
         ending.push_back(t);
-        if (done_err) done_errs++;
       end
     end
 
@@ -682,7 +677,7 @@ module tb_rekey;
         grants++;
         roll = $urandom_range(99);
         if (roll < fail_pct) fate[t] = END_FAIL;
-        else if (roll < fail_pct + err_pct) fate[t] = END_DONE_ERR;
+        else if (roll < fail_pct + err_pct) fate[t] = END_DS_WR;
         else fate[t] = END_DONE;
       end
     end
@@ -885,6 +880,7 @@ module tb_rekey;
       "rekey_unit_holes": begin
         expect_true(full_lists > 0 && codes_seen[C_HOLES_FULL] > 0, "the hole list never filled");
         expect_true(served_src_below > 0, "no hole was served with SRC");
+        expect_true(done_errs > 0, "no job write ended in DS_WR");
       end
       "rekey_unit_contexts": begin
         for (int k = 1; k <= 16; k++) begin

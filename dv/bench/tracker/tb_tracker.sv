@@ -38,6 +38,7 @@ module tb_tracker;
   logic                              wt_valid;
   wr_tag_t                           wt_tag;
   logic                              wt_ue;
+  logic                              wt_pass;
   logic       [    RD_TAGS-1:0]      rd_tweak_done;
   logic       [            1:0]      go_valid;
   wr_tag_t    [            1:0]      go_tag;
@@ -76,7 +77,6 @@ module tb_tracker;
   logic       [  NUM_PORTS-1:0][1:0] rmw_rel_cnt;
   logic       [            1:0]      job_rel_cnt;
   logic                              job_done_valid;
-  logic                              job_done_err;
   logic                              job_fail_valid;
   rmw_tag_t                          job_tag;
   logic       [            1:0]      close_valid;
@@ -144,6 +144,7 @@ module tb_tracker;
       .i_wt_valid(wt_valid),
       .i_wt_tag(wt_tag),
       .i_wt_ue(wt_ue),
+      .i_wt_pass(wt_pass),
       .o_rd_tweak_done(rd_tweak_done),
       .o_go_valid(go_valid),
       .o_go_tag(go_tag),
@@ -174,7 +175,6 @@ module tb_tracker;
       .o_wr_done_bslot(wr_done_bslot),
       .o_wr_done_err(wr_done_err),
       .o_job_done_valid(job_done_valid),
-      .o_job_done_err(job_done_err),
       .o_job_fail_valid(job_fail_valid),
       .o_job_tag(job_tag),
       .i_rd_free_valid(rd_free_valid),
@@ -356,6 +356,7 @@ module tb_tracker;
   int cov_job_ds_wr;
   int cov_job_fail;
   int cov_job_k2_both;  // both tweak passes of one line carried a bad k2
+  int cov_job_log_dst;  // entries of re-key lines that name DST
   int jobs_made;
   int job_ends;
   int jobs_released;
@@ -405,10 +406,12 @@ module tb_tracker;
     return MAC_W'(op) * MAC_W'(32'h9E37_79B1) ^ (r_beat ? MAC_W'(32'hA5A5_5A5A) : MAC_W'(32'h0F0F_F0F0));
   endfunction
 
-  function automatic void expect_log(int op, err_cause_e cause);
+  // A re-key line's entry names SRC, or DST (op_kid) where the word or transfer that failed is DST's
+  function automatic void expect_log(int op, err_cause_e cause, bit dst_key = 1'b0);
     err_entry_t entry;
     entry.addr  = line_addr(op_line[op]);
-    entry.kid   = op_job[op] ? op_src_kid[op] : op_kid[op];
+    entry.kid   = (op_job[op] && !dst_key) ? op_src_kid[op] : op_kid[op];
+    if (op_job[op] && dst_key) cov_job_log_dst++;
     entry.port  = op_job[op] ? 1'b0 : op_port[op][0];
     entry.write = (op_kind[op] == KIND_WRITE);
     entry.rekey = op_job[op];
@@ -637,7 +640,7 @@ module tb_tracker;
     end
     op_k2_ue[op] = op_pass_ue[op][0] || op_pass_ue[op][1];
     if (op_k2_ue[op]) begin
-      expect_log(op, ERR_KEY_UE);
+      expect_log(op, ERR_KEY_UE, !op_pass_ue[op][0]);
       close_expect[op_epoch[op]]++;
     end
   endfunction
@@ -890,7 +893,8 @@ module tb_tracker;
   endfunction
 
   // Ends of re-key lines come from the tracker, one per cycle, never to an intake
-  function automatic void job_completed(int tag, bit done, bit err);
+  // A DS_WR on the job's write fails the line like a failed fetch
+  function automatic void job_completed(int tag, bit done);
     int op;
     bit failed;
     if (done && job_fail_valid) fail_test("re-key line done and failed in one cycle");
@@ -898,18 +902,17 @@ module tb_tracker;
     op = wt_tag_op[WR_TAGS+tag];
     if (op < 0 || !op_job[op]) fail_test($sformatf("re-key line end for RMW tag %0d", tag));
     if (op_done[op]) fail_test($sformatf("re-key op %0d ended twice", op));
-    failed = op_k2_ue[op] || op_fetch_fail[op] || op_k1_ue[op];
+    failed = op_k2_ue[op] || op_fetch_fail[op] || op_k1_ue[op] || op_ds_err[op];
     if (done == failed) fail_test($sformatf("re-key op %0d ended done %0d, failed %0d", op, done, failed));
     if (!op_finished[op]) fail_test($sformatf("re-key op %0d ended before it left its line", op));
     if (done) begin
       if (!op_issued[op]) fail_test($sformatf("re-key op %0d done before it was written", op));
-      if (err != op_ds_err[op]) fail_test($sformatf("re-key op %0d done with err %0d", op, err));
       cov_job_done++;
-      if (err) cov_job_ds_wr++;
     end else begin
       cov_job_fail++;
+      if (op_ds_err[op] && !op_fetch_fail[op]) cov_job_ds_wr++;
     end
-    if (trace) $display("%0d: re-key op %0d tag %0d ended, done %0d err %0d", cycle, op, tag, done, err);
+    if (trace) $display("%0d: re-key op %0d tag %0d ended, done %0d", cycle, op, tag, done);
     op_done[op] = 1'b1;
     op_done_at[op] = cycle;
     writes_done++;
@@ -939,7 +942,7 @@ module tb_tracker;
       if (close_valid[i]) close_seen[close_epoch[i]]++;
     end
     if (ds_err_valid) see_log(ds_err);
-    if (job_done_valid || job_fail_valid) job_completed(int'(job_tag), job_done_valid, job_done_err);
+    if (job_done_valid || job_fail_valid) job_completed(int'(job_tag), job_done_valid);
     wr_reopen = held_wr >= WR_TAGS && wr_rel_late != 0;
     rmw_reopen = held_rmw >= RMW_TAGS && rmw_rel_late != 0;
     held_wr -= wr_rel_late;
@@ -1011,7 +1014,7 @@ module tb_tracker;
       end else begin
         rmw_merged[t] = 1'b1;
         op_k1_ue[op] = ($urandom % 100) < pct_k1_ue;
-        if (op_k1_ue[op]) expect_log(op, ERR_KEY_UE);
+        if (op_k1_ue[op]) expect_log(op, ERR_KEY_UE, 1'b1);
       end
     end
   endfunction
@@ -1035,6 +1038,7 @@ module tb_tracker;
     rt_ue = 1'b0;
     wt_valid = 1'b0;
     wt_ue = 1'b0;
+    wt_pass = 1'b0;
     if (start_at.exists(cycle)) begin
       rt_start = 1'b1;
       rt_start_tag = rd_tag_t'(op_tag[start_at[cycle]]);
@@ -1057,6 +1061,7 @@ module tb_tracker;
       if (op_job[op]) begin
         // The line fails, and leaves its line, at the second pass
         wt_ue = op_pass_ue[op][tweak_wr_pass[cycle]];
+        wt_pass = 1'(tweak_wr_pass[cycle]);
         op_passes[op]++;
         if (op_passes[op] == 2) begin
           wl_tweak_ok[op_tag[op]] = !op_k2_ue[op];
@@ -1297,7 +1302,7 @@ module tb_tracker;
       rsp.resp = response();
       rsp.op = op;
       op_ds_err[op] = (rsp.resp != AXI_RESP_OKAY);
-      if (rsp.resp != AXI_RESP_OKAY) expect_log(op, ERR_DS_WR);
+      if (rsp.resp != AXI_RESP_OKAY) expect_log(op, ERR_DS_WR, 1'b1);
       ctl_b.push_back(rsp);
     end
     if (m_rvalid && m_rready) begin
@@ -1803,10 +1808,11 @@ module tb_tracker;
         cov_rel_two);
     $display("coverage rmw_written %0d rmw_fetch_fail %0d", cov_rmw_written, cov_rmw_fetch_fail);
     $display("coverage wr_refill %0d rmw_refill %0d", cov_wr_refill, cov_rmw_refill);
-    $display("coverage re-key lines %0d done %0d ds_wr %0d failed %0d k2_both %0d released %0d",
-             jobs_made, cov_job_done, cov_job_ds_wr, cov_job_fail, cov_job_k2_both, jobs_released);
+    $display("coverage re-key lines %0d done %0d ds_wr %0d failed %0d k2_both %0d log_dst %0d released %0d",
+             jobs_made, cov_job_done, cov_job_ds_wr, cov_job_fail, cov_job_k2_both, cov_job_log_dst,
+             jobs_released);
     if (test_name == "trk_rekey" && (cov_job_done == 0 || cov_job_ds_wr == 0 || cov_job_fail == 0 ||
-                                     cov_job_k2_both == 0)) begin
+                                     cov_job_k2_both == 0 || cov_job_log_dst == 0)) begin
       fail_test("re-key run missed a case it exists for");
     end
     if (test_name == "trk_failed_lines" && (cov_rmw_written == 0 || cov_rmw_fetch_fail == 0)) begin
