@@ -61,7 +61,7 @@ module ime_csr
     output logic          [             3:0] o_rekey_ctrl,
     output logic          [REKEY_HOLE_W-1:0] o_rekey_hole_index,
     input  rekey_status_t                    i_rekey_status,
-    input  line_idx_t                        i_rekey_ptr,
+    input  rekey_ptr_t                       i_rekey_ptr,
     input  line_idx_t                        i_rekey_fail_line,
     input  logic                             i_rekey_hole_valid,
     input  line_idx_t                        i_rekey_hole_line,
@@ -280,7 +280,7 @@ module ime_csr
         read_data[REKEY_HOLES_LSB+:REKEY_HOLE_W+1] = i_rekey_status.holes;
       end
       REG_REKEY_PTR_LO: read_data = i_rekey_ptr[APB_DATA_W-1:0];
-      REG_REKEY_PTR_HI: read_data[LINE_HI_W-1:0] = i_rekey_ptr[LINE_IDX_W-1:APB_DATA_W];
+      REG_REKEY_PTR_HI: read_data[LINE_HI_W:0] = i_rekey_ptr[LINE_IDX_W:APB_DATA_W];
       REG_REKEY_FAIL_LO: read_data = i_rekey_fail_line[APB_DATA_W-1:0];
       REG_REKEY_FAIL_HI: read_data[LINE_HI_W-1:0] = i_rekey_fail_line[LINE_IDX_W-1:APB_DATA_W];
       REG_REKEY_HOLE_IDX: read_data[REKEY_HOLE_W-1:0] = hole_index_r;

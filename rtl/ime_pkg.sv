@@ -104,6 +104,7 @@ package ime_pkg;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [LINE_IDX_W-1:0] line_idx_t;
+  typedef logic [LINE_IDX_W:0] rekey_ptr_t;  // PTR reaches 2^34 at the top of the line space
   typedef logic [LINE_W-1:0] line_data_t;
   typedef logic [MASK_W-1:0] line_mask_t;
   typedef logic [BLOCK_W-1:0] block_t;

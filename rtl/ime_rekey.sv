@@ -14,7 +14,7 @@ module ime_rekey
     input  logic          [             3:0] i_ctrl,
     input  logic          [REKEY_HOLE_W-1:0] i_hole_index,
     output rekey_status_t                    o_status,
-    output line_idx_t                        o_ptr,
+    output rekey_ptr_t                       o_ptr,
     output line_idx_t                        o_fail_line,
     output logic                             o_hole_valid,  // i_hole_index below the hole count
     output line_idx_t                        o_hole_line,
@@ -63,14 +63,13 @@ module ime_rekey
 );
 
   localparam int CANDS = 4;
-  localparam int PTR_W = LINE_IDX_W + 1;  // PTR and END reach 2^34 at the top of the line space
   localparam int COUNT_W = REKEY_HOLE_W + 1;
   localparam int CTRL_START = 0;
   localparam int CTRL_STOP = 1;
   localparam int CTRL_RESUME = 2;
   localparam int CTRL_RELEASE = 3;
 
-  typedef logic [PTR_W-1:0] ptr_t;
+  typedef rekey_ptr_t ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
 
   localparam ptr_t LINE_TOP = ptr_t'(1) << LINE_IDX_W;
@@ -390,7 +389,7 @@ module ime_rekey
   assign o_status.refused = refused_r;
   assign o_status.code = code_r;
   assign o_status.holes = hole_count_r;
-  assign o_ptr = ptr_r[LINE_IDX_W-1:0];
+  assign o_ptr = ptr_r;
   assign o_fail_line = fail_line_r;
   assign o_hole_valid = hole_valid_r[i_hole_index];
   assign o_hole_line = o_hole_valid ? hole_line_r[i_hole_index] : '0;

@@ -334,7 +334,7 @@ module ime_top
   logic [3:0]                        rekey_ctrl;
   logic [REKEY_HOLE_W-1:0]           rekey_hole_index;
   rekey_status_t                     rekey_status;
-  line_idx_t                         rekey_ptr;
+  rekey_ptr_t                        rekey_ptr;
   line_idx_t                         rekey_fail_line;
   logic                              rekey_hole_valid;
   line_idx_t                         rekey_hole_line;

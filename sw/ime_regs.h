@@ -151,8 +151,11 @@
 #define IME_REKEY_KID_SHIFT 0
 #define IME_REKEY_KID_MASK  (0x1FFu << IME_REKEY_KID_SHIFT)
 
-/* LINE INDEX BITS [33:32] IN REKEY_BASE_HI, REKEY_PTR_HI, REKEY_FAIL_HI AND REKEY_HOLE_HI */
+/* LINE INDEX BITS [33:32] IN REKEY_BASE_HI, REKEY_FAIL_HI AND REKEY_HOLE_HI */
 #define IME_REKEY_LINE_HI_MASK 0x3u
+
+/* PTR BITS [34:32] IN REKEY_PTR_HI, PTR READS 2^34 AT DONE FOR A REGION ENDING AT THE TOP */
+#define IME_REKEY_PTR_HI_MASK 0x7u
 
 /* REKEY_SHARE */
 #define IME_REKEY_SHARE_WEIGHT_SHIFT   0
@@ -412,7 +415,7 @@ static inline struct ime_rekey_end ime_rekey_wait(volatile void *base)
   hi = IME_READ32(base, IME_REKEY_PTR_HI_OFS);
   end.error = ((status & IME_REKEY_STATUS_ERROR) != 0u) ? 1u : 0u;
   end.holes = (status & IME_REKEY_STATUS_HOLES_MASK) >> IME_REKEY_STATUS_HOLES_SHIFT;
-  end.ptr = ((uint64_t)(hi & IME_REKEY_LINE_HI_MASK) << 32) | lo;
+  end.ptr = ((uint64_t)(hi & IME_REKEY_PTR_HI_MASK) << 32) | lo;
   return end;
 }
 

@@ -24,7 +24,7 @@ module tb_csr;
   logic [NUM_PORTS-1:0] rd_line, wr_line, mac_fail;
   rekey_cfg_t rekey_cfg; rekey_share_t rekey_share; logic rekey_ctrl_valid; logic [3:0] rekey_ctrl;
   logic [REKEY_HOLE_W-1:0] rekey_hole_index;
-  rekey_status_t rekey_status; line_idx_t rekey_ptr, rekey_fail_line, rekey_hole_line;
+  rekey_status_t rekey_status; rekey_ptr_t rekey_ptr; line_idx_t rekey_fail_line, rekey_hole_line;
   logic rekey_hole_valid; logic [31:0] rekey_written; logic rekey_end; logic rekey_held;
   string test_name;
 
@@ -466,7 +466,7 @@ module tb_csr;
       OFS_CTRL: return 0;
       OFS_STATUS: return status_word(rekey_status);
       OFS_PTR_LO: return rekey_ptr[31:0];
-      OFS_PTR_HI: return 32'(rekey_ptr[33:32]);
+      OFS_PTR_HI: return 32'(rekey_ptr[34:32]);
       OFS_FAIL_LO: return rekey_fail_line[31:0];
       OFS_FAIL_HI: return 32'(rekey_fail_line[33:32]);
       OFS_HOLE_IDX: return 32'(hole_index_model);

@@ -54,7 +54,7 @@ module tb_rekey;
   logic [3:0] ctrl;
   logic [REKEY_HOLE_W-1:0] hole_index;
   rekey_status_t status;
-  line_idx_t ptr;
+  rekey_ptr_t ptr;
   line_idx_t fail_line;
   logic hole_valid;
   line_idx_t hole_line;
@@ -177,6 +177,7 @@ module tb_rekey;
   int served_src_above;
   int edge_hits;
   int top_jobs;
+  int top_dones;  // DONE with PTR at 2^34
   int max_flight[TAGS+1];  // most lines in flight seen under each CONTEXTS
 
   // CLOCK
@@ -391,6 +392,7 @@ module tb_rekey;
         m_state = S_DONE;
         m_end_pulse = 1'b1;
         dones++;
+        if (m_ptr == LINE_SPACE) top_dones++;
       end
     end
     if (m_holes.size() == HOLE_ENTRIES && fail_valid) full_lists++;
@@ -433,7 +435,7 @@ module tb_rekey;
                 "CODE %0d, expected %0d", status.code, m_code));
     expect_true(int'(status.holes) == m_holes.size(), $sformatf(
                 "HOLES %0d, expected %0d", status.holes, m_holes.size()));
-    expect_true(longint'(ptr) == m_ptr % LINE_SPACE, $sformatf(
+    expect_true(longint'(ptr) == m_ptr, $sformatf(
                 "PTR %h, expected %h", ptr, m_ptr));
     expect_true(longint'(fail_line) == m_fail, $sformatf(
                 "FAIL %h, expected %h", fail_line, m_fail));
@@ -889,7 +891,10 @@ module tb_rekey;
         end
       end
       "rekey_unit_reset": expect_true(resets > 20, "too few resets");
-      "rekey_unit_top": expect_true(top_jobs > 0 && codes_seen[C_PAST_TOP] > 0, "no job at the top");
+      "rekey_unit_top": begin
+        expect_true(top_jobs > 0 && codes_seen[C_PAST_TOP] > 0, "no job at the top");
+        expect_true(top_dones > 0, "no job at the top reached DONE");
+      end
       "rekey_unit_remap": expect_true(served_src_below > 0 && edge_hits > 0, "remap edges not met");
       default: ;
     endcase
