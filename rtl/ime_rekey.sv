@@ -104,6 +104,8 @@ module ime_rekey
   logic                                            stopping_r;
   logic                                            stopping_nxt;
   logic                                            stop_seen;
+  logic                                            run_failed_r;  // a line failed since START or RESUME
+  logic                                            run_failed_nxt;
   logic                                            error_r;
   logic                                            refused_r;
   rekey_code_e                                     code_r;
@@ -248,9 +250,12 @@ module ime_rekey
   end
 
   // STATE
-  // A stop waits for the lines in flight, and a stop seen in the cycle that
-  // ends the last line wins over DONE.
+  // A run ends once nothing is in flight, after a stop or with every line
+  // admitted. It is DONE when every line was admitted and no line of this
+  // run failed. A STOP taken after the last admission then leaves the end
+  // as it was, and a RESUME with PTR at the end ends in DONE.
   assign stop_seen = take_stop || i_fail_valid;
+  assign run_failed_nxt = !(take_start || take_resume) && (run_failed_r || i_fail_valid);
 
   always_comb begin
     state_nxt = state_r;
@@ -261,24 +266,24 @@ module ime_rekey
       state_nxt = REKEY_IDLE;
     end else if (state_r == REKEY_RUNNING) begin
       stopping_nxt = stopping_r || stop_seen;
-      if (flight_empty_nxt && stopping_nxt) begin
-        state_nxt = REKEY_STOPPED;
+      if (flight_empty_nxt && (stopping_nxt || at_end_r)) begin
+        state_nxt = (at_end_r && !run_failed_nxt) ? REKEY_DONE : REKEY_STOPPED;
         stopping_nxt = 1'b0;
-      end else if (flight_empty_nxt && at_end_r) begin
-        state_nxt = REKEY_DONE;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= REKEY_IDLE;
-      stopping_r  <= 1'b0;
-      end_pulse_r <= 1'b0;
+      state_r      <= REKEY_IDLE;
+      stopping_r   <= 1'b0;
+      run_failed_r <= 1'b0;
+      end_pulse_r  <= 1'b0;
     end else begin
-      state_r     <= state_nxt;
-      stopping_r  <= stopping_nxt;
-      end_pulse_r <= (state_r == REKEY_RUNNING) && (state_nxt != REKEY_RUNNING);
+      state_r      <= state_nxt;
+      stopping_r   <= stopping_nxt;
+      run_failed_r <= run_failed_nxt;
+      end_pulse_r  <= (state_r == REKEY_RUNNING) && (state_nxt != REKEY_RUNNING);
     end
   end
 
@@ -495,6 +500,10 @@ module ime_rekey
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     held |-> (ptr_r >= ptr_t'(base_r)) && (ptr_r <= region_end_r)
       && (at_end_r == (ptr_r == region_end_r)));
+
+  a_done_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == REKEY_DONE |-> at_end_r && !run_failed_r);
 
   a_stopping_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stopping_r |-> state_r == REKEY_RUNNING);

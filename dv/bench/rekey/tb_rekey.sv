@@ -127,6 +127,9 @@ module tb_rekey;
   int m_state;
   bit m_stopping;
   bit m_error;
+  bit m_run_failed;  // a line failed since the last START or RESUME
+  bit m_late_stop;  // a STOP was taken with every line of the region admitted
+  bit m_resumed_at_end;
   bit m_refused;
   int m_code;
   int m_src;
@@ -178,6 +181,8 @@ module tb_rekey;
   int edge_hits;
   int top_jobs;
   int top_dones;  // DONE with PTR at 2^34
+  int late_stop_dones;  // DONE after a STOP taken once every line was admitted
+  int resume_dones;  // DONE after a RESUME with PTR at the end
   int max_flight[TAGS+1];  // most lines in flight seen under each CONTEXTS
 
   // CLOCK
@@ -335,6 +340,7 @@ module tb_rekey;
       m_holes.push_back(line);
       if (!m_error) m_fail = line;
       m_error = 1'b1;
+      m_run_failed = 1'b1;
       stop_seen = 1'b1;
     end
     if (grant) begin
@@ -362,16 +368,23 @@ module tb_rekey;
           m_fail = 0;
           m_written = 0;
           m_error = 1'b0;
+          m_run_failed = 1'b0;
+          m_late_stop = 1'b0;
+          m_resumed_at_end = 1'b0;
           if (m_end == LINE_SPACE) top_jobs++;
         end
         CMD_STOP: begin
           taken_seen[1]++;
           stop_seen = 1'b1;
+          if (m_ptr == m_end) m_late_stop = 1'b1;
         end
         CMD_RESUME: begin
           taken_seen[2]++;
           m_state = S_RUNNING;
           m_stopping = 1'b0;
+          m_run_failed = 1'b0;
+          m_late_stop = 1'b0;
+          m_resumed_at_end = (m_ptr == m_end);
         end
         default: begin
           taken_seen[3]++;
@@ -381,18 +394,24 @@ module tb_rekey;
       endcase
     end
 
+    // A run ends with nothing in flight, after a stop or with every line
+    // admitted, and it is DONE exactly when every line was admitted and none
+    // of the run failed
     if (pre_state == S_RUNNING) begin
       if (stop_seen) m_stopping = 1'b1;
-      if (m_flight.num() == 0 && m_stopping) begin
-        m_state = S_STOPPED;
+      if (m_flight.num() == 0 && (m_stopping || m_ptr == m_end)) begin
         m_stopping = 1'b0;
         m_end_pulse = 1'b1;
-        stops++;
-      end else if (m_flight.num() == 0 && m_ptr == m_end) begin
-        m_state = S_DONE;
-        m_end_pulse = 1'b1;
-        dones++;
-        if (m_ptr == LINE_SPACE) top_dones++;
+        if (m_ptr == m_end && !m_run_failed) begin
+          m_state = S_DONE;
+          dones++;
+          if (m_ptr == LINE_SPACE) top_dones++;
+          if (m_late_stop) late_stop_dones++;
+          if (m_resumed_at_end) resume_dones++;
+        end else begin
+          m_state = S_STOPPED;
+          stops++;
+        end
       end
     end
     if (m_holes.size() == HOLE_ENTRIES && fail_valid) full_lists++;
@@ -403,6 +422,9 @@ module tb_rekey;
     m_state = S_IDLE;
     m_stopping = 1'b0;
     m_error = 1'b0;
+    m_run_failed = 1'b0;
+    m_late_stop = 1'b0;
+    m_resumed_at_end = 1'b0;
     m_refused = 1'b0;
     m_code = C_OK;
     m_src = 0;
@@ -837,6 +859,14 @@ module tb_rekey;
         lines_max = 500;
         fail_pct = 5;
       end
+      "rekey_unit_end": begin
+        stop_pct = 60;
+        apb_pct = 50;
+        lines_max = 6;
+        lat_min = 2;
+        lat_max = 30;
+        fail_pct = 8;
+      end
       "rekey_unit_top": begin
         top_pct = 60;
         lines_max = 100;
@@ -891,6 +921,11 @@ module tb_rekey;
         end
       end
       "rekey_unit_reset": expect_true(resets > 20, "too few resets");
+      "rekey_unit_end": begin
+        $display("DONE after a late STOP %0d, after a RESUME at the end %0d", late_stop_dones,
+                 resume_dones);
+        expect_true(late_stop_dones > 0 && resume_dones > 0, "no late STOP or RESUME at the end");
+      end
       "rekey_unit_top": begin
         expect_true(top_jobs > 0 && codes_seen[C_PAST_TOP] > 0, "no job at the top");
         expect_true(top_dones > 0, "no job at the top reached DONE");
