@@ -1373,6 +1373,11 @@ module tb_key_store;
       repeat (10) @(negedge clk);
       command(KEY_OP_ZEROIZE, 1'b0, held[1], 1'b0);
       expect_bit(sts.busy, 1'b1, "random command still waits");
+
+      // The rule for a command written while another runs comes before the held check
+      command(KEY_OP_PROGRAM, 1'b0, held[1], 1'b0);
+      command(KEY_OP_RANDOM, 1'b1, held[1], 1'b0);
+      expect_bit(sts.busy, 1'b1, "random command still waits after the refused commands");
       ent_enable = 1'b1;
       while (!sw_req) begin
         @(negedge clk);
