@@ -63,6 +63,7 @@ Read MAC check               ime_mac_check                    MAC of every retur
 RMW engine                   ime_rmw_engine                   16 RMW contexts with the merge buffer, fetch pick, merge, merged line for lane entry
 Downstream port              ime_ds_port                      AXI master, AR and AW/W issue, R and B decode by ID, stray responses
 CSR block                    ime_csr                          registers, error log FIFO, interrupts, per-port counters
+Re-key job                   ime_rekey                        job registers and states, line walker, hole list, remap and wait compares for the regulator
 ============================ ================================ =====================================================================
 
 Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the AES round stages (``ime_aes_enc_round`` in every encrypt pipe ``ime_aes_enc_pipe`` of the tweak engine and the write lanes, ``ime_aes_dec_round`` in ``ime_read_pipe``), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, ``ime_fifo``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
@@ -858,3 +859,139 @@ read_lanes_idle       latency with and without integrity, unchanged
 ===================== ====================================================================================
 
 The RMW engine testbench adds fetches that fail with cause MAC and checks that they are never merged or written and fail with that cause, and it checks the line index that the engine returns with T0.
+
+Background re-key
+-----------------
+
+A re-key job moves a region of lines, [BASE, BASE + LINES), from key ID SRC to key ID DST in place while both ports keep running. We build it as a stream of line ops that a new unit, ``ime_rekey``, offers to the write admission point as a third requester beside the two ports. Each job line is a read-modify-write with an empty mask whose fetch is decrypted under SRC and whose write is encrypted under DST. Host ops of SRC or DST on region lines are served at admission with the key that the line holds at that point.
+
+========================== ==========================================================================================
+Unit                       Re-key part
+========================== ==========================================================================================
+``ime_rekey`` (new)        job registers and states, line walker and PTR, lines of the job ops in flight, hole list, remap and wait compares for the regulator's head candidates, refusal codes, held key IDs
+``ime_regulator``          third requester of the write pick, two-slot grant, the job's token bucket and RMW tag count, remap select and ALLOW check of the served key ID
+``ime_tracker``            job flag per RMW tag, both tweak passes before a fetch or a k2 failure, ends of job lines on completion slot 0, log entries with the REKEY flag and the failing key ID
+``ime_tweak_engine``       second W-K2 pass under DST in the cycle after the grant, pass bit through the write pipe and its copy
+``ime_rmw_engine``         fetch T0 and write T0 per context, stored by pass bit, empty mask for a job line
+``ime_read_lanes``         job flag per RMW tag, so that a failed job fetch pulses no port counter
+``ime_key_unit``           REKEY_HELD refusal of a command on a held key ID
+``ime_csr``                re-key registers, IRQ_STATUS.REKEY, ERR_INFO.REKEY, port counters that leave job entries out
+========================== ==========================================================================================
+
+Job line
+~~~~~~~~
+
+The job line for line PTR carries DST's key ID, mode and integrity flag in the usual fields of ``wr_line_t`` and SRC's in its ``src_*`` fields. At its grant it takes an RMW tag and enters the CAM as a write, so it holds the line from admission to the controller's B of its write, exactly as a host RMW does. PTR steps by one at each grant.
+
+The two tweaks come from the write tweak pipe with bank W-K2:
+
+1. In the grant cycle the pipe takes the line with SRC's key ID and looks up SRC's k2 (pass 0).
+2. The regulator leaves the next write slot empty, and the tweak engine looks up DST's k2 for the same write-side index in that cycle (pass 1).
+3. The passes can leave the pipe in either order, because XTS-128 leaves at the tap and XTS-256 at the end, and a host line can hold the tap for one pass only. Each pass carries a pass bit through the pipe and through the copy of its valid bits that gives the exit notice.
+4. The RMW engine stores the fetch T0 and the write T0 of the context by that bit, never by arrival order. The context asks for its fetch only once both T0s and its CAM grant are in.
+
+A host RMW still makes one pass and uses its T0 for both halves.
+
+The read lanes' RMW table takes SRC's key ID, mode and integrity flag at admission, so the fetch reads R-K1D (and R-MAC) of SRC. The merge keeps the whole fetched line, because the mask is empty. At lane entry the write lanes read W-K1 (and W-MAC) of DST, take the write T0, and send the line as an ordinary RMW write with ID {2, t}.
+
+A job line has no handshake, so it is in no epoch count and has no B slot. SRC and DST cannot be switched while the job holds them, so no key command has to wait for a job line, and a command on another key ID never selects the shadow for one. The tracker sends the ends of job lines to ``ime_rekey`` on completion slot 0 only, so the unit sees at most one end per cycle, and it returns freed job tags to the regulator on a count of their own.
+
+Remap at admission
+~~~~~~~~~~~~~~~~~~
+
+The CAM takes its order at admission, so the served key is decided there and compared with the PTR that matches that order. It cannot move to the handshake, because a host op handshaken before the job line of its line but admitted after it would then be served with the wrong key.
+
+``ime_rekey`` compares the four head candidates that the intakes hold in registers (the read and write heads of both ports) in parallel with the regulator's picks:
+
+- the key ID against SRC and DST, and the line against the region bounds and PTR,
+- the line against the 16 hole entries,
+- the line against the lines of the job ops in flight, one per RMW tag.
+
+A candidate is remapped when the job is held, its key ID is SRC or DST and its line is in the region. It is served with DST when its line is below PTR and is not a hole, and with SRC otherwise. The regulator then replaces the key ID, mode and integrity flag of the line with the served ones, and the op keeps the epoch that it latched at its handshake. The ALLOW checks of SRC and DST against both ports use settled inputs only, so the served line and a KID_RANGE failure are a select at the end of the admission path. A read that fails KID_RANGE there still takes its read tag, as a request that fails at its handshake does. A write head that fails takes no tag in the tracker, and the regulator counts its tag as usual and gives it back in the next cycle, which keeps the remap compare off the pool flags.
+
+In-flight wait
+~~~~~~~~~~~~~~
+
+A remapped host op must not be admitted behind a job line of its line that is still in flight. Its served key depends on how that job line ends (DST when it writes the line, SRC when it fails and leaves a hole), and admission cannot know that earlier. Served with DST behind a job line that then fails, a read would decrypt SRC's ciphertext under DST and a write would be stored under DST on a line that the hole maps to SRC.
+
+The wait of a candidate is set when its key ID is SRC or DST and either of these holds:
+
+- its line matches a job line in flight,
+- its line is PTR and the job line of PTR can be granted in this cycle.
+
+The job's request is a register formed from next-state values (RUNNING, no stop or failure, a line left, a context free within CONTEXTS, room in the hole list), and the wait on PTR is also qualified by the job's token and a free RMW tag. A host op therefore never waits on a job line that cannot be granted. With CAP 0, all CONTEXTS in use or a stop pending, a host op on line PTR goes ahead and is served with SRC, and the job line of that line is then ordered after it. The interface leaves free which of the two goes first, and the model and the controller-side ciphertext check accept either order.
+
+The waits leave the compare late in the cycle. The picks therefore use the waits of the last cycle, and a wait of this cycle only drops the grant, so the first cycle of a wait loses its slot. A head that waits with its port's turn keeps the turn and its credit, and the slot goes to the others without charge. While a port's write head waits with the turn, the job and the other port take the free slots in turn, because the head may be waiting for the job's line at PTR and the job must not be shut out. Every wait ends within one round of the write pick plus one job line's loop.
+
+Write pick
+~~~~~~~~~~
+
+The job is the third requester of the write pick, with its own weight and token bucket:
+
+- The job takes its turn when the turn passes from port 1 to port 0. Its weight is counted in units and a line costs two, so a unit it cannot spend is kept for its next turn, and a weight of 1 gives one job line every second round.
+- Outside its turn the job is granted only when no port is eligible. Its pick then stays off the ports' eligibility, and an idle write side never holds it back.
+- A job grant blocks the write slot of the next cycle for the second tweak pass. The ports keep their place through the job's turn.
+- The job's bucket follows the port rules and draws one token per job line, so CAP counts job lines.
+- The job and the I/O port share the 16 RMW tags. The regulator counts the job's tags in the RMW pool, and ``ime_rekey`` drops its request when CONTEXTS job lines are in flight.
+
+Holes
+~~~~~
+
+A failed job line is written into the 16-entry hole list at the next free index, and its line then compares as a hole in the remap until RELEASE. The walker raises its request only while the holes plus the job lines in flight are fewer than 16, so every failure finds an entry. START and RELEASE clear the list.
+
+Failures
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 50 18
+
+   * - Cause
+     - Found
+     - Handling
+     - Log key ID
+   * - KEY_UE on W-K2
+     - write tweak pipe
+     - the tracker waits for the other pass, then fails the line as an RMW k2 failure, and no fetch is sent
+     - SRC for pass 0, DST for pass 1
+   * - RMW_FETCH
+     - fetched line
+     - no AW and no W, the failure is the CAM completion
+     - SRC
+   * - KEY_UE on R-K1D or R-MAC
+     - fetched line
+     - as for RMW_FETCH
+     - SRC
+   * - MAC
+     - fetched line
+     - as for RMW_FETCH
+     - SRC
+   * - KEY_UE on W-K1 or W-MAC
+     - lane entry
+     - no AW and no W
+     - DST
+   * - DS_WR
+     - controller B
+     - the B is the CAM completion, and the line ends as failed
+     - DST
+
+The tracker keeps both key IDs of a job line and logs the one whose word or transfer failed, with port 0, direction write and the REKEY flag. Every failure reaches ``ime_rekey`` as a failed end. The unit adds the hole, sets ERROR, records the first failed line since START and stops admitting. Only an OKAY B counts as a written line. The tracker waits for the second tweak pass before it fails a line on a bad k2 word, so the line fails and closes once and its tag is never freed with a pass still in the pipe.
+
+End states
+~~~~~~~~~~
+
+``ime_rekey`` keeps a stop flag (a STOP taken while RUNNING) and a failure flag for the current run, both cleared by START and RESUME. The request drops when either is set. The run ends in the cycle in which no job line is left in flight and either the walker has reached BASE + LINES or one of the flags is set. It ends in DONE exactly when PTR = BASE + LINES and the failure flag is clear, and in STOPPED otherwise. A STOP that comes after the last grant therefore changes nothing, and holes of earlier runs play no part. A RESUME with PTR at the end goes to RUNNING and ends in DONE in the next cycle, since nothing is in flight. The end raises a one-cycle pulse for IRQ_STATUS.REKEY.
+
+PTR and the end of the region are 35 bits wide, so a region that ends at the top of the 40-bit space ends with PTR = 2^34. The end of the region is summed a cycle ahead of any command, which keeps the adder off the command path. A write of a job register reaches the unit at least a cycle before the access phase of the next APB transfer, so the sum is current when a START is checked.
+
+Key commands on held key IDs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The key unit gets the held flag and SRC and DST from ``ime_rekey``. A command on a held key ID is taken and refused with REKEY_HELD in its start step, without a switch or an entropy draw. A ZEROIZE cancels a RANDOM that waits for entropy only when its key ID is not held, because a held one would only be refused. Otherwise the KEY_CMD write gets PSLVERR and the RANDOM goes on. START is refused with KEY_BUSY while a command on SRC or DST runs, so a command taken before the job started never switches a held key.
+
+Verification
+~~~~~~~~~~~~
+
+The reference model applies the remap rule and the holes. A host read returns the last plaintext written to its line whichever key the line holds, so the plaintext checks keep their order rules. The stored ciphertext is checked at the controller. A write of a region line that reaches the controller before the job's write of that line must be under SRC and one after it under DST, and the job's own write must carry the line's last plaintext under DST. At DONE every region line but the holes decrypts under DST, and no line outside the region has changed.
+
+``ime_rekey`` has a testbench of its own against a behavioural model (``rekey_unit_*``), and the tweak engine, RMW engine, tracker, regulator, key unit, read lanes and CSR benches each have tests of their re-key parts (``tweak_job_passes``, ``rmw_engine_job_order``, ``trk_rekey``, ``reg_job_wait``, ``ku_rekey_held``, ``read_lanes_rekey``, ``csr_rekey`` among them). The top-level tests are listed in ``dv/tests/rekey.list``.

@@ -1,7 +1,7 @@
 Guiro-IME design review
 =======================
 
-Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
+Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, and rows 24 to 28 from the review of the background re-key plan. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
 
 Where a test is named, it is a top-level test unless a testbench is given. A Murphi run is part of ``make model``.
 
@@ -129,3 +129,28 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - low
      - H = AES(k2, D_H) and Km = AES(k1, D_M), so a change of either key changes every MAC.
      - ``mac_reprogram_traffic``, testbench ``key_store`` test ``ku_integrity``
+   * - 24
+     - Job line J of line L is admitted and PTR moves past L. A read and a full-line write of L follow, are served with DST and wait behind J in the CAM. J's fetch returns SLVERR, so J writes nothing and L becomes a hole on SRC. The read decrypts SRC's ciphertext under DST and returns garbage with OKAY, and the write is stored under DST on a line that the hole maps to SRC, so it is lost.
+     - high
+     - A remapped host op whose line has a job line in flight, one granted in the same cycle included, waits at admission until that job line has ended, so its served key follows the outcome. The wait on line PTR holds only while the job line can be granted in that cycle, so CAP 0, all CONTEXTS in use or a pending STOP never hold a host op, which then goes ahead under SRC.
+     - ``rekey_fetch_fail`` (reads and writes of the line on both ports wait behind a job line that fails with RMW_FETCH, MAC, KEY_UE or DS_WR), ``rekey_ptr_storm`` (host ops on lines PTR to PTR + 3 from both ports with CAP 0 and then CONTEXTS 1, each done within the watchdog, and DONE once CAP is raised), ``rekey_unit_remap``, testbench ``regulator`` test ``reg_job_wait``
+   * - 25
+     - Both tweak passes of a job line carry the same write-side index. SRC is XTS-256 and enters the pipe in cycle c, leaving at c + 14. DST is bypass or XTS-128, enters at c + 1 and leaves at the early tap at c + 11. The context takes the T0s in arrival order, decrypts the fetch with DST's T0, and every line is rewritten as garbage without an error.
+     - high
+     - Each pass carries a pass bit through the tweak pipe and the copy of its valid bits, and the RMW context stores the fetch T0 and the write T0 by that bit.
+     - ``rekey_modes`` (every pair of SRC and DST modes, bypass included, with and without integrity, beside host writes of both modes), testbench ``tweak_engine`` tests ``tweak_job_passes`` and ``tweak_job_ue``, testbench ``rmw_engine`` test ``rmw_engine_job_order``
+   * - 26
+     - A job moves a region from key ID 0 to VM key 40 while PORT1_ALLOW is [0, 0]. A device reads a line below PTR with key ID 0, is served with key 40 and gets the VM's plaintext. It can also write the line under key 40.
+     - high
+     - The served key ID must lie in the port's ALLOW range at admission. Otherwise the op fails with KID_RANGE, is logged with the served key ID, takes no CAM entry and never reaches the controller.
+     - ``rekey_allow`` (one port allows SRC only and the other DST only, reads and writes on both sides of PTR, KID_RANGE and no controller access where the served key ID is outside the range), testbench ``regulator`` test ``reg_job_remap``
+   * - 27
+     - The error log is full. Two job fetches fail together and both log entries are dropped, while the status gives only the first failed line. Firmware repairs that one, finishes and releases, and the second hole reads as garbage under DST.
+     - medium
+     - The hole list stays readable over APB until RELEASE (REKEY_HOLE_IDX, REKEY_HOLE_LO and REKEY_HOLE_HI), and the job keeps a free entry for every job line in flight.
+     - ``rekey_holes_log_full`` (log filled, several job fetches failed together, every hole read back over APB against the lines the controller failed), ``rekey_unit_holes``, ``rekey_counters``
+   * - 28
+     - The plan's rate of 0.08 line per cycle is the RMW loop without integrity and with mixed modes. XTS-256 on both sides gives about 0.080 and integrity on DST about 0.075. With 16 contexts a 4,096-cycle window holds at most about 340 job lines, so a floor of CAP - 16 cannot hold for CAP above about 350.
+     - medium
+     - The rate target is at least 0.07 line per cycle for every mode pair and integrity setting, and the cap floor is min(CAP, the job's rate alone x 4,096) - 16.
+     - ``rekey_rate`` (every mode pair, with and without integrity on either side), ``rekey_cap`` (CAP 64, 300 and 4,096 written while the job runs)

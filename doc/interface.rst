@@ -172,7 +172,7 @@ All registers are 32 bits wide at 4-byte aligned offsets. All 12 bits of PADDR a
 ================= ====== ====== ==========================================================
 Register          Offset Access Reset
 ================= ====== ====== ==========================================================
-VERSION           0x000  RO     0x0001_0100
+VERSION           0x000  RO     0x0001_0200
 STATUS            0x004  RO     0x0000_0002 until the scrub ends
 IRQ_STATUS        0x008  W1C    0
 IRQ_ENABLE        0x00C  RW     0
@@ -207,7 +207,7 @@ Fields:
 Register        Bits    Field            Meaning
 =============== ======= ================ ============================================================
 VERSION         31:16   MAJOR            major version, 1
-VERSION         15:8    MINOR            minor version, 1
+VERSION         15:8    MINOR            minor version, 2
 STATUS          0       SCRUB_DONE       key store scrub finished, ports open
 STATUS          1       KEY_BUSY         same as KEY_STS.BUSY
 IRQ_STATUS      0       ERR_LOG          an entry was pushed into the error log
@@ -215,7 +215,8 @@ IRQ_STATUS      1       KEY_DONE         a key command ended (done or refused)
 IRQ_STATUS      2       ECC_CE           a key word needed a single-bit correction
 IRQ_STATUS      3       ECC_UE           a key word had an uncorrectable error
 IRQ_STATUS      4       ERR_OVF          an error log entry was lost because the log was full
-IRQ_ENABLE      4:0     same bits        ``o_irq`` is high in the cycle after (IRQ_STATUS and IRQ_ENABLE) is not zero
+IRQ_STATUS      5       REKEY            a re-key run ended in DONE or STOPPED
+IRQ_ENABLE      5:0     same bits        ``o_irq`` is high in the cycle after (IRQ_STATUS and IRQ_ENABLE) is not zero
 KEY_CMD         1:0     OP               1 PROGRAM, 2 RANDOM, 3 ZEROIZE
 KEY_CMD         4       MODE             0 XTS-128, 1 XTS-256 (ignored by ZEROIZE)
 KEY_CMD         5       INTEGRITY        1 turns the integrity MAC on for the key ID (ignored by ZEROIZE)
@@ -224,7 +225,7 @@ KEY_STS         0       BUSY             a command is running or the scrub has n
 KEY_STS         1       SWITCHED         the running or last command has switched the key
 KEY_STS         2       DONE             the last command ended
 KEY_STS         3       ERROR            the last command was refused or cancelled
-KEY_STS         7:4     CODE             1 K1_EQ_K2, 2 WORDS_MISSING, 3 CANCELLED
+KEY_STS         7:4     CODE             1 K1_EQ_K2, 2 WORDS_MISSING, 3 CANCELLED, 4 REKEY_HELD
 KEY_STS         24:16   KID              key ID of the last command
 KEY_INFO        0       VALID            read only, the key ID in KID has a valid key (1 for key ID 0)
 KEY_INFO        4       MODE             read only, mode of the key ID in KID, 0 XTS-128, 1 XTS-256 (0 when not valid)
@@ -242,6 +243,7 @@ ERR_ADDR_HI     7:0     ADDR             address bits [39:32] of the oldest entr
 ERR_INFO        8:0     KID              key ID of the failed request
 ERR_INFO        12      PORT             0 coherent, 1 I/O
 ERR_INFO        13      WRITE            0 read, 1 write
+ERR_INFO        14      REKEY            the entry is of a re-key job line
 ERR_INFO        19:16   CAUSE            see the error table
 ERR_INFO        31      VALID            the log is not empty
 ERR_POP         any     any              a write removes the oldest entry, no effect when empty
@@ -249,11 +251,11 @@ ECC_CE_COUNT    31:0    COUNT            corrected key words read, saturating
 ECC_UE_COUNT    31:0    COUNT            uncorrectable key words read, saturating
 PORTn_RD_LINES  31:0    COUNT            read lines admitted from the port, wrapping
 PORTn_WR_LINES  31:0    COUNT            write lines admitted from the port, wrapping
-PORTn_ERR_LINES 31:0    COUNT            error log entries of the port, lost ones included and STRAY excluded, wrapping
+PORTn_ERR_LINES 31:0    COUNT            error log entries of the port, lost ones included, STRAY and REKEY entries excluded, wrapping
 PORTn_MAC_FAIL  31:0    COUNT            lines of the port that failed their MAC check, reads and read-modify-write fetches, wrapping
 =============== ======= ================ ============================================================
 
-The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, and a read-modify-write reads W-K2, R-K1D and W-K1. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. Banks R-MAC and W-MAC are read only by lines of key IDs with integrity on, R-MAC together with R-K1D and W-MAC together with W-K1, and each such read counts as one more bank read. The switch of a key command reads the six bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
+The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, a read-modify-write reads W-K2, R-K1D and W-K1, and a re-key job line reads W-K2 twice (SRC's k2, then DST's, the second even when the first is uncorrectable), R-K1D of SRC and W-K1 of DST. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. Banks R-MAC and W-MAC are read only by lines of key IDs with integrity on, R-MAC together with R-K1D and W-MAC together with W-K1, and each such read counts as one more bank read. The switch of a key command reads the six bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
 
 Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the six bank words of its key ID, which also removes any bit error in them.
 
@@ -271,10 +273,11 @@ Interrupt timing, with every register value taken as a read in that cycle would 
 - ``o_irq`` is registered. In every cycle it equals (IRQ_STATUS and IRQ_ENABLE) of the previous cycle reduced by OR, so it follows any change of either register one cycle later, and it is low in the first cycle after reset.
 - ERR_LOG is set in the first cycle in which the new entry is in the log. ERR_OVF is set in the first cycle in which the lost entry is counted in ERR_STATUS.OVERFLOW, and ECC_CE and ECC_UE in the first cycle in which their counter has counted the bank read. A saturated count does not change, but the bit is set in the same cycle.
 - KEY_DONE is set in the cycle after the first one in which KEY_STS reads BUSY 0 and DONE 1 at the end of a command.
+- REKEY is set in the cycle after the first one in which REKEY_STATUS.STATE reads DONE or STOPPED at the end of a run.
 
 KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while a command runs, from the KEY_CMD write that took it until KEY_STS.BUSY clears, returns PSLVERR and is ignored. During the scrub KEY_DATA writes are taken although BUSY reads 1, as long as no command has been taken.
 
-A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command runs. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
+A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command runs. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy, when its key ID is not held by a re-key job. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
 
 Key commands
 ------------
@@ -328,7 +331,7 @@ A read-modify-write reads and writes one line. Its fetch and its write reach the
 Key ID checks
 ~~~~~~~~~~~~~
 
-The key ID is AxUSER[8:0]. It is checked once, at the AR or AW handshake, against the port's ALLOW range (KID_LO to KID_HI inclusive, key ID 0 included) and against the key ID's valid flag. Key ID 0 is always valid. The valid flag, the mode and the key that apply are fixed at that handshake for every line of the request.
+The key ID is AxUSER[8:0]. It is checked once, at the AR or AW handshake, against the port's ALLOW range (KID_LO to KID_HI inclusive, key ID 0 included) and against the key ID's valid flag. Key ID 0 is always valid. The valid flag, the mode and the key that apply are fixed at that handshake for every line of the request, except where a re-key job serves the line with another key ID (see Remap).
 
 A write of PORTn_ALLOW takes effect in the first cycle after its APB access phase. An AR or AW handshake of port n in that cycle or later is checked against the new range, and one in the access phase or earlier against the old range. Requests handshaken before are not checked again. When KID_LO is above KID_HI, the port takes no key ID, key ID 0 included. PORTn_SHARE acts on admission and never on these checks (see Sharing between ports).
 
@@ -355,6 +358,8 @@ MAC                 9     the line read by a read or by the fetch of a   yes
 When a request fails for more than one reason at its handshake, the cause is the first of UNSUPPORTED, KID_RANGE, KID_INVALID. A stray downstream response is accepted, dropped and logged with address 0, key ID 0 and PORT 0. WRITE is 1 for a stray B and 0 for a stray R. A KEY_UE on the k2 word of a read is found before issue. A KEY_UE on the k1 word of a read is found after the controller returned the line, and the read returns SLVERR with zero data. A KEY_UE on either key word of a write is found before the write is issued.
 
 A read-modify-write reads its key three times (k2 once for the tweak of both passes, k1 for the fetch decrypt and k1 for the write) and fails with KEY_UE when any of those words has a double-bit error. It fails with RMW_FETCH when its fetch returns an error, and with DS_WR when its write does. In the first two cases nothing is written and the line keeps its old contents. Every failure makes the burst's B SLVERR and pushes one log entry with the line's address, the key ID, port 1 and direction write.
+
+The engine never retries a write or the write of a read-modify-write that ends in DS_WR. The line then holds whatever the controller kept, so a controller that drops a write on error leaves the old contents.
 
 Single-bit errors in key words are corrected and counted in ECC_CE_COUNT. The key store is never written back by hardware.
 
@@ -392,7 +397,7 @@ A line read with key k returns what was last written to it with key k. A line wr
 Background re-key
 -----------------
 
-A re-key job re-encrypts a region of whole lines in place from a source key ID (SRC) to a destination key ID (DST), while both ports keep running. Firmware writes the job registers, starts the job over APB and is told by IRQ_STATUS.REKEY when it has ended. The region stays readable and writable from both ports during the job under either key ID, so a VM's memory can move to a new key without stopping the VM. Key ID 0 is allowed on either side, so a job can also encrypt a plaintext region in place or decrypt one.
+A re-key job re-encrypts a region of whole lines in place from a source key ID (SRC) to a destination key ID (DST), while both ports keep running. Firmware writes the job registers, starts the job over APB and is told by IRQ_STATUS.REKEY when the job has ended. The region stays readable and writable from both ports during the job under either key ID, so a VM's memory can move to a new key without stopping the VM. Key ID 0 is allowed on either side, so a job can also encrypt a plaintext region in place or decrypt one.
 
 Registers
 ~~~~~~~~~
@@ -430,41 +435,41 @@ REKEY_SHARE     3:0     WEIGHT           write arbitration weight of the job, 1 
 REKEY_SHARE     8:4     CONTEXTS         read-modify-write entries the job may hold, 1 to 16, 0 stored as 1, above 16 stored as 16
 REKEY_SHARE     28:16   CAP              job lines admitted per 4,096 cycles, values above 4,096 stored as 4,096, 4,096 means no cap
 REKEY_CTRL      0       START            start a job from IDLE
-REKEY_CTRL      1       STOP             stop a RUNNING job
+REKEY_CTRL      1       STOP             stop admitting job lines
 REKEY_CTRL      2       RESUME           take a STOPPED job back to RUNNING from PTR
 REKEY_CTRL      3       RELEASE          end a DONE or STOPPED job and its remap
 REKEY_STATUS    1:0     STATE            0 IDLE, 1 RUNNING, 2 DONE, 3 STOPPED
-REKEY_STATUS    2       STOPPING         RUNNING, and a STOP or a failed line has been seen, job lines still in flight
-REKEY_STATUS    3       ERROR            a line of the job has failed since START
+REKEY_STATUS    2       STOPPING         RUNNING, and the run will end in STOPPED (see Job states)
+REKEY_STATUS    3       ERROR            a job line has failed since START
 REKEY_STATUS    4       REFUSED          the last REKEY_CTRL write was refused
 REKEY_STATUS    11:8    CODE             refusal code of the last refused REKEY_CTRL write, see below
 REKEY_STATUS    20:16   HOLES            number of holes, 0 to 16
-REKEY_PTR_LO    31:0    LINE             line index bits [31:0] of the next line the job will issue
-REKEY_PTR_HI    1:0     LINE             line index bits [33:32] of PTR
+REKEY_PTR_LO    31:0    LINE             PTR bits [31:0]
+REKEY_PTR_HI    2:0     LINE             PTR bits [34:32]
 REKEY_FAIL_LO   31:0    LINE             line index bits [31:0] of the first failed line since START
 REKEY_FAIL_HI   1:0     LINE             line index bits [33:32] of the first failed line
 REKEY_HOLE_IDX  3:0     INDEX            hole list entry shown by REKEY_HOLE_LO and REKEY_HOLE_HI
 REKEY_HOLE_LO   31:0    LINE             line index bits [31:0] of hole INDEX
 REKEY_HOLE_HI   1:0     LINE             line index bits [33:32] of hole INDEX
 REKEY_HOLE_HI   31      VALID            INDEX is below HOLES
-REKEY_WRITTEN   31:0    COUNT            lines the job has written since START
+REKEY_WRITTEN   31:0    COUNT            job lines written since START, each counted at an OKAY B of its write
 =============== ======= ================ ============================================================
 
-IRQ_STATUS bit 5 is REKEY, set in the cycle after REKEY_STATUS.STATE first reads DONE or STOPPED at the end of a run, and IRQ_ENABLE gains the same bit. ERR_INFO bit 14 is REKEY, set on an entry of a job line. KEY_STS.CODE 4 is REKEY_HELD. VERSION reads 0x0001_0200.
+PTR is BASE plus the number of job lines admitted since START, and it is the line that the job admits next. It is 35 bits wide, so a region that ends at the top of the 40-bit space reads PTR = 2^34 (REKEY_PTR_HI 4, REKEY_PTR_LO 0) once its last line is admitted.
 
-REKEY_SRC, REKEY_DST, REKEY_BASE_LO, REKEY_BASE_HI and REKEY_LINES can be written only while the state is IDLE. A write in another state returns PSLVERR and is ignored. REKEY_SHARE can be written at any time, and a new value takes effect as a write of PORTn_SHARE does. REKEY_HOLE_LO, REKEY_HOLE_HI and REKEY_FAIL read 0 where no line is recorded.
+REKEY_SRC, REKEY_DST, REKEY_BASE_LO, REKEY_BASE_HI and REKEY_LINES can be written only while the state is IDLE. A write in another state returns PSLVERR and is ignored. REKEY_SHARE and REKEY_HOLE_IDX can be written at any time, and a new REKEY_SHARE takes effect as a write of PORTn_SHARE does. REKEY_HOLE_LO, REKEY_HOLE_HI and REKEY_FAIL read 0 where no line is recorded. The access rules of the register map apply to the re-key registers as to any other, PSTRB included.
 
 Job states
 ~~~~~~~~~~
 
-A REKEY_CTRL write with exactly one bit of [3:0] set is a command. It is taken or refused in its access phase, and REKEY_STATUS shows the outcome from the next cycle. A taken command clears REFUSED and CODE. A refused one sets REFUSED and CODE and changes nothing else. PSLVERR is never returned for REKEY_CTRL.
+A REKEY_CTRL write with exactly one bit of [3:0] set is a command. It is taken or refused in its access phase, and REKEY_STATUS shows the outcome from the next cycle. A taken command clears REFUSED and CODE. A refused one sets REFUSED and CODE and changes nothing else. A REKEY_CTRL write with PSTRB 4'hF never returns PSLVERR, taken or refused.
 
 ================ ===================== ================================================================
 Command          From state            Result
 ================ ===================== ================================================================
 START            IDLE                  RUNNING, PTR = BASE, holes, FAIL, WRITTEN and ERROR cleared
-STOP             RUNNING               STOPPING set; STOPPED once every job line in flight has ended
-RESUME           STOPPED               RUNNING from PTR, holes kept
+STOP             RUNNING               no job line is admitted after the access phase, lines in flight finish
+RESUME           STOPPED               RUNNING, admitting from PTR, holes kept
 RELEASE          DONE or STOPPED       IDLE, remap ends, holes cleared
 ================ ===================== ================================================================
 
@@ -475,7 +480,7 @@ Code Name          Refused when
 ==== ============= ==========================================================================
 9    BAD_CMD       the write has no bit or more than one bit of [3:0] set
 1    NOT_IDLE      START while the state is not IDLE
-8    BAD_STATE     STOP when not RUNNING or already STOPPING, RESUME when not STOPPED, RELEASE when not DONE or STOPPED
+8    BAD_STATE     STOP when not RUNNING, RESUME when not STOPPED, RELEASE when not DONE or STOPPED
 2    SAME_KID      START with SRC equal to DST
 6    KEY_BUSY      START while a key command on SRC or DST is running (KEY_STS.BUSY with KID equal to SRC or DST)
 3    KID_INVALID   START with SRC or DST not valid (key ID 0 is always valid)
@@ -484,23 +489,41 @@ Code Name          Refused when
 7    HOLES_FULL    RESUME with 16 holes
 ==== ============= ==========================================================================
 
-A RUNNING job issues one job line per line in index order, from PTR up. It ends in DONE when every line of the region has been written and no job line is in flight, with PTR = BASE + LINES. It ends in STOPPED after a STOP, a failed line, once every job line in flight has ended. A failed line stops the job as a STOP does, and lines in flight finish normally. REKEY_STATUS.STATE changes to DONE or STOPPED in the cycle the last job line ends, and IRQ_STATUS.REKEY is set in the next.
+A RUNNING job admits one job line per line in index order, from PTR up, until PTR reaches BASE + LINES, a STOP is taken or a job line fails. A failed line stops admission as a STOP does, and lines already in flight finish normally. The run ends once no job line is in flight and the job will admit no more. It ends in DONE exactly when PTR = BASE + LINES and no job line admitted since the last START or RESUME has failed, and in STOPPED otherwise. STOPPING reads 1 while the state is RUNNING and the run can no longer end in DONE, because a job line of this run has failed, or because a STOP has been taken and PTR is below BASE + LINES.
 
-From the START that is taken until the RELEASE the job holds SRC and DST. A PROGRAM, RANDOM or ZEROIZE of a held key ID is taken by KEY_CMD and refused with KEY_STS CODE 4 (REKEY_HELD), ERROR and DONE set, and IRQ_STATUS.KEY_DONE, as any refused command. Commands on other key IDs run as usual.
+- A STOP written while the state is RUNNING is always taken. Once the last line of the region has been admitted it no longer changes the end state, so a STOP that races the last admission ends in DONE or STOPPED according to PTR and the failures.
+- A RESUME with PTR = BASE + LINES is taken. REKEY_STATUS reads RUNNING from the next cycle and DONE from the cycle after, because no job line is in flight.
+- Holes left by earlier runs are kept in the hole list and counted in HOLES, but they do not keep a later run from ending in DONE.
 
-A reset ends the job and its remap. Lines below PTR then hold DST's ciphertext, the holes and the lines from PTR up hold SRC's, and firmware must know which.
+REKEY_STATUS.STATE changes to DONE or STOPPED in the cycle the last job line in flight ends, and IRQ_STATUS.REKEY follows as the interrupt timing states. A STOP taken with no job line in flight ends the run from the next cycle.
+
+From the START that is taken until the RELEASE, the job holds SRC and DST. The rule for a KEY_CMD written while a command runs is applied first. A ZEROIZE of a held key ID written while a RANDOM command waits for entropy therefore returns PSLVERR and is ignored, and the RANDOM command goes on. Otherwise a PROGRAM, RANDOM or ZEROIZE of a held key ID is taken and refused with KEY_STS CODE 4 (REKEY_HELD), with KEY_STS ERROR and DONE set and IRQ_STATUS.KEY_DONE, as any refused command. Commands on other key IDs run as usual.
+
+A reset ends the job and its remap. A region line then holds DST's ciphertext if the job wrote it and SRC's if not, and a job line that was in flight at the reset may have been written or not. Firmware must keep its own record of how far the job got.
 
 Job lines
 ~~~~~~~~~
 
-A job line reads the line from the controller, decrypts it under SRC, encrypts it under DST and writes it back, using one read-modify-write entry with an empty merge mask. It holds its line from its admission to the controller's B of its write, exactly as a read-modify-write of the I/O port does, so every host operation on the line is ordered before or after it. The job's write carries the line's last plaintext under DST, with DST's MAC when DST has integrity on. A job line is never seen at an upstream port and is not counted in PORTn_RD_LINES, PORTn_WR_LINES or PORTn_ERR_LINES.
+A job line reads the line from the controller, decrypts it under SRC, encrypts it under DST and writes it back, using one read-modify-write entry with an empty merge mask. It holds its line from its admission to the controller's B of its write, exactly as a read-modify-write of the I/O port does, so every host operation on the line is ordered before or after it. The job's write carries the line's last plaintext under DST, with DST's MAC when DST has integrity on. Its fetch and its write reach the controller with kind 2 in the ID. A job line is never seen at an upstream port and counts in no PORTn counter, PORTn_MAC_FAIL included.
 
-A job line fails when its fetch returns RRESP other than OKAY (cause RMW_FETCH), when the fetched line fails its MAC check under SRC (cause MAC), or when any key word it reads is uncorrectable (cause KEY_UE: W-K2 of SRC or DST, R-K1D or R-MAC of SRC, W-K1 or W-MAC of DST). A failed line writes nothing, becomes a hole, and stops the job. It pushes one error log entry with the line's address, KID SRC, PORT 0, WRITE 1, REKEY 1 and the cause. REKEY_FAIL records the first failed line since START. A controller error on the job's write is logged as DS_WR with REKEY 1 and stops the job, and the line counts as written under DST.
+A job line that fails pushes one error log entry with the line's address, the key ID of the word or transfer that failed, PORT 0, WRITE 1, REKEY 1 and the cause:
+
+=============================================================== =========== ======== ========================
+Failure                                                         Cause       Key ID   Line written
+=============================================================== =========== ======== ========================
+the fetch returns RRESP other than OKAY                         RMW_FETCH   SRC      no
+SRC's k2 word (W-K2), R-K1D word or R-MAC word is uncorrectable KEY_UE      SRC      no
+the fetched line fails its MAC check under SRC                  MAC         SRC      no
+DST's k2 word (W-K2), W-K1 word or W-MAC word is uncorrectable  KEY_UE      DST      no
+the controller returns BRESP other than OKAY for the write      DS_WR       DST      as the controller kept it
+=============================================================== =========== ======== ========================
+
+The fetch outcomes take the precedence of a read line, so a fetch that returns an error and also meets a bad R-K1D word fails with RMW_FETCH. When both k2 words of one line are uncorrectable, the entry carries either key ID. A failed job line is handled the same way whatever its cause. It becomes a hole, sets ERROR, is recorded in REKEY_FAIL when it is the first failure since START, and stops admission. A line that fails with DS_WR is not written again and holds whatever the controller kept, as for a host write that ends in DS_WR. A controller that drops the write leaves SRC's ciphertext there, which the hole keeps readable under SRC.
 
 Holes
 ~~~~~
 
-The hole list has 16 entries. A failed job line is added to it and stays on SRC under the remap below until RELEASE. Entries are numbered 0 to HOLES - 1 in the order the failures were seen, and REKEY_HOLE_IDX selects the one shown. The job admits a new line only while the free entries of the list are more than the job lines in flight, so every failure finds an entry, and RESUME is refused with a full list.
+The hole list has 16 entries. A failed job line is added to it and stays on SRC under the remap below until RELEASE. Entries are numbered 0 to HOLES - 1 in the order the failures were seen, and REKEY_HOLE_IDX selects the one shown. The job admits a new line only while the free entries of the list are more than the job lines in flight, so every failure finds an entry, and RESUME is refused with a full list. The list stays readable until RELEASE, so firmware can find every hole even when the error log has lost entries.
 
 Remap
 ~~~~~
@@ -510,14 +533,18 @@ From START until RELEASE, a host line operation whose key ID is SRC or DST and w
 The remap is decided at admission, where the order of operations on one line is fixed:
 
 - The served key ID must lie in the port's ALLOW range at admission. Otherwise the operation fails with KID_RANGE, never reaches the controller, and is logged with the served key ID and that cause.
-- A host operation whose line has a job line in flight, admitted and not yet ended, waits at admission until that job line has ended, so that its served key follows that line's outcome. A host operation on the line at PTR waits while the job has a line to issue, because the two can be admitted together and the job line is then ordered first. Only the port whose next operation meets such a line waits.
+- A remapped operation whose line has a job line in flight (admitted and not yet ended, a job line admitted in the same cycle included) waits at admission until that job line has ended. Its served key then follows the job line's outcome, DST when the job wrote the line and SRC when the line became a hole. Only the port whose next operation meets such a line waits.
+- A remapped operation on line PTR never waits for a job line that cannot be admitted in that cycle. When the job is not RUNNING, has taken a STOP or seen a failure, has no token (CAP 0 included), has no free read-modify-write entry within its CONTEXTS, or has no room in the hole list, the operation goes ahead and is served with SRC. While the job line could be admitted, the operation may wait for it.
+- Whether a host operation on line PTR or the job line of that line is admitted first is free. A host operation admitted first is served with SRC and the job line then re-encrypts what it left, and one admitted second waits for the job line as above.
 
-A host read of a region line therefore returns the line's last plaintext whichever of SRC and DST it names, and a host write or read-modify-write is stored under the key the remap gives. A host operation of the line that reaches the controller before the job's write of that line is served with SRC, and one after it with DST. At DONE, every line of the region but the holes holds DST's ciphertext, and no line outside the region has changed.
+A wait therefore lasts at most one round of write admission plus the time of one job line from its admission to its end.
+
+A host read of a region line that is not a hole returns the line's last plaintext, whichever of SRC and DST it names. A host operation on a hole is served with SRC, as on any line that the job has not written. A host write or read-modify-write is stored under the key the remap gives. A host operation on the line that reaches the controller before the job's write of that line is served with SRC, and one after it with DST. At DONE every line of the region but the holes holds DST's ciphertext, and no line outside the region has changed.
 
 Share
 ~~~~~
 
-The job is a third requester of write admission beside the two ports, with its own REKEY_SHARE WEIGHT in the deficit round-robin and its own CAP, under the same rules as a port's. A job line costs two units and two write admission slots (the cycle of its grant and the next), because its two tweaks are computed one after the other. Its CAP counts job lines. The job and the I/O port share the 16 read-modify-write entries, and the job holds at most CONTEXTS of them.
+The job is a third requester of write admission beside the two ports, with its own REKEY_SHARE WEIGHT in the deficit round-robin and its own CAP, under the same rules as a port's. A job line costs two units and two write admission slots (the cycle of its grant and the next), because its two tweaks are computed one after the other. Its CAP counts job lines, and a CAP of 0 stops admission without changing the state. The job and the I/O port share the 16 read-modify-write entries, and the job holds at most CONTEXTS of them.
 
 Firmware sequences
 ~~~~~~~~~~~~~~~~~~
@@ -525,9 +552,9 @@ Firmware sequences
 ===================================================== =============================================================================
 Sequence                                              Register steps
 ===================================================== =============================================================================
-``ime_rekey_share(weight, cap, contexts)``            write REKEY_SHARE
+``ime_rekey_share(weight, cap, contexts)``            write REKEY_SHARE, with a cap above 4,096 written as 4,096 and CONTEXTS above 16 as 16
 ``ime_rekey_start(src, dst, base_line, lines)``       write REKEY_SRC, REKEY_DST, REKEY_BASE_LO, REKEY_BASE_HI, REKEY_LINES, write REKEY_CTRL {START}, read REKEY_STATUS, return REFUSED and CODE
-``ime_rekey_wait()``                                  poll REKEY_STATUS until STATE is DONE or STOPPED, read REKEY_PTR_LO and REKEY_PTR_HI, return STATE, ERROR, HOLES and PTR
+``ime_rekey_wait()``                                  poll REKEY_STATUS until STATE is DONE or STOPPED, read REKEY_PTR_LO and REKEY_PTR_HI, return STATE, ERROR, HOLES and the 35-bit PTR
 ``ime_rekey_stop()``                                  write REKEY_CTRL {STOP}, read REKEY_STATUS, return REFUSED and CODE
 ``ime_rekey_resume()``                                write REKEY_CTRL {RESUME}, read REKEY_STATUS, return REFUSED and CODE
 ``ime_rekey_release()``                               write REKEY_CTRL {RELEASE}, read REKEY_STATUS, return REFUSED and CODE
