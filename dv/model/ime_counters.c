@@ -466,10 +466,6 @@ void count_mac_fail(int port) { value[CNT_MAC + (port & 1)]++; }
 
 /* RE-KEY JOB */
 
-void count_rekey_mac_fail(void) {
-  lose(CNT_MAC, "a job line failed its MAC check, and no port counter is specified to count it");
-}
-
 void count_rekey_line(int src, int dst) {
   if (kid_flipped(src & (KIDS - 1)) || kid_flipped(dst & (KIDS - 1)))
     lose_ecc("a job line read key words of a key ID with flipped bits");

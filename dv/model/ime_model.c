@@ -273,11 +273,6 @@ static void array_remove(array_t *array, int index, size_t item_size) {
 
 /* RE-KEY JOB TYPES */
 
-typedef struct {
-  uint64_t seq;
-  int issuing; /* RUNNING with a line to issue from here on */
-} phase_t;
-
 /* One job from its START to its RELEASE, which is the remap's window */
 typedef struct {
   int serial;
@@ -288,7 +283,6 @@ typedef struct {
   int dst;
   uint64_t base;
   uint64_t count;
-  array_t phases; /* phase_t */
 } run_t;
 
 /* Everything the re-key registers show, and the job lines in flight */
@@ -302,14 +296,13 @@ typedef struct {
   int state;
   int stopping;
   int error;
-  int write_errors; /* job writes the controller failed, which may or may not count as failed lines */
+  int run_failed; /* a line admitted since the last START or RESUME failed */
+  int write_errors; /* job writes the controller failed, which WRITTEN may or may not count */
   int refused;
   int code;
   uint64_t ptr;
   int fail_valid;
   uint64_t fail_line;
-  int fail_other_valid; /* FAIL may also show the first job write the controller failed */
-  uint64_t fail_other;
   int holes;
   uint64_t hole[HOLES_MAX];
   uint32_t written;     /* lines ended with their write */
@@ -887,27 +880,6 @@ static int holds(const job_t *state, int kid) {
   return state->state != JOB_IDLE && (kid == state->src || kid == state->dst);
 }
 
-static void add_phase(run_t *run, int issuing) {
-  phase_t *phase = (phase_t *)array_push(&run->phases, sizeof(phase_t));
-
-  phase->seq = now;
-  phase->issuing = issuing;
-}
-
-/* Whether the job had no line to issue at some time in (from, to) */
-static int idle_within(const run_t *run, uint64_t from, uint64_t to) {
-  const phase_t *phases = (const phase_t *)run->phases.items;
-  int issuing = 0;
-
-  for (int i = 0; i < run->phases.count; i++) {
-    if (phases[i].seq <= from)
-      issuing = phases[i].issuing;
-    else if (phases[i].seq < to && !phases[i].issuing)
-      return 1;
-  }
-  return !issuing;
-}
-
 static job_line_t *job_line_of(const run_t *run, uint64_t line) {
   line_t *entry = find_line(line, 0);
 
@@ -941,23 +913,18 @@ static int add_served(served_t *list, int count, int kid, int remapped) {
 }
 
 /* Key IDs the remap of one job may serve a line with, for an admission in (lo, hi). A host line waits
-   at admission while the job line of its line is in flight, and while its line is at PTR and the job
-   has a line to issue. One admitted ahead of the job line holds back the job's write, so it must reach
-   the controller before that write. */
+   at admission while the job line of its line is in flight. A host line at PTR and the job line of that
+   line may be admitted in either order, so SRC is served whenever the host admission can come first.
+   One admitted ahead of the job line holds back the job's write, so it must reach the controller before
+   that write. */
 static int remap_options(const run_t *run, uint64_t line, uint64_t lo, uint64_t hi, uint64_t controller,
                          served_t *list, int count) {
   const job_line_t *record = job_line_of(run, line);
   uint64_t admit = record ? record->admit : NEVER;
   uint64_t top = hi < admit ? hi : admit;
 
-  if (lo < top && (!controller || !record || controller < record->write)) {
-    const job_line_t *previous = line == run->base ? NULL : job_line_of(run, line - 1);
-    uint64_t reached = line == run->base ? run->start : previous ? previous->admit : NEVER;
-    uint64_t from = lo > reached ? lo : reached;
-
-    if (lo < (top < reached ? top : reached) || (from < top && idle_within(run, from, top)))
-      count = add_served(list, count, run->src, 1);
-  }
+  if (lo < top && (!controller || !record || controller < record->write))
+    count = add_served(list, count, run->src, 1);
 
   if (record && record->end != NEVER && (lo > record->end ? lo : record->end) < hi)
     count = add_served(list, count, record->failed ? run->src : run->dst, 1);
@@ -1077,45 +1044,24 @@ static void job_touch(void) {
   view_valid = 1;
 }
 
-/* The job ends once no job line is in flight, STOPPED after a STOP or a failed line, else DONE at the end */
+/* The job ends once no job line is in flight. It is DONE when PTR is at the end and no line of this
+   run failed, whether or not a STOP came after the last admission, and STOPPED otherwise. */
 static void job_settle(void) {
   if (job.state != JOB_RUNNING || job.in_flight) return;
-  if (job.stopping) {
-    job.state = JOB_STOPPED;
+  if (job.ptr == end_line(&job) && !job.run_failed) {
+    job.state = JOB_DONE;
     job.stopping = 0;
     count_rekey_end();
-  } else if (job.ptr == end_line(&job)) {
-    job.state = JOB_DONE;
+  } else if (job.stopping || job.run_failed) {
+    job.state = JOB_STOPPED;
+    job.stopping = 0;
     count_rekey_end();
   }
 }
 
-static void job_stop(void) {
-  if (!job.stopping && current_run()) add_phase(current_run(), 0);
-  job.stopping = 1;
-}
+static void job_stop(void) { job.stopping = 1; }
 
 static int contexts_of(uint32_t share) { return (int)((share >> 4) & 31); }
-
-/* The job may admit a line now. A host line at PTR is held back only then, because only then can the two
-   be admitted together. While CONTEXTS or the hole list is full, or during the two cycles in which a new
-   CONTEXTS takes effect with either value full, a host line at PTR may go first and be served by SRC. */
-static int job_may_issue(void) {
-  int contexts = contexts_of(job.share);
-
-  if (cycle <= share_cycle + 2 && contexts_previous < contexts) contexts = contexts_previous;
-  return job.state == JOB_RUNNING && !job.stopping && job.ptr < end_line(&job) && job.in_flight < contexts &&
-         HOLES_MAX - job.holes > job.in_flight;
-}
-
-static void job_issue_phase(void) {
-  run_t *run = current_run();
-  const phase_t *last;
-
-  if (!run) return;
-  last = run->phases.count ? (const phase_t *)run->phases.items + run->phases.count - 1 : NULL;
-  if (!last || last->issuing != job_may_issue()) add_phase(run, job_may_issue());
-}
 
 /* 0 when no key command on the key ID runs, 1 when one does, 2 when one may have ended unseen */
 static int key_busy(int kid) {
@@ -1160,12 +1106,11 @@ static void job_start(int busy) {
   job.state = JOB_RUNNING;
   job.stopping = 0;
   job.error = 0;
+  job.run_failed = 0;
   job.write_errors = 0;
   job.ptr = job.base;
   job.fail_valid = 0;
   job.fail_line = 0;
-  job.fail_other_valid = 0;
-  job.fail_other = 0;
   job.holes = 0;
   job.written = 0;
   job.written_max = 0;
@@ -1181,7 +1126,6 @@ static void job_start(int busy) {
   run->dst = job.dst;
   run->base = job.base;
   run->count = job.count;
-  add_phase(run, 1);
   job.run = runs.count - 1;
 }
 
@@ -1232,7 +1176,7 @@ static void job_command(int data) {
       return;
     }
     job.state = JOB_RUNNING;
-    add_phase(current_run(), job.ptr < end_line(&job));
+    job.run_failed = 0;
   } else {
     if (job.state != JOB_DONE && job.state != JOB_STOPPED) {
       refuse(&job, REFUSE_BAD_STATE);
@@ -1256,10 +1200,7 @@ static void resolve_start(int taken) {
     if (current_run()) current_run()->tentative = 0;
     return;
   }
-  if (current_run() && job.run == runs.count - 1) {
-    free(current_run()->phases.items);
-    runs.count--;
-  }
+  if (current_run() && job.run == runs.count - 1) runs.count--;
   job = job_refused;
 }
 
@@ -1281,16 +1222,11 @@ static int register_matches(const job_t *state, int addr, uint32_t value) {
     case REG_REKEY_LINES: return value == state->count;
     case REG_REKEY_SHARE: return value == state->share;
     case REG_REKEY_CTRL: return value == 0;
-    case REG_REKEY_STATUS:
-      /* a job write that the controller failed may or may not count as a failed line for ERROR */
-      return value == status || (state->write_errors && value == (status | 1u << 3));
+    case REG_REKEY_STATUS: return value == status;
     case REG_REKEY_PTR_LO: return value == (uint32_t)state->ptr;
     case REG_REKEY_PTR_HI: return value == (uint32_t)(state->ptr >> 32);
-    case REG_REKEY_FAIL_LO:
-      return value == (uint32_t)fail || (state->fail_other_valid && value == (uint32_t)state->fail_other);
-    case REG_REKEY_FAIL_HI:
-      return value == (uint32_t)(fail >> 32) ||
-             (state->fail_other_valid && value == (uint32_t)(state->fail_other >> 32));
+    case REG_REKEY_FAIL_LO: return value == (uint32_t)fail;
+    case REG_REKEY_FAIL_HI: return value == (uint32_t)(fail >> 32);
     case REG_REKEY_HOLE_IDX: return value == (uint32_t)state->hole_index;
     case REG_REKEY_HOLE_LO: return value == (uint32_t)hole;
     case REG_REKEY_HOLE_HI: return value == ((uint32_t)(hole >> 32) | (uint32_t)shown << 31);
@@ -1363,7 +1299,6 @@ void model_reset(void) {
   unexplained_log.count = 0;
 
   /* a reset ends the job and its remap */
-  for (int i = 0; i < runs.count; i++) free(run_at(i)->phases.items);
   runs.count = 0;
   job_defaults(&job);
   job_defaults(&job_refused);
@@ -1463,25 +1398,21 @@ int model_key_command(int op, int mode, int kid, int integrity) {
     return faults - before;
   }
 
-  /* a zeroize cancels a random command that still waits for entropy */
+  /* A zeroize cancels a random command that still waits for entropy. The zeroize of a key ID the job
+     holds would not be taken, so it gets PSLVERR and the random command goes on. */
   if (command.active) {
     if (op == OP_ZEROIZE && command.op == OP_RANDOM && !command.committed &&
         command.entropy_taken < command.entropy_needed) {
+      if (held) {
+        fault("ZEROIZE of kid %d, which the re-key job holds, was taken while a RANDOM waits for entropy, "
+              "PSLVERR expected", kid);
+        return faults - before;
+      }
       version_at(command.version)->dead = 1;
       command.op = OP_ZEROIZE;
       command.kid = kid;
       command.code = CODE_CANCELLED;
       command.committed = 0;
-
-      /* the zeroize of a key ID the job holds is refused, and either code may be shown */
-      if (held) {
-        command.code = CODE_REKEY_HELD;
-        command.alt_code = CODE_CANCELLED;
-        command.version = -1;
-        command.window = 0;
-        command.committed = 1;
-        return 0;
-      }
       open_window(new_version(0, CIPHER_BYPASS));
       version_at(command.version)->owner = kid;
       return 0;
@@ -2736,7 +2667,8 @@ int model_ds_b(int id) {
 
 /* RE-KEY JOB EVENTS */
 
-static void log_expect_rekey(uint64_t addr, int kid, int count, const int *causes) {
+/* One entry of a job line, which may show any of count pairs of key ID and cause */
+static void log_expect_rekey(uint64_t addr, int count, const int *kids, const int *causes) {
   log_entry_t entry;
 
   memset(&entry, 0, sizeof(entry));
@@ -2747,7 +2679,7 @@ static void log_expect_rekey(uint64_t addr, int kid, int count, const int *cause
   entry.rekey = 1;
   entry.count = count;
   for (int i = 0; i < count; i++) {
-    entry.kid[i] = kid;
+    entry.kid[i] = kids[i];
     entry.cause[i] = causes[i];
   }
   log_expect_entry(&entry);
@@ -2796,19 +2728,23 @@ int model_rekey_admit(unsigned long long line) {
   entry->job.in_flight = 1;
   job.in_flight++;
   if (line >= job.ptr) job.ptr = line + 1;
-  if (job.ptr == end_line(&job)) add_phase(run, 0);
-  job_issue_phase();
   count_rekey_line(run->src, run->dst);
   return faults - before;
 }
 
 /* Cause of a job line that ended without a write, in the precedence of a read-modify-write: controller
-   error on the fetch, then a bad key word, then a MAC failure under SRC. The fetch used is dropped. */
-static int job_failure(line_t *entry, const job_line_t *record, const run_t *run) {
+   error on the fetch, then a bad key word, then a MAC failure under SRC. The fetch used is dropped. The
+   key IDs the entry may carry go to kids, SRC and DST both when both have a bad word the job reads. */
+static int job_failure(line_t *entry, const job_line_t *record, const run_t *run, int *kids, int *kid_count) {
   int src_version = kid_version[run->src];
   int dst_version = kid_version[run->dst];
+  int src_bad = (version_at(src_version)->bank_faults & JOB_SRC_BANKS) != 0;
+  int dst_bad = (version_at(dst_version)->bank_faults & JOB_DST_BANKS) != 0;
   int fetch = -1;
   int cause = CAUSE_NONE;
+
+  *kid_count = 1;
+  kids[0] = run->src;
 
   for (int r = 0; r < entry->read_count && !cause; r++) {
     const ds_read_t *read = &entry->reads[r];
@@ -2818,9 +2754,13 @@ static int job_failure(line_t *entry, const job_line_t *record, const run_t *run
       cause = CAUSE_RMW_FETCH;
     }
   }
-  if (!cause && ((version_at(src_version)->bank_faults & JOB_SRC_BANKS) ||
-                 (version_at(dst_version)->bank_faults & JOB_DST_BANKS))) {
+  if (!cause && (src_bad || dst_bad)) {
     cause = CAUSE_KEY_UE;
+    if (!src_bad) kids[0] = run->dst;
+    if (src_bad && dst_bad) {
+      kids[1] = run->dst;
+      *kid_count = 2;
+    }
     for (int r = 0; r < entry->read_count && fetch < 0; r++)
       if (entry->reads[r].kind == KIND_RMW && entry->reads[r].seq > record->admit) fetch = r;
   }
@@ -2857,7 +2797,16 @@ int model_rekey_line_end(unsigned long long line, int written) {
   record->end = now;
   job.in_flight--;
 
-  if (written) {
+  /* The controller keeps the old line on a write error, so the line still holds SRC's ciphertext and
+     becomes a hole as after a failed fetch. The job unit may report it as written or not, and WRITTEN
+     may or may not count it. */
+  if (record->write != NEVER && record->write_error) {
+    int cause = CAUSE_DS_WR;
+
+    if (!record->ds_b) fault("job line of line %09llx ended before the controller B of its write", line);
+    job.write_errors++;
+    log_expect_rekey(line << 6, 1, &run->dst, &cause);
+  } else if (written) {
     if (record->write == NEVER) {
       fault("job line of line %09llx ended as written, but no write of it reached the controller", line);
       job.written_max++;
@@ -2865,33 +2814,31 @@ int model_rekey_line_end(unsigned long long line, int written) {
       fault("job line of line %09llx ended before the controller B of its write", line);
     }
     job.written++;
-
-    /* the line counts as written under DST, and the job stops */
-    if (record->write_error) {
-      int cause = CAUSE_DS_WR;
-
-      log_expect_rekey(line << 6, run->src, 1, &cause);
-      if (!job.fail_valid && !job.fail_other_valid) {
-        job.fail_other_valid = 1;
-        job.fail_other = line;
-      }
-      job.write_errors++;
-      job_stop();
-    }
   } else {
     int cause;
+    int kids[2];
+    int kid_count;
 
     if (record->write != NEVER)
       fault("job line of line %09llx ended without a write, but its write reached the controller", line);
-    cause = job_failure(entry, record, run);
-    if (cause)
-      log_expect_rekey(line << 6, run->src, 1, &cause);
-    else {
+    cause = job_failure(entry, record, run, kids, &kid_count);
+    if (cause == CAUSE_KEY_UE && kid_count == 2) {
+      int causes[2] = {cause, cause};
+
+      log_expect_rekey(line << 6, 2, kids, causes);
+    } else if (cause) {
+      log_expect_rekey(line << 6, 1, kids, &cause);
+    } else {
+      int any_kid[3] = {run->src, run->src, run->dst};
+
       fault("job line of line %09llx failed with no controller error, bad key word or MAC failure to explain it",
             line);
-      log_expect_rekey(line << 6, run->src, 3, any_cause);
+      log_expect_rekey(line << 6, 3, any_kid, any_cause);
     }
-    if (cause == CAUSE_MAC) count_rekey_mac_fail();
+  }
+
+  /* a failed line is a hole on SRC and stops the job */
+  if (!written || record->write_error) {
     record->failed = 1;
     if (job.holes == HOLES_MAX)
       fault("job line of line %09llx failed with the hole list full", line);
@@ -2902,10 +2849,10 @@ int model_rekey_line_end(unsigned long long line, int written) {
       job.fail_line = line;
     }
     job.error = 1;
+    job.run_failed = 1;
     job_stop();
   }
   job_settle();
-  job_issue_phase();
   return faults - before;
 }
 
@@ -3003,12 +2950,10 @@ int model_csr_write(int addr, int data, int strb, int slverr) {
     return faults - before;
   }
 
-  /* PSLVERR is never returned for REKEY_CTRL, and PSTRB must be all ones on any write, so both outcomes of
-     a REKEY_CTRL write with a partial strobe are taken */
+  /* a partial strobe fails every re-key register, REKEY_CTRL included */
   if ((strb & 15) != 15) {
-    if (addr != REG_REKEY_CTRL && !slverr)
-      fault("write of %s with PSTRB %x was taken, PSLVERR expected", register_name(addr), strb & 15);
-    if (addr != REG_REKEY_CTRL || slverr) return faults - before;
+    if (!slverr) fault("write of %s with PSTRB %x was taken, PSLVERR expected", register_name(addr), strb & 15);
+    return faults - before;
   }
 
   switch (addr) {
@@ -3039,7 +2984,6 @@ int model_csr_write(int addr, int data, int strb, int slverr) {
       }
       job_field(&job, addr, (uint32_t)data);
       job_field(&job_refused, addr, (uint32_t)data);
-      job_issue_phase();
       break;
     case REG_REKEY_CTRL:
       if (slverr)
@@ -3096,8 +3040,6 @@ int model_rekey_expect(int addr, int *expected) {
   }
   if (!rekey_register(addr) || start_unsure) return 0;
   *expected = (int)register_value(&job, addr);
-  if (addr == REG_REKEY_STATUS && job.write_errors) mask &= ~(1u << 3);
-  if ((addr == REG_REKEY_FAIL_LO || addr == REG_REKEY_FAIL_HI) && job.fail_other_valid) mask = 0;
   if (addr == REG_REKEY_WRITTEN && job.written != job.written_max) mask = 0;
   return (int)mask;
 }

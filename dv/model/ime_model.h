@@ -142,8 +142,6 @@ const char *count_reason(int addr);
 int count_irq_expect(void);
 /* A line of the port failed its MAC check, as the reference model decided */
 void count_mac_fail(int port);
-/* A job line failed its MAC check, which no port counter is specified to count */
-void count_rekey_mac_fail(void);
 /* The job admitted a line, reading key words of SRC and DST */
 void count_rekey_line(int src, int dst);
 /* The job reached DONE or STOPPED, which sets IRQ_STATUS.REKEY */

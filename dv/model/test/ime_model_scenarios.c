@@ -1527,6 +1527,15 @@ static void test_rekey_registers(void) {
   expect_fault("unaligned re-key offset read without PSLVERR");
   model_csr_write(R_DST, 7, 0x3, 0);
   expect_fault("partial PSTRB write of REKEY_DST taken");
+  tick();
+  model_csr_write(R_CTRL, START, 0x1, 1);
+  model_csr_write(R_SHARE, 0x00400011, 0xc, 1);
+  reg_read(R_STATUS, 0);
+  reg_read(R_SHARE, 0x00000101);
+  expect_clean("partial PSTRB on REKEY_CTRL and REKEY_SHARE returns PSLVERR and changes nothing");
+  tick();
+  model_csr_write(R_CTRL, START, 0x1, 0);
+  expect_fault("partial PSTRB write of REKEY_CTRL taken");
   report("re-key registers", before);
 }
 
@@ -1880,10 +1889,15 @@ static void test_rekey_wait(void) {
   check_same("read at PTR after RESUME", back, plain[1]);
   expect_clean("read at PTR of a running job waits for its job line");
 
-  /* a read of the line at PTR may not go ahead of the job line */
+  /* a read of the line at PTR may go ahead of the job line, and is then served with SRC */
   rekey_setup(0, 0, 1, 0, base, 3, plain);
   host_read(0, 1, base << 6, 6, &job_src, back);
-  expect_fault("read of the line at PTR ahead of the job line");
+  check_same("read at PTR ahead of the job line", back, plain[0]);
+  job_line(base);
+  expect_clean("read of the line at PTR ahead of the job line served with SRC");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  host_read(0, 1, base << 6, 6, &job_dst, back);
+  expect_fault("read of the line at PTR ahead of the job line served with DST");
 
   /* a read of a line with a job line in flight may not reach the controller before the job's write */
   rekey_setup(0, 0, 1, 0, base, 3, plain);
@@ -2013,8 +2027,23 @@ static void test_rekey_failures(void) {
   job_admit(base);
   job_fetch(base, 0, fetched);
   job_end(base, 0);
+  logged_rekey(base << 6, 6, 3);
+  expect_clean("W-K1 of DST uncorrectable: cause KEY_UE with KID DST");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  model_key_fault_bank(6, 2);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_end(base, 0);
+  model_err_entry_rekey(base << 6, 5, 0, 1, 1, 3);
+  model_final_check();
+  expect_fault("W-K2 of DST uncorrectable logged with KID SRC");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  model_key_fault_bank(5, 1);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_end(base, 0);
   logged_rekey(base << 6, 5, 3);
-  expect_clean("W-K1 of DST uncorrectable: cause KEY_UE with KID SRC");
+  expect_clean("R-K1D of SRC uncorrectable: cause KEY_UE with KID SRC");
   rekey_setup(0, 0, 1, 0, base, 3, plain);
   model_key_fault_bank(5, 0);
   job_admit(base);
@@ -2022,19 +2051,34 @@ static void test_rekey_failures(void) {
   job_end(base, 0);
   expect_fault("job line failed with only R-K2 of SRC bad, which it does not read");
 
-  /* a controller error on the job's write: DS_WR, written, no hole, the job stops */
+  /* a controller error on the job's write is a hole with DS_WR and KID DST, and the job stops */
   rekey_setup(0, 0, 1, 0, base, 3, plain);
   job_admit(base);
   job_fetch(base, 0, fetched);
   job_store_as(base, fetched, &job_src, &job_dst, 0, SLVERR);
   job_end(base, 1);
-  logged_rekey(base << 6, 5, 5);
-  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 0));
-  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 0));
+  logged_rekey(base << 6, 6, 5);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 1));
+  reg_read(R_FAIL_LO, (uint32_t)base);
+  reg_read(R_HOLE_LO, (uint32_t)base);
+  reg_read(R_HOLE_HI, 0x80000000u);
+  reg_read(R_WRITTEN, 0);
   reg_read(R_WRITTEN, 1);
-  expect_clean("controller error on the job's write: DS_WR, STOPPED, counted as written");
-  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 1));
-  expect_fault("controller error on the job's write made a hole");
+  host_read(0, 1, base << 6, 6, &job_src, back);
+  check_same("read of a line whose job write failed", back, plain[0]);
+  expect_clean("controller error on the job's write: DS_WR, hole served with SRC, ERROR, FAIL, STOPPED");
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 0));
+  expect_fault("controller error on the job's write left no hole");
+  host_read(1, 2, base << 6, 5, &job_dst, back);
+  expect_fault("line whose job write failed served with DST");
+  rekey_setup(0, 0, 1, 0, base, 3, plain);
+  job_admit(base);
+  job_fetch(base, 0, fetched);
+  job_store_as(base, fetched, &job_src, &job_dst, 0, SLVERR);
+  job_end(base, 1);
+  model_err_entry_rekey(base << 6, 5, 0, 1, 1, 5);
+  model_final_check();
+  expect_fault("DS_WR of a job write logged with KID SRC");
   rekey_setup(0, 0, 1, 0, base, 3, plain);
   job_admit(base);
   job_fetch(base, 0, fetched);
@@ -2099,6 +2143,71 @@ static void test_rekey_holes_full(void) {
   report("hole list full", before);
 }
 
+/* END STATE */
+
+static void test_rekey_end_state(void) {
+  uint8_t plain[3][IME_LINE_BYTES];
+  uint8_t fetched[IME_LINE_BYTES];
+  uint64_t base = 0x6800;
+  uint64_t top = (1ull << 34) - 2;
+  int before = scenario_failures;
+
+  /* a STOP after the last admission does not change DONE */
+  rekey_setup(0, 0, 1, 0, base, 2, plain);
+  job_line(base);
+  job_admit(base + 1);
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 0, 0, 0, 0));
+  job_fetch(base + 1, 0, fetched);
+  job_store_as(base + 1, fetched, &job_src, &job_dst, 0, 0);
+  job_end(base + 1, 1);
+  reg_read(R_STATUS, job_status(DONE, 0, 0, 0, 0, 0));
+  model_rekey_done_check();
+  expect_clean("STOP after the last admission ends in DONE");
+  rekey_setup(0, 0, 1, 0, base, 2, plain);
+  job_line(base);
+  job_admit(base + 1);
+  reg_write(R_CTRL, STOP, 0);
+  job_fetch(base + 1, 0, fetched);
+  job_store_as(base + 1, fetched, &job_src, &job_dst, 0, 0);
+  job_end(base + 1, 1);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 0));
+  expect_fault("STOPPED after a STOP that followed the last admission");
+
+  /* a failed last line ends in STOPPED with PTR at the end, and RESUME there ends in DONE */
+  rekey_setup(0, 0, 1, 0, base, 2, plain);
+  job_line(base);
+  job_failed_fetch(base + 1);
+  logged_rekey((base + 1) << 6, 5, 6);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 1));
+  reg_read(R_PTR_LO, (uint32_t)base + 2);
+  expect_clean("failed last line: STOPPED with PTR at the end");
+  reg_write(R_CTRL, RESUME, 0);
+  reg_read(R_STATUS, job_status(DONE, 0, 1, 0, 0, 1));
+  check_irq_rekey("IRQ_STATUS.REKEY after RESUME at the end", 1);
+  model_rekey_done_check();
+  expect_clean("RESUME with PTR at the end: DONE, the hole kept");
+  rekey_setup(0, 0, 1, 0, base, 2, plain);
+  job_line(base);
+  job_failed_fetch(base + 1);
+  logged_rekey((base + 1) << 6, 5, 6);
+  reg_read(R_STATUS, job_status(DONE, 0, 1, 0, 0, 1));
+  expect_fault("DONE after a failed last line");
+
+  /* a region that ends at the top of the space leaves PTR at 2^34 */
+  rekey_setup(1, 0, 0, 1, top, 2, plain);
+  job_line(top);
+  job_line(top + 1);
+  reg_read(R_STATUS, job_status(DONE, 0, 0, 0, 0, 0));
+  reg_read(R_PTR_LO, 0);
+  reg_read(R_PTR_HI, 4);
+  model_rekey_done_check();
+  expect_clean("region ending at 2^34 lines: PTR_HI 4 at DONE");
+  reg_read(R_PTR_HI, 0);
+  expect_fault("PTR_HI without its third bit at the top of the space");
+  report("end state and PTR width", before);
+}
+
 /* KEY COMMANDS ON HELD KEY IDS */
 
 static void test_rekey_held(void) {
@@ -2124,6 +2233,17 @@ static void test_rekey_held(void) {
   model_entropy_word(packed);
   expect_fault("RANDOM of a held key ID takes entropy");
   model_key_status(status_value(5, 0, 0, 1, 4));
+
+  /* a held ZEROIZE is not taken while a RANDOM of another key ID waits for entropy */
+  model_key_command(2, 0, 9, 0);
+  model_key_command(3, 0, 5, 0);
+  expect_fault("ZEROIZE of a held key ID taken while a RANDOM waits for entropy");
+  for (int w = 0; w < 2; w++) {
+    random_bytes((uint8_t *)packed, 16);
+    model_entropy_word(packed);
+  }
+  model_key_status(status_value(9, 0, 1, 1, 0));
+  expect_clean("RANDOM goes on after a held ZEROIZE got PSLVERR");
   stage_key(&key);
   model_key_command(1, 0, 5, 0);
   model_key_status(status_value(5, 0, 1, 1, 0));
@@ -2163,7 +2283,8 @@ static void test_rekey_served(void) {
   check_same("read of a written line in ALLOW", back, plain[0]);
   expect_clean("served DST inside ALLOW");
   failed_read(0, 4, (base + 1) << 6, 0, 6);
-  expect_fault("line at PTR failed at admission ahead of its job line");
+  logged((base + 1) << 6, 5, 0, 0, 2);
+  expect_clean("line at PTR admitted ahead of its job line, served SRC outside ALLOW");
   failed_read(0, 4, (base + 2) << 6, 0, 6);
   model_err_entry((base + 2) << 6, 6, 0, 0, 2);
   model_final_check();
@@ -2508,6 +2629,7 @@ int run_model_scenarios(void) {
   test_rekey_wait();
   test_rekey_failures();
   test_rekey_holes_full();
+  test_rekey_end_state();
   test_rekey_held();
   test_rekey_served();
   test_rekey_done_check();
