@@ -273,7 +273,7 @@ class ime_firmware;
     rekey_command(32'(REKEY_CMD_START), refused, code);
   endtask
 
-  task ime_rekey_wait(output rekey_state_e state, output bit error, output int holes, output line_idx_t ptr);
+  task ime_rekey_wait(output rekey_state_e state, output bit error, output int holes, output rekey_ptr_t ptr);
     bit [31:0] status;
     bit [31:0] low;
     bit [31:0] high;
@@ -290,7 +290,7 @@ class ime_firmware;
     read_ok(REG_REKEY_PTR_HI, high);
     error = status[REKEY_STATUS_ERROR];
     holes = int'(status[REKEY_STATUS_HOLES+:5]);
-    ptr = {high[1:0], low};
+    ptr = {high[2:0], low};
   endtask
 
   task ime_rekey_stop(output bit refused, output int code);

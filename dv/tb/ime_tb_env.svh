@@ -4,7 +4,7 @@ class ime_job_event;
   longint cycle;
   line_idx_t line;
   bit written;
-  bit write_error;  // the controller failed the job's write
+  bit write_error;  // the controller failed the job's write, which makes a hole as a failed fetch does
 endclass
 
 // A job line is followed by its RMW tag from its grant to its end. The ends of an edge are looked up
@@ -17,10 +17,11 @@ class ime_job_monitor;
   line_idx_t tag_line[RMW_TAGS];
   ime_job_event admissions[$];
   ime_job_event ends[$];
-  ime_job_event failures[$];  // ends without a write, in the order they were seen
+  ime_job_event failures[$];  // holes: ends without a write or with a failed write, in the order they were seen
   ime_job_event pending[$];  // ends of this edge, reported after the port events
   int in_flight;
-  longint written;
+  longint written;  // lines written without a controller error
+  longint write_errors;
 
   function new(virtual ime_job_if vif, ime_scoreboard sb);
     this.vif = vif;
@@ -39,6 +40,7 @@ class ime_job_monitor;
     ends.delete();
     failures.delete();
     written = 0;
+    write_errors = 0;
   endfunction
 
   function void step_admit();
@@ -76,8 +78,9 @@ class ime_job_monitor;
     ended.write_error = error;
     ends.push_back(ended);
     pending.push_back(ended);
-    if (line_written) written++;
+    if (line_written && !error) written++;
     else failures.push_back(ended);
+    if (error) write_errors++;
   endfunction
 
   function void step_end();
@@ -96,8 +99,8 @@ class ime_job_monitor;
   endfunction
 
   // Next line the job will issue, as far as its admissions show
-  function line_idx_t next_line(line_idx_t base);
-    return admissions.size() == 0 ? base : admissions[$].line + 1;
+  function rekey_ptr_t next_line(line_idx_t base);
+    return admissions.size() == 0 ? rekey_ptr_t'(base) : rekey_ptr_t'(admissions[$].line) + 1;
   endfunction
 endclass
 

@@ -86,6 +86,9 @@ package ime_tb_pkg;
     return "read";
   endfunction
 
+  // REKEY_PTR reaches 2^34 when a region ends at the top of the space, one bit above a line index
+  typedef logic [LINE_IDX_W:0] rekey_ptr_t;
+
   function automatic line_idx_t line_of(addr_t addr);
     return addr[ADDR_W-1:LINE_OFS_W];
   endfunction

@@ -17,6 +17,13 @@
       "rekey_cap": rekey_cap();
       "rekey_share_latency": rekey_share_latency();
       "rekey_fair_share": rekey_fair_share();
+      "rekey_ptr_storm": rekey_ptr_storm();
+      "rekey_counters": rekey_counters();
+      "rekey_zeroize_random": rekey_zeroize_random();
+      "rekey_strobe": rekey_strobe();
+      "rekey_top_of_space": rekey_top_of_space();
+      "rekey_stop_race": rekey_stop_race();
+      "rekey_ds_wr": rekey_ds_wr();
       default: found = 0;
     endcase
   endtask
@@ -73,8 +80,8 @@
 
   // JOB CONTROL
 
-  function line_idx_t job_end();
-    return job_base + line_idx_t'(job_lines);
+  function rekey_ptr_t job_end();
+    return rekey_ptr_t'(job_base) + rekey_ptr_t'(job_lines);
   endfunction
 
   function bit job_kid_of(kid_t kid);
@@ -122,11 +129,11 @@
       tb_fail($sformatf("%s: REKEY_STATUS %h, expected STATE %s STOPPING %0d", what, status, want.name(), stopping));
   endtask
 
-  task wait_job(rekey_state_e want, bit want_error, int want_holes, line_idx_t want_ptr, string what);
+  task wait_job(rekey_state_e want, bit want_error, int want_holes, rekey_ptr_t want_ptr, string what);
     rekey_state_e state;
     bit error;
     int holes;
-    line_idx_t ptr;
+    rekey_ptr_t ptr;
     fw.ime_rekey_wait(state, error, holes, ptr);
     if (state != want || error != want_error || holes != want_holes || ptr != want_ptr)
       tb_fail($sformatf("%s: ime_rekey_wait gave %s ERROR %0d HOLES %0d PTR %h, expected %s %0d %0d %h", what,
@@ -141,7 +148,7 @@
     rekey_state_e state;
     bit error;
     int holes;
-    line_idx_t ptr;
+    rekey_ptr_t ptr;
     fw.ime_rekey_wait(state, error, holes, ptr);
     if (state != REKEY_STOPPED || error != want_error || holes != want_holes || ptr != env.job.next_line(job_base))
       tb_fail($sformatf("%s: ime_rekey_wait gave %s ERROR %0d HOLES %0d PTR %h, expected STOPPED %0d %0d %h", what,
@@ -159,10 +166,12 @@
     expect_state(REKEY_IDLE, 0, what);
   endtask
 
-  task expect_written(longint lines, string what);
+  // A job line whose write the controller failed may or may not be counted, so up to that many more are taken
+  task expect_written(longint lines, string what, int write_errors = 0);
     bit [31:0] value;
     fw.read_ok(REG_REKEY_WRITTEN, value);
-    if (value != 32'(lines)) tb_fail($sformatf("%s: REKEY_WRITTEN %0d, expected %0d", what, value, lines));
+    if (value < 32'(lines) || value > 32'(lines + write_errors))
+      tb_fail($sformatf("%s: REKEY_WRITTEN %0d, expected %0d to %0d", what, value, lines, lines + write_errors));
   endtask
 
   task expect_fail_line(bit valid, line_idx_t line, string what);
@@ -234,11 +243,12 @@
     if (value[IRQ_REKEY]) tb_fail($sformatf("%s: IRQ_STATUS %h, REKEY not cleared", what, value));
   endtask
 
-  // One entry of a job line, with the line's address and SRC, port 0, direction write
-  task pop_expect_job(line_idx_t line, err_cause_e cause, string what);
+  // One entry of a job line, with the line's address, port 0 and direction write. The key ID is the side whose
+  // word or transfer failed.
+  task pop_expect_job(line_idx_t line, err_cause_e cause, kid_t kid, string what);
     ime_err_record expected;
     ime_err_record seen;
-    expected = new(addr_of(line), job_src, 0, 1, cause, 1);
+    expected = new(addr_of(line), kid, 0, 1, cause, 1);
     fw.ime_err_pop(seen);
     if (!expected.agrees_with(seen))
       tb_fail($sformatf("%s: ime_err_pop expected %s seen %s", what, expected.describe(),
@@ -246,7 +256,7 @@
   endtask
 
   // Pops count job entries in any order, each of a different one of the lines
-  task pop_job_entries(line_idx_t lines[$], err_cause_e cause, int count, string what);
+  task pop_job_entries(line_idx_t lines[$], err_cause_e cause, kid_t kid, int count, string what);
     bit popped[line_idx_t];
     for (int n = 0; n < count; n++) begin
       ime_err_record seen;
@@ -255,7 +265,7 @@
       found = 0;
       foreach (lines[i]) begin
         ime_err_record expected;
-        expected = new(addr_of(lines[i]), job_src, 0, 1, cause, 1);
+        expected = new(addr_of(lines[i]), kid, 0, 1, cause, 1);
         if (expected.agrees_with(seen) && !popped.exists(lines[i])) begin
           popped[lines[i]] = 1;
           found = 1;
@@ -877,7 +887,7 @@
     check_holes(holes, name);
     expect_fail_line(1, hole, name);
     expect_written(env.job.written, name);
-    pop_expect_job(hole, cause, name);
+    pop_expect_job(hole, cause, cause == ERR_KEY_UE ? dst : src, name);
     expect_job_irq(name);
 
     // the hole stays on SRC, so both key IDs read the same line
@@ -908,7 +918,7 @@
     wait_job(REKEY_STOPPED, 1, 2, stop_ptr + 1, {name, " after RESUME"});
     holes.push_back(stop_ptr);
     check_holes(holes, {name, " after RESUME"});
-    pop_expect_job(stop_ptr, cause, {name, " after RESUME"});
+    pop_expect_job(stop_ptr, cause, dst, {name, " after RESUME"});
     expect_job_irq({name, " after RESUME"});
     release_job(name);
     rekey_key_again(dst);
@@ -921,21 +931,20 @@
     check_batch(base, plain, dst);
   endtask
 
-  // A controller error on the job's write is logged as DS_WR and stops the job. The line counts as written
-  // and is no hole, and the controller kept the line as it was.
-  task write_fail_case();
+  // A controller error on the job's write makes a hole with KID DST in its entry and stops the job. The
+  // controller keeps the old line, so the hole still holds SRC's ciphertext. With host set, both ports then
+  // read and write the hole under either key ID, and it must stay on SRC.
+  task write_fail_case(bit host);
     kid_t src;
     kid_t dst;
     line_idx_t base;
     line_idx_t line;
-    line_idx_t no_holes[$];
-    line_idx_t ptr;
+    line_idx_t holes[$];
     line_data_t plain[$];
+    line_data_t data;
     ime_job_event ended;
-    ime_req reads[$];
-    rekey_state_e state;
-    bit error;
-    int holes;
+    ime_req reqs[$];
+    ime_req req;
     int lines;
     job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
     job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
@@ -951,29 +960,48 @@
       foreach (env.job.ends[i]) if (env.job.ends[i].line == line) ended = env.job.ends[i];
     end
     ds.write_error_lines.delete(line);
-    if (!ended.written || !ended.write_error)
-      tb_fail($sformatf("DS_WR: the job line of %h ended %s, expected written with a controller error", line,
-                        ended.written ? "written without an error" : "without a write"));
+    if (!ended.write_error && ended.written)
+      tb_fail($sformatf("DS_WR: the job line of %h ended as written without a controller error", line));
 
-    // ERROR and FAIL are not checked here, the model accepts either reading of them
-    fw.ime_rekey_wait(state, error, holes, ptr);
-    if (state != REKEY_STOPPED || holes != 0 || ptr != env.job.next_line(base))
-      tb_fail($sformatf("DS_WR: ime_rekey_wait gave %s HOLES %0d PTR %h, expected STOPPED 0 %h", state.name(), holes,
-                        ptr, env.job.next_line(base)));
-    tb_info($sformatf("DS_WR: job write of line %h failed at cycle %0d, STOPPED at PTR %h with ERROR %0d", line,
-                      ended.cycle, ptr, error));
-    check_holes(no_holes, "DS_WR");
-    expect_written(env.job.written, "DS_WR");
-    pop_expect_job(line, ERR_DS_WR, "DS_WR");
+    // stopped with a hole
+    wait_stopped(1, 1, "DS_WR");
+    tb_info($sformatf("DS_WR: job write of line %h failed at cycle %0d, STOPPED at PTR %h", line, ended.cycle,
+                      env.job.next_line(base)));
+    failed_lines(holes);
+    if (holes.size() != 1 || holes[0] != line)
+      tb_fail($sformatf("DS_WR: %0d failed job lines, expected line %h alone", holes.size(), line));
+    holes = '{line};
+    check_holes(holes, "DS_WR");
+    expect_fail_line(1, line, "DS_WR");
+    expect_written(env.job.written, "DS_WR", env.job.write_errors);
+    pop_expect_job(line, ERR_DS_WR, dst, "DS_WR");
     expect_job_irq("DS_WR");
-    release_job("DS_WR");
-    for (int i = 0; i < lines; i++) begin
-      bit on_dst;
-      on_dst = base + i < ptr && base + i != line;
-      reads.push_back(up[i%2].read(addr_of(base + i), 0, on_dst ? dst : src));
+    read_and_wait(PORT_IO, line, dst, req);
+    expect_data(req, 0, plain[line-base]);
+
+    // host lines on the hole go to SRC
+    if (host) begin
+      data = random_line();
+      reqs.push_back(up[PORT_COH].write_line(addr_of(line), dst, data));
+      wait_all(reqs);
+      expect_resp(reqs[0], AXI_RESP_OKAY);
+      plain[line-base] = data;
+      read_and_wait(PORT_IO, line, src, req);
+      expect_data(req, 0, data);
+      read_and_wait(PORT_COH, line, dst, req);
+      expect_data(req, 0, data);
     end
-    wait_all(reads);
-    foreach (reads[i]) expect_data(reads[i], 0, plain[i]);
+
+    // RESUME runs to DONE and keeps the hole
+    job_command(REKEY_CMD_RESUME, "DS_WR RESUME");
+    wait_job(REKEY_DONE, 1, 1, job_end(), "DS_WR after RESUME");
+    check_holes(holes, "DS_WR after RESUME");
+    expect_job_irq("DS_WR after RESUME");
+    release_job("DS_WR");
+    reqs.delete();
+    for (int i = 0; i < lines; i++) reqs.push_back(up[i%2].read(addr_of(base + i), 0, base + i == line ? src : dst));
+    wait_all(reqs);
+    foreach (reqs[i]) expect_data(reqs[i], 0, plain[i]);
   endtask
 
   task rekey_fetch_fail();
@@ -982,7 +1010,7 @@
     causes = '{ERR_RMW_FETCH, ERR_MAC, ERR_KEY_UE, ERR_DS_WR};
     causes.shuffle();
     foreach (causes[i]) begin
-      if (causes[i] == ERR_DS_WR) write_fail_case();
+      if (causes[i] == ERR_DS_WR) write_fail_case(0);
       else fetch_fail_case(causes[i]);
     end
   endtask
@@ -1072,10 +1100,10 @@
         fw.read_ok(REG_IRQ_STATUS, value);
         if (!value[IRQ_ERR_OVF]) tb_fail($sformatf("%s: IRQ_STATUS %h without ERR_OVF", what, value));
         foreach (host[i]) pop_expect_request(host[i], ERR_KID_INVALID);
-        pop_job_entries(failed, ERR_RMW_FETCH, 2, what);
+        pop_job_entries(failed, ERR_RMW_FETCH, src, 2, what);
       end else begin
         expect_log_count(failed.size(), lost, what);
-        pop_job_entries(failed, ERR_RMW_FETCH, failed.size(), what);
+        pop_job_entries(failed, ERR_RMW_FETCH, src, failed.size(), what);
       end
       expect_log_count(0, lost, what);
       if (r < 2) begin
@@ -1399,7 +1427,7 @@
   // STOP, STOPPED once the lines in flight end, nothing admitted while stopped, RESUME from PTR
   task stop_round(string what, bit hold);
     longint admitted;
-    line_idx_t ptr;
+    rekey_ptr_t ptr;
     if (hold) begin
       ds.hold_fetches = 1;
       wait_in_flight(1, what);
@@ -1427,6 +1455,18 @@
       @(posedge env.ctrl.clk);
     if (env.job.admissions.size() > admitted && env.job.admissions[admitted].line != ptr)
       tb_fail($sformatf("%s: RESUME admitted line %h first, PTR was %h", what, env.job.admissions[admitted].line, ptr));
+  endtask
+
+  // STOP near the end of a run. It is taken while RUNNING, and it may find the job already ended.
+  task late_stop(string what);
+    bit refused;
+    int code;
+    bit [31:0] status;
+    fw.rekey_command(32'(REKEY_CMD_STOP), refused, code);
+    if (!refused) return;
+    fw.read_ok(REG_REKEY_STATUS, status);
+    if (code != int'(REKEY_BAD_STATE) || status[1:0] == REKEY_RUNNING && !status[REKEY_STATUS_STOPPING])
+      tb_fail($sformatf("%s: STOP refused with CODE %0d, REKEY_STATUS %h", what, code, status));
   endtask
 
   task rekey_stop_resume();
@@ -1475,14 +1515,11 @@
     stop_background = 0;
     background(lines);
 
-    // STOP as the last line goes, and RESUME with PTR at the end
+    // a STOP once the last line is admitted no longer changes the end state
     last = base + count - 1;
     while (!env.job.admitted_line(last)) @(posedge env.ctrl.clk);
-    job_command(REKEY_CMD_STOP, "STOP after the last admission");
-    wait_job(REKEY_STOPPED, 0, 0, base + count, "STOP after the last admission");
-    expect_job_irq("STOP after the last admission");
-    job_command(REKEY_CMD_RESUME, "RESUME with PTR at the end");
-    wait_job_done("RESUME with PTR at the end");
+    late_stop("STOP after the last admission");
+    wait_job_done("STOP after the last admission");
     expect_job_irq("DONE");
     expect_written(count, "DONE");
     stop_traffic();
@@ -1640,7 +1677,7 @@
     wait_job(REKEY_STOPPED, 1, REKEY_HOLES, base + REKEY_HOLES, "sixteen holes");
     expect_refusal(32'(REKEY_CMD_RESUME), REKEY_HOLES_FULL, "RESUME with sixteen holes");
     expect_state(REKEY_STOPPED, 0, "RESUME refused");
-    pop_job_entries(failed, ERR_RMW_FETCH, REKEY_HOLES, "sixteen holes");
+    pop_job_entries(failed, ERR_RMW_FETCH, job_src, REKEY_HOLES, "sixteen holes");
     release_job("sixteen holes");
     expect_start_refused(src, src, base, 8, REKEY_SAME_KID, "after RELEASE");
     compare_rekey_registers("the end");
@@ -2184,4 +2221,456 @@
     end
     if (failures.size() != 0)
       tb_fail($sformatf("%0d fair share check(s) failed, the first: %s", failures.size(), failures[0]));
+  endtask
+
+  // HOST LINES AT PTR
+
+  localparam int STORM_LIMIT = 20000;  // cycles for one round of host lines to complete
+
+  task wait_bounded(ime_req reqs[$], string what);
+    longint start;
+    start = cycle;
+    foreach (reqs[i]) begin
+      while (!reqs[i].done) begin
+        if (cycle - start > STORM_LIMIT)
+          tb_fail($sformatf("%s: %s still open after %0d cycles", what, reqs[i].describe(), STORM_LIMIT));
+        @(posedge env.ctrl.clk);
+      end
+      expect_resp(reqs[i], AXI_RESP_OKAY);
+    end
+  endtask
+
+  // Reads, writes and merges of SRC and DST on lines PTR to PTR + 3 from both ports. Merges are left out
+  // while fetches are held at the controller.
+  task storm_round(int count, bit merges, string what);
+    ime_req reqs[$];
+    for (int i = 0; i < count; i++) begin
+      rekey_ptr_t line;
+      kid_t kid;
+      int port;
+      line = env.job.next_line(job_base) + $urandom_range(3);
+      if (line >= job_end()) line = job_end() - 1;
+      kid = chance(50) ? job_src : job_dst;
+      port = $urandom_range(1);
+      case ($urandom_range(merges ? 2 : 1))
+        0: reqs.push_back(up[port].read(addr_of(line_idx_t'(line)), 0, kid));
+        1: reqs.push_back(up[port].write_line(addr_of(line_idx_t'(line)), kid, random_line()));
+        default: reqs.push_back(merge_write(line_idx_t'(line), kid, random_line(), partial_mask()));
+      endcase
+      if (chance(30)) @(posedge env.ctrl.clk);
+    end
+    wait_bounded(reqs, what);
+  endtask
+
+  task rekey_ptr_storm();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_data_t plain[$];
+    line_data_t seen[$];
+    int lines;
+    int admitted;
+    int rounds;
+    start();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    lines = 200;
+    base = fresh_lines(lines);
+    write_batch(base, lines, src, plain);
+
+    // CAP 0
+    fw.ime_rekey_share(1, 0, 8);
+    start_job(src, dst, base, lines);
+    for (int r = 0; r < 3; r++) storm_round(24, 1, $sformatf("CAP 0, round %0d", r));
+    if (env.job.admissions.size() != 0)
+      tb_fail($sformatf("CAP 0: %0d job lines admitted", env.job.admissions.size()));
+
+    // CONTEXTS 1, with PTR moving under the storm
+    fw.ime_rekey_share(1, 64, 1);
+    for (int r = 0; r < 6; r++) storm_round(24, 1, $sformatf("CONTEXTS 1, round %0d", r));
+    admitted = env.job.admissions.size();
+    if (admitted == 0) tb_fail("CONTEXTS 1: the job admitted no line during the storm");
+    if (env.job.next_line(base) == job_end()) tb_fail("CONTEXTS 1: the job reached the end before the STOP");
+
+    // a pending STOP, with the job's fetches held at the controller
+    fw.ime_rekey_share(1, CAP_WINDOW, 4);
+    ds.hold_fetches = 1;
+    wait_in_flight(1, "pending STOP");
+    job_command(REKEY_CMD_STOP, "pending STOP");
+    expect_state(REKEY_RUNNING, 1, "pending STOP");
+    for (int r = 0; r < 2; r++) storm_round(24, 0, $sformatf("pending STOP, round %0d", r));
+    if (env.job.in_flight == 0) tb_fail("pending STOP: the held job lines ended during the storm");
+    ds.hold_fetches = 0;
+    wait_stopped(0, 0, "pending STOP");
+    expect_job_irq("pending STOP");
+
+    // CAP raised until DONE
+    job_command(REKEY_CMD_RESUME, "RESUME");
+    rounds = 0;
+    while (env.job.next_line(base) != job_end()) begin
+      storm_round(16, 1, $sformatf("to DONE, round %0d", rounds));
+      rounds++;
+    end
+    wait_job_done("storm");
+    expect_job_irq("storm DONE");
+    tb_info($sformatf("%0d job lines admitted with CONTEXTS 1, %0d rounds to DONE", admitted, rounds));
+    check_remap_pairs(base, lines, seen, "storm DONE");
+    release_job("storm");
+    check_batch(base, seen, dst);
+  endtask
+
+  // COUNTERS
+
+  task read_port_counters(output bit [31:0] values[8]);
+    for (int c = 0; c < 4; c++) begin
+      fw.read_ok(REG_PORT0_RD_LINES + 4 * c, values[c]);
+      fw.read_ok(REG_PORT1_RD_LINES + 4 * c, values[4+c]);
+    end
+  endtask
+
+  task expect_port_counters(bit [31:0] kept[8], string what);
+    bit [31:0] now[8];
+    read_port_counters(now);
+    foreach (now[c]) begin
+      if (now[c] != kept[c])
+        tb_fail($sformatf("%s: port %0d counter %0d went from %0d to %0d with only the job running", what, c / 4,
+                          c % 4, kept[c], now[c]));
+    end
+  endtask
+
+  // STOPPED after the newest hole, which is logged with kid and cause
+  task counted_stop(line_idx_t holes[$], err_cause_e cause, kid_t kid, bit [31:0] kept[8], string what);
+    line_idx_t seen[$];
+    wait_stopped(1, holes.size(), what);
+    failed_lines(seen);
+    if (seen.size() != holes.size() || seen[$] != holes[$])
+      tb_fail($sformatf("%s: %0d failed job lines, the newest %h, expected %0d ending with %h", what, seen.size(),
+                        seen.size() ? seen[$] : '0, holes.size(), holes[$]));
+    check_holes(holes, what);
+    expect_fail_line(1, holes[0], what);
+    pop_expect_job(holes[$], cause, kid, what);
+    expect_job_irq(what);
+    expect_port_counters(kept, what);
+  endtask
+
+  task rekey_counters();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_idx_t mac_line;
+    line_idx_t fetch_line;
+    line_idx_t write_line;
+    line_idx_t holes[$];
+    line_data_t plain[$];
+    bit [31:0] kept[8];
+    ime_ds_job fetch;
+    ime_req reqs[$];
+    int lines;
+    start();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, 1, src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(50), dst);
+    lines = 100;
+    base = fresh_lines(lines);
+    write_batch(base, lines, src, plain);
+    check_batch(base, plain, src);
+    mac_line = base + $urandom_range(12, 4);
+    fetch_line = base + $urandom_range(50, 40);
+    write_line = base + $urandom_range(85, 75);
+    ds.read_error_lines[fetch_line] = 1;
+    ds.write_error_lines[write_line] = 1;
+    ds.hold_fetch_lines[mac_line] = 1;
+    read_port_counters(kept);
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+
+    // a fetch that fails its MAC under SRC
+    start_job(src, dst, base, lines);
+    wait_fetch(mac_line, fetch, "MAC");
+    ds.tamper_ids[fetch.id] = 1;
+    ds.hold_fetch_lines.delete(mac_line);
+    holes.push_back(mac_line);
+    counted_stop(holes, ERR_MAC, src, kept, "MAC");
+
+    // a fetch the controller fails, then a job write it fails
+    job_command(REKEY_CMD_RESUME, "RESUME after MAC");
+    holes.push_back(fetch_line);
+    counted_stop(holes, ERR_RMW_FETCH, src, kept, "fetch error");
+    job_command(REKEY_CMD_RESUME, "RESUME after the fetch error");
+    holes.push_back(write_line);
+    counted_stop(holes, ERR_DS_WR, dst, kept, "DS_WR");
+    job_command(REKEY_CMD_RESUME, "RESUME after DS_WR");
+    wait_job(REKEY_DONE, 1, holes.size(), job_end(), "DONE with three holes");
+    expect_port_counters(kept, "DONE");
+    expect_written(env.job.written, "DONE", env.job.write_errors);
+    ds.read_error_lines.delete(fetch_line);
+    ds.write_error_lines.delete(write_line);
+    release_job("counters");
+    for (int i = 0; i < lines; i++) reqs.push_back(up[i%2].read(addr_of(base + i), 0, has_line(holes, base + i) ? src
+                                                                                                                 : dst));
+    wait_all(reqs);
+    foreach (reqs[i]) expect_data(reqs[i], 0, plain[i]);
+  endtask
+
+  // HELD ZEROIZE DURING A RANDOM
+
+  task rekey_zeroize_random();
+    kid_t src;
+    kid_t dst;
+    kid_t other;
+    kid_t held[2];
+    line_idx_t base;
+    line_idx_t first;
+    line_data_t plain[$];
+    line_data_t other_plain[$];
+    bit [31:0] status;
+    bit slverr;
+    bit error;
+    bit valid;
+    bit integrity;
+    cipher_e mode;
+    int code;
+    start();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    base = fresh_lines(64);
+    write_batch(base, 64, src, plain);
+    fw.ime_rekey_share(1, 64, 2);
+    start_job(src, dst, base, 64);
+
+    // a RANDOM of another key ID waits for entropy
+    other = unused_kid();
+    env.ent.stopped = 1;
+    fw.start_command(KEY_OP_RANDOM, other, CIPH_XTS256, slverr);
+    if (slverr) tb_fail($sformatf("PSLVERR on KEY_CMD RANDOM of kid %0d", other));
+    env.wait_cycles(50);
+    held = '{src, dst};
+    foreach (held[k]) begin
+      fw.start_command(KEY_OP_ZEROIZE, held[k], CIPH_BYPASS, slverr);
+      if (!slverr)
+        tb_fail($sformatf("ZEROIZE of held kid %0d was taken while a RANDOM waits for entropy, PSLVERR expected",
+                          held[k]));
+      read_key_status(status);
+      if (!status[KEY_STS_BUSY] || status[KEY_STS_KID+:KID_W] != other)
+        tb_fail($sformatf("KEY_STS %h after a ZEROIZE of held kid %0d, expected BUSY with the RANDOM of kid %0d",
+                          status, held[k], other));
+    end
+
+    // the RANDOM goes on once entropy comes
+    env.ent.stopped = 0;
+    fw.finish_command(other, code, error);
+    if (error || code != 0)
+      tb_fail($sformatf("RANDOM of kid %0d after a refused ZEROIZE: ERROR %0d CODE %0d", other, error, code));
+    pool_mode[other] = CIPH_XTS256;
+    fw.ime_key_info(other, valid, mode, integrity);
+    if (!valid || mode != CIPH_XTS256) tb_fail($sformatf("KEY_INFO of kid %0d: VALID %0d MODE %s after its RANDOM",
+                                                         other, valid, mode_name(mode)));
+    foreach (held[k]) begin
+      fw.ime_key_info(held[k], valid, mode, integrity);
+      if (!valid || mode != pool_mode[held[k]] || integrity != kid_integrity[held[k]])
+        tb_fail($sformatf("KEY_INFO of held kid %0d changed after a ZEROIZE that got PSLVERR", held[k]));
+    end
+    first = fresh_lines(4);
+    write_batch(first, 4, other, other_plain);
+    check_batch(first, other_plain, other);
+
+    // the job is unaffected
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+    wait_job_done("after the held ZEROIZE");
+    release_job("after the held ZEROIZE");
+    check_batch(base, plain, dst);
+  endtask
+
+  // PARTIAL STROBES
+
+  // Every re-key register written with partial strobes returns PSLVERR and keeps every register as it was
+  task strobe_round(bit [3:0] command, string what);
+    bit [31:0] kept[16];
+    bit [31:0] value;
+    bit [3:0] strobes[$];
+    for (int r = 0; r < 16; r++) fw.read_ok(REG_REKEY_SRC + 4 * r, kept[r]);
+    for (int r = 0; r < 16; r++) begin
+      logic [APB_ADDR_W-1:0] addr;
+      addr = REG_REKEY_SRC + 4 * r;
+      strobes = '{4'h0, 4'h1, 4'h7, 4'(2 * $urandom_range(6, 1) + 1), 4'(2 * $urandom_range(7, 1))};
+      foreach (strobes[s]) begin
+        bit [31:0] data;
+        bit slverr;
+        data = addr == REG_REKEY_CTRL ? 32'(command) : $urandom;
+        fw.apb.write(addr, data, slverr, strobes[s]);
+        if (!slverr)
+          tb_fail($sformatf("%s: write of %h to re-key register %h with PSTRB %h returned no PSLVERR", what, data,
+                            addr, strobes[s]));
+      end
+    end
+    for (int r = 0; r < 16; r++) begin
+      fw.read_ok(REG_REKEY_SRC + 4 * r, value);
+      if (value != kept[r])
+        tb_fail($sformatf("%s: re-key register %h went from %h to %h after partial-strobe writes", what,
+                          REG_REKEY_SRC + 4 * r, kept[r], value));
+    end
+  endtask
+
+  task rekey_strobe();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_data_t plain[$];
+    start();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    base = fresh_lines(32);
+    write_batch(base, 32, src, plain);
+
+    // IDLE, with job registers that a START would take
+    fw.write_ok(REG_REKEY_SRC, 32'(src));
+    fw.write_ok(REG_REKEY_DST, 32'(dst));
+    fw.write_ok(REG_REKEY_BASE_LO, base[31:0]);
+    fw.write_ok(REG_REKEY_BASE_HI, 32'(base[LINE_IDX_W-1:32]));
+    fw.write_ok(REG_REKEY_LINES, 32);
+    strobe_round(REKEY_CMD_START, "IDLE");
+    expect_state(REKEY_IDLE, 0, "IDLE");
+
+    // RUNNING with CAP 0, so that nothing moves
+    fw.ime_rekey_share(1, 0, 8);
+    start_job(src, dst, base, 32);
+    strobe_round(REKEY_CMD_STOP, "RUNNING");
+    expect_state(REKEY_RUNNING, 0, "RUNNING");
+    if (env.job.admissions.size() != 0) tb_fail("CAP 0: job lines admitted");
+
+    // DONE
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+    wait_job_done("strobes");
+    strobe_round(REKEY_CMD_RELEASE, "DONE");
+    expect_state(REKEY_DONE, 0, "DONE");
+    release_job("strobes");
+    check_batch(base, plain, dst);
+    compare_rekey_registers("the end");
+  endtask
+
+  // TOP OF THE SPACE
+
+  task rekey_top_of_space();
+    kid_t src;
+    kid_t dst;
+    line_idx_t base;
+    line_data_t plain[$];
+    line_data_t seen[$];
+    int lines;
+    start();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    lines = 32 + $urandom_range(32);
+    base = line_idx_t'(REKEY_LINE_TOP - lines);
+    write_batch(base, lines, src, plain);
+    expect_start_refused(src, dst, base, 32'(lines + 1), REKEY_PAST_TOP, "one line past the top");
+    fw.ime_rekey_share(1, CAP_WINDOW, 8);
+    start_job(src, dst, base, lines);
+    wait_job_done("region ending at the top");
+    expect_rekey_value(REG_REKEY_PTR_LO, 0, "PTR at the top");
+    expect_rekey_value(REG_REKEY_PTR_HI, 4, "PTR at the top");
+    expect_written(lines, "top");
+    compare_rekey_registers("DONE at the top");
+    expect_job_irq("DONE at the top");
+    check_remap_pairs(base, lines, seen, "DONE at the top");
+    release_job("top");
+    check_batch(base, seen, dst);
+  endtask
+
+  // STOP AGAINST THE LAST LINE
+
+  // The end state follows PTR and the lines failed since the last START or RESUME, whatever cycle the STOP
+  // met. The last line's fetch fails in kind 1, its write in kind 2.
+  task check_end_state(line_idx_t base, longint run_start, string what, output rekey_state_e state);
+    bit error;
+    int holes;
+    rekey_ptr_t ptr;
+    line_idx_t failed[$];
+    bit run_failed;
+    rekey_state_e want;
+    fw.ime_rekey_wait(state, error, holes, ptr);
+    failed_lines(failed);
+    run_failed = 0;
+    foreach (env.job.failures[i]) if (env.job.failures[i].cycle >= run_start) run_failed = 1;
+    want = ptr == job_end() && !run_failed ? REKEY_DONE : REKEY_STOPPED;
+    if (ptr != env.job.next_line(base) || state != want || error != (failed.size() != 0) || holes != failed.size())
+      tb_fail($sformatf("%s: ime_rekey_wait gave %s ERROR %0d HOLES %0d PTR %h, expected %s %0d %0d %h", what,
+                        state.name(), error, holes, ptr, want.name(), failed.size() != 0, failed.size(),
+                        env.job.next_line(base)));
+    if (env.job.in_flight != 0)
+      tb_fail($sformatf("%s: REKEY_STATUS reads %s with %0d job lines in flight", what, state.name(),
+                        env.job.in_flight));
+    tb_info($sformatf("%s: %s with PTR %h, %0d holes", what, state.name(), ptr, failed.size()));
+  endtask
+
+  task stop_race_round(kid_t src, kid_t dst, int kind, string what);
+    line_idx_t base;
+    line_idx_t last;
+    line_idx_t failed[$];
+    line_data_t plain[$];
+    ime_req reqs[$];
+    rekey_state_e state;
+    longint run_start;
+    bit popped;
+    int lines;
+    int runs;
+    int lead;
+    lines = 24 + $urandom_range(16);
+    base = fresh_lines(lines);
+    last = base + lines - 1;
+    write_batch(base, lines, src, plain);
+    fw.ime_rekey_share(1, CAP_WINDOW, $urandom_range(16, 1));
+    if (kind == 1) ds.read_error_lines[last] = 1;
+    if (kind == 2) ds.write_error_lines[last] = 1;
+    run_start = cycle;
+    start_job(src, dst, base, lines);
+
+    // STOP around the admission of the last line
+    lead = $urandom_range(3);
+    while (!env.job.admitted_line(last - lead)) @(posedge env.ctrl.clk);
+    env.wait_cycles($urandom_range(12));
+    late_stop(what);
+
+    // RESUME until DONE, a RESUME with PTR at the end included
+    popped = 0;
+    runs = 0;
+    forever begin
+      check_end_state(base, run_start, $sformatf("%s run %0d", what, runs), state);
+      expect_job_irq(what);
+      failed_lines(failed);
+      if (failed.size() != 0 && !popped) begin
+        if (failed.size() != 1 || failed[0] != last)
+          tb_fail($sformatf("%s: failed job lines %p, expected the last line %h alone", what, failed, last));
+        pop_expect_job(last, kind == 1 ? ERR_RMW_FETCH : ERR_DS_WR, kind == 1 ? src : dst, what);
+        check_holes(failed, what);
+        popped = 1;
+      end
+      if (state == REKEY_DONE) break;
+      if (++runs > 3) tb_fail($sformatf("%s: still STOPPED after %0d RESUMEs", what, runs));
+      run_start = cycle;
+      job_command(REKEY_CMD_RESUME, {what, " RESUME"});
+    end
+    if (kind != 0 && !popped) tb_fail($sformatf("%s: the last line %h did not fail", what, last));
+    ds.read_error_lines.delete(last);
+    ds.write_error_lines.delete(last);
+    release_job(what);
+    for (int i = 0; i < lines; i++)
+      reqs.push_back(up[i%2].read(addr_of(base + i), 0, base + i == last && popped ? src : dst));
+    wait_all(reqs);
+    foreach (reqs[i]) expect_data(reqs[i], 0, plain[i]);
+  endtask
+
+  task rekey_stop_race();
+    kid_t src;
+    kid_t dst;
+    start();
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    for (int round = 0; round < 9; round++) stop_race_round(src, dst, round % 3, $sformatf("round %0d", round));
+  endtask
+
+  // FAILED JOB WRITES
+
+  task rekey_ds_wr();
+    start();
+    write_fail_case(0);
+    write_fail_case(1);
   endtask
