@@ -1500,8 +1500,7 @@
       stop_round($sformatf("round %0d", round), round % 2 == 0);
     end
 
-    // STOP with nothing in flight is STOPPED at once. The host goes quiet first, because an operation on the
-    // line at PTR would wait for a job line that CAP 0 never admits.
+    // STOP with nothing in flight is STOPPED at once
     stop_background = 1;
     while (background_running || !up[0].idle() || !up[1].idle()) @(posedge env.ctrl.clk);
     fw.ime_rekey_share(1, 0, 8);
