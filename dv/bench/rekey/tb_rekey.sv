@@ -41,7 +41,7 @@ module tb_rekey;
 
   typedef enum int {
     END_DONE,
-    END_DONE_ERR,
+    END_DS_WR,  // the write's B was an error, which fails the line as a bad fetch does
     END_FAIL
   } end_kind_e;
 
@@ -54,7 +54,7 @@ module tb_rekey;
   logic [3:0] ctrl;
   logic [REKEY_HOLE_W-1:0] hole_index;
   rekey_status_t status;
-  line_idx_t ptr;
+  rekey_ptr_t ptr;
   line_idx_t fail_line;
   logic hole_valid;
   line_idx_t hole_line;
@@ -78,7 +78,6 @@ module tb_rekey;
   rmw_tag_t grant_tag;
   logic done_valid;
   rmw_tag_t done_tag;
-  logic done_err;
   logic fail_valid;
   rmw_tag_t fail_tag;
   logic [CANDIDATES-1:0] cand_valid;
@@ -178,6 +177,7 @@ module tb_rekey;
   int served_src_above;
   int edge_hits;
   int top_jobs;
+  int top_dones;  // DONE with PTR at 2^34
   int max_flight[TAGS+1];  // most lines in flight seen under each CONTEXTS
 
   // CLOCK
@@ -220,7 +220,6 @@ module tb_rekey;
       .i_grant_tag    (grant_tag),
       .i_done_valid   (done_valid),
       .i_done_tag     (done_tag),
-      .i_done_err     (done_err),
       .i_fail_valid   (fail_valid),
       .i_fail_tag     (fail_tag),
       .i_cand_valid   (cand_valid),
@@ -328,7 +327,6 @@ module tb_rekey;
     if (done_valid) begin
       m_flight.delete(int'(done_tag));
       m_written = (m_written + 1) % WORD_SPACE;
-      if (done_err) stop_seen = 1'b1;
     end
     if (fail_valid) begin
       longint line;
@@ -394,6 +392,7 @@ module tb_rekey;
         m_state = S_DONE;
         m_end_pulse = 1'b1;
         dones++;
+        if (m_ptr == LINE_SPACE) top_dones++;
       end
     end
     if (m_holes.size() == HOLE_ENTRIES && fail_valid) full_lists++;
@@ -436,7 +435,7 @@ module tb_rekey;
                 "CODE %0d, expected %0d", status.code, m_code));
     expect_true(int'(status.holes) == m_holes.size(), $sformatf(
                 "HOLES %0d, expected %0d", status.holes, m_holes.size()));
-    expect_true(longint'(ptr) == m_ptr % LINE_SPACE, $sformatf(
+    expect_true(longint'(ptr) == m_ptr, $sformatf(
                 "PTR %h, expected %h", ptr, m_ptr));
     expect_true(longint'(fail_line) == m_fail, $sformatf(
                 "FAIL %h, expected %h", fail_line, m_fail));
@@ -628,7 +627,6 @@ module tb_rekey;
     fail_valid = 1'b0;
     grant = 1'b0;
     done_tag = rmw_tag_t'($urandom);
-    done_err = 1'($urandom);
     fail_tag = rmw_tag_t'($urandom);
     grant_tag = rmw_tag_t'($urandom);
 
@@ -652,17 +650,16 @@ module tb_rekey;
       int t;
       t = order[i];
       if (owner[t] != TAG_JOB || due[t] > cycle) continue;
-      if (fate[t] == END_FAIL && !fail_valid) begin
+      if (fate[t] != END_DONE && !fail_valid) begin
         fail_valid = 1'b1;
         fail_tag = rmw_tag_t'(t);
         ending.push_back(t);
         fails++;
-      end else if (fate[t] != END_FAIL && !done_valid) begin
+        if (fate[t] == END_DS_WR) done_errs++;
+      end else if (fate[t] == END_DONE && !done_valid) begin
         done_valid = 1'b1;
         done_tag = rmw_tag_t'(t);
-        done_err = (fate[t] == END_DONE_ERR);
         ending.push_back(t);
-        if (done_err) done_errs++;
       end
     end
 
@@ -682,7 +679,7 @@ module tb_rekey;
         grants++;
         roll = $urandom_range(99);
         if (roll < fail_pct) fate[t] = END_FAIL;
-        else if (roll < fail_pct + err_pct) fate[t] = END_DONE_ERR;
+        else if (roll < fail_pct + err_pct) fate[t] = END_DS_WR;
         else fate[t] = END_DONE;
       end
     end
@@ -885,6 +882,7 @@ module tb_rekey;
       "rekey_unit_holes": begin
         expect_true(full_lists > 0 && codes_seen[C_HOLES_FULL] > 0, "the hole list never filled");
         expect_true(served_src_below > 0, "no hole was served with SRC");
+        expect_true(done_errs > 0, "no job write ended in DS_WR");
       end
       "rekey_unit_contexts": begin
         for (int k = 1; k <= 16; k++) begin
@@ -893,7 +891,10 @@ module tb_rekey;
         end
       end
       "rekey_unit_reset": expect_true(resets > 20, "too few resets");
-      "rekey_unit_top": expect_true(top_jobs > 0 && codes_seen[C_PAST_TOP] > 0, "no job at the top");
+      "rekey_unit_top": begin
+        expect_true(top_jobs > 0 && codes_seen[C_PAST_TOP] > 0, "no job at the top");
+        expect_true(top_dones > 0, "no job at the top reached DONE");
+      end
       "rekey_unit_remap": expect_true(served_src_below > 0 && edge_hits > 0, "remap edges not met");
       default: ;
     endcase
