@@ -447,6 +447,7 @@ static void test_fields(void) {
   CHECK_MACRO(IME_REKEY_KID_SHIFT, 0);
   CHECK_MACRO(IME_REKEY_KID_MASK, field(8, 0));
   CHECK_MACRO(IME_REKEY_LINE_HI_MASK, field(1, 0));
+  CHECK_MACRO(IME_REKEY_PTR_HI_MASK, field(2, 0));
   CHECK_MACRO(IME_REKEY_SHARE_WEIGHT_SHIFT, 0);
   CHECK_MACRO(IME_REKEY_SHARE_WEIGHT_MASK, field(3, 0));
   CHECK_MACRO(IME_REKEY_SHARE_CONTEXTS_SHIFT, 4);
@@ -995,14 +996,15 @@ static void test_rekey_commands(void) {
 }
 
 static void test_rekey_wait(void) {
-  static const uint64_t ptrs[] = {0, 1, 0x1000, 0xFFFFFFFFull, 0x100000000ull, 0x3FFFFFFFFull, 0x2ABCDEF01ull};
+  static const uint64_t ptrs[] = {0, 1, 0x1000, 0xFFFFFFFFull, 0x100000000ull, 0x3FFFFFFFFull, 0x2ABCDEF01ull,
+                                  0x400000000ull};
   int before = failures;
   int run = 0;
 
   for (uint32_t state = 2; state <= 3; state++) {
     for (uint32_t error = 0; error <= 1; error++) {
       for (int b = 0; b < BUSY_COUNTS; b++, run++) {
-        uint64_t ptr = ptrs[run % 7];
+        uint64_t ptr = ptrs[run % 8];
         uint32_t holes = (uint32_t)(run * 5) % 17;
         int busy = busy_counts[b];
         access_t order_lo[8];
