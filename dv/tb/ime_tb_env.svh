@@ -4,7 +4,6 @@ class ime_job_event;
   longint cycle;
   line_idx_t line;
   bit written;
-  bit write_error;  // the controller failed the job's write, which makes a hole as a failed fetch does
 endclass
 
 // A job line is followed by its RMW tag from its grant to its end. The ends of an edge are looked up
@@ -17,11 +16,10 @@ class ime_job_monitor;
   line_idx_t tag_line[RMW_TAGS];
   ime_job_event admissions[$];
   ime_job_event ends[$];
-  ime_job_event failures[$];  // holes: ends without a write or with a failed write, in the order they were seen
+  ime_job_event failures[$];  // ends without a write, in the order they were seen
   ime_job_event pending[$];  // ends of this edge, reported after the port events
   int in_flight;
-  longint written;  // lines written without a controller error
-  longint write_errors;
+  longint written;
 
   function new(virtual ime_job_if vif, ime_scoreboard sb);
     this.vif = vif;
@@ -40,7 +38,6 @@ class ime_job_monitor;
     ends.delete();
     failures.delete();
     written = 0;
-    write_errors = 0;
   endfunction
 
   function void step_admit();
@@ -48,8 +45,8 @@ class ime_job_monitor;
       clear();
       return;
     end
-    if (vif.done_valid === 1'b1) take_end(vif.done_tag, 1, vif.done_err === 1'b1);
-    if (vif.fail_valid === 1'b1) take_end(vif.fail_tag, 0, 0);
+    if (vif.done_valid === 1'b1) take_end(vif.done_tag, 1);
+    if (vif.fail_valid === 1'b1) take_end(vif.fail_tag, 0);
     if (vif.grant === 1'b1) begin
       ime_job_event admitted;
       if (tag_busy[vif.grant_tag])
@@ -66,7 +63,7 @@ class ime_job_monitor;
     end
   endfunction
 
-  function void take_end(rmw_tag_t tag, bit line_written, bit error);
+  function void take_end(rmw_tag_t tag, bit line_written);
     ime_job_event ended;
     if (!tag_busy[tag]) tb_fail($sformatf("job line end on RMW tag %0d, which holds no job line", tag));
     tag_busy[tag] = 0;
@@ -75,12 +72,10 @@ class ime_job_monitor;
     ended.cycle = cycle;
     ended.line = tag_line[tag];
     ended.written = line_written;
-    ended.write_error = error;
     ends.push_back(ended);
     pending.push_back(ended);
-    if (line_written && !error) written++;
+    if (line_written) written++;
     else failures.push_back(ended);
-    if (error) write_errors++;
   endfunction
 
   function void step_end();

@@ -123,7 +123,6 @@ interface ime_job_if (
   line_idx_t line;
   logic      done_valid;
   rmw_tag_t  done_tag;
-  logic      done_err;
   logic      fail_valid;
   rmw_tag_t  fail_tag;
 endinterface

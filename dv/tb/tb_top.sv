@@ -148,7 +148,6 @@ module tb_top;
   assign job.line = dut.u_rekey.o_req_line.line;
   assign job.done_valid = dut.u_rekey.i_done_valid;
   assign job.done_tag = dut.u_rekey.i_done_tag;
-  assign job.done_err = dut.u_rekey.i_done_err;
   assign job.fail_valid = dut.u_rekey.i_fail_valid;
   assign job.fail_tag = dut.u_rekey.i_fail_tag;
 
