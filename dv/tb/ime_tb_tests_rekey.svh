@@ -2414,6 +2414,7 @@
     kid_t dst;
     kid_t other;
     kid_t held[2];
+    key_op_e ops[3];
     line_idx_t base;
     line_idx_t first;
     line_data_t plain[$];
@@ -2440,15 +2441,18 @@
     if (slverr) tb_fail($sformatf("PSLVERR on KEY_CMD RANDOM of kid %0d", other));
     env.wait_cycles(50);
     held = '{src, dst};
+    ops = '{KEY_OP_ZEROIZE, KEY_OP_PROGRAM, KEY_OP_RANDOM};
     foreach (held[k]) begin
-      fw.start_command(KEY_OP_ZEROIZE, held[k], CIPH_BYPASS, slverr);
-      if (!slverr)
-        tb_fail($sformatf("ZEROIZE of held kid %0d was taken while a RANDOM waits for entropy, PSLVERR expected",
-                          held[k]));
-      read_key_status(status);
-      if (!status[KEY_STS_BUSY] || status[KEY_STS_KID+:KID_W] != other)
-        tb_fail($sformatf("KEY_STS %h after a ZEROIZE of held kid %0d, expected BUSY with the RANDOM of kid %0d",
-                          status, held[k], other));
+      foreach (ops[o]) begin
+        fw.start_command(ops[o], held[k], CIPH_XTS128, slverr);
+        if (!slverr)
+          tb_fail($sformatf("%s of held kid %0d was taken while a RANDOM waits for entropy, PSLVERR expected",
+                            ops[o].name(), held[k]));
+        read_key_status(status);
+        if (!status[KEY_STS_BUSY] || status[KEY_STS_KID+:KID_W] != other)
+          tb_fail($sformatf("KEY_STS %h after a %s of held kid %0d, expected BUSY with the RANDOM of kid %0d", status,
+                            ops[o].name(), held[k], other));
+      end
     end
 
     // the RANDOM goes on once entropy comes
