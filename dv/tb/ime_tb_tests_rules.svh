@@ -96,7 +96,11 @@
         access = REG_RO;
         return '1;
       end
-      REG_REKEY_PTR_HI, REG_REKEY_FAIL_HI, REG_REKEY_HOLE_HI: begin
+      REG_REKEY_PTR_HI: begin
+        access = REG_RO;
+        return 32'h0000_0007;
+      end
+      REG_REKEY_FAIL_HI, REG_REKEY_HOLE_HI: begin
         access = REG_RO;
         return addr == REG_REKEY_HOLE_HI ? 32'h8000_0003 : 32'h0000_0003;
       end
@@ -209,10 +213,8 @@
         expect_refused(0, addr + b, 0, 4'h0, "unaligned read");
         expect_refused(1, addr + b, '1, 4'hf, "unaligned write");
       end
-      // REKEY_CTRL never returns PSLVERR, so its partial strobes are left to the re-key tests
       if (access == REG_RO) expect_refused(1, addr, '1, 4'hf, "write to a read-only register");
-      else if (addr != REG_REKEY_CTRL)
-        expect_refused(1, addr, '1, partial[$urandom_range(partial.size() - 1)], "write with a partial PSTRB");
+      else expect_refused(1, addr, '1, partial[$urandom_range(partial.size() - 1)], "write with a partial PSTRB");
     end
     for (int offset = 0; offset < (1 << APB_ADDR_W); offset += 4) begin
       bit mapped;
