@@ -4,7 +4,6 @@ class ime_job_event;
   longint cycle;
   line_idx_t line;
   bit written;
-  bit write_error;  // the controller failed the job's write
 endclass
 
 // A job line is followed by its RMW tag from its grant to its end. The ends of an edge are looked up
@@ -46,8 +45,8 @@ class ime_job_monitor;
       clear();
       return;
     end
-    if (vif.done_valid === 1'b1) take_end(vif.done_tag, 1, vif.done_err === 1'b1);
-    if (vif.fail_valid === 1'b1) take_end(vif.fail_tag, 0, 0);
+    if (vif.done_valid === 1'b1) take_end(vif.done_tag, 1);
+    if (vif.fail_valid === 1'b1) take_end(vif.fail_tag, 0);
     if (vif.grant === 1'b1) begin
       ime_job_event admitted;
       if (tag_busy[vif.grant_tag])
@@ -64,7 +63,7 @@ class ime_job_monitor;
     end
   endfunction
 
-  function void take_end(rmw_tag_t tag, bit line_written, bit error);
+  function void take_end(rmw_tag_t tag, bit line_written);
     ime_job_event ended;
     if (!tag_busy[tag]) tb_fail($sformatf("job line end on RMW tag %0d, which holds no job line", tag));
     tag_busy[tag] = 0;
@@ -73,7 +72,6 @@ class ime_job_monitor;
     ended.cycle = cycle;
     ended.line = tag_line[tag];
     ended.written = line_written;
-    ended.write_error = error;
     ends.push_back(ended);
     pending.push_back(ended);
     if (line_written) written++;
@@ -96,8 +94,8 @@ class ime_job_monitor;
   endfunction
 
   // Next line the job will issue, as far as its admissions show
-  function line_idx_t next_line(line_idx_t base);
-    return admissions.size() == 0 ? base : admissions[$].line + 1;
+  function rekey_ptr_t next_line(line_idx_t base);
+    return admissions.size() == 0 ? rekey_ptr_t'(base) : rekey_ptr_t'(admissions[$].line) + 1;
   endfunction
 endclass
 
