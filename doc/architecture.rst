@@ -894,7 +894,7 @@ A host RMW still makes one pass and uses its T0 for both halves.
 
 The read lanes' RMW table takes SRC's key ID, mode and integrity flag at admission, so the fetch reads R-K1D (and R-MAC) of SRC. The merge keeps the whole fetched line, because the mask is empty. At lane entry the write lanes read W-K1 (and W-MAC) of DST, take the write T0, and send the line as an ordinary RMW write with ID {2, t}.
 
-A job line has no handshake, so it is in no epoch count and has no B slot. SRC and DST cannot be switched while the job holds them, so no key command has to wait for a job line, and a command on another key ID never selects the shadow for one. The tracker sends the ends of job lines to ``ime_rekey`` on completion slot 0 only, so the unit sees at most one end per cycle, and it returns freed job tags to the regulator on a count of their own.
+A job line has no handshake and no B slot. It takes the epoch of its admission cycle for both W-K2 passes and is counted in that epoch like any RMW, so a key command on another key ID waits for it as usual. Its second W-K2 lookup falls in the cycle after the grant, so ``ime_rekey`` offers no request in the cycle before a switch stall. The tracker sends the ends of job lines to ``ime_rekey`` on completion slot 0 only, so the unit sees at most one end per cycle, and it returns freed job tags to the regulator on a count of their own.
 
 Remap at admission
 ~~~~~~~~~~~~~~~~~~
