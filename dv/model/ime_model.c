@@ -297,7 +297,6 @@ typedef struct {
   int stopping;
   int error;
   int run_failed; /* a line admitted since the last START or RESUME failed */
-  int write_errors; /* job writes the controller failed, which WRITTEN may or may not count */
   int refused;
   int code;
   uint64_t ptr;
@@ -306,7 +305,7 @@ typedef struct {
   int holes;
   uint64_t hole[HOLES_MAX];
   uint32_t written;     /* lines ended with their write */
-  uint32_t written_max; /* lines whose write has reached the controller */
+  uint32_t written_max; /* lines whose write the controller has taken with OKAY */
   int in_flight;
   int run; /* index into runs, -1 between RELEASE and START */
 } job_t;
@@ -1107,7 +1106,6 @@ static void job_start(int busy) {
   job.stopping = 0;
   job.error = 0;
   job.run_failed = 0;
-  job.write_errors = 0;
   job.ptr = job.base;
   job.fail_valid = 0;
   job.fail_line = 0;
@@ -2441,7 +2439,7 @@ static int job_write(int id, line_t *entry, const uint8_t *data, int resp, uint3
     job_touch();
     record->write = now;
     record->write_error = resp != RESP_OKAY;
-    job.written_max++;
+    if (resp == RESP_OKAY) job.written_max++;
     if (resp == RESP_OKAY) {
       memcpy(entry->data, data, IME_LINE_BYTES);
       entry->mac = wuser;
@@ -2798,13 +2796,12 @@ int model_rekey_line_end(unsigned long long line, int written) {
   job.in_flight--;
 
   /* The controller keeps the old line on a write error, so the line still holds SRC's ciphertext and
-     becomes a hole as after a failed fetch. The job unit may report it as written or not, and WRITTEN
-     may or may not count it. */
+     becomes a hole as after a failed fetch. WRITTEN counts only an OKAY B, so it never counts it. */
   if (record->write != NEVER && record->write_error) {
     int cause = CAUSE_DS_WR;
 
     if (!record->ds_b) fault("job line of line %09llx ended before the controller B of its write", line);
-    job.write_errors++;
+    if (written) fault("job line of line %09llx ended as written, but its write got DS_WR", line);
     log_expect_rekey(line << 6, 1, &run->dst, &cause);
   } else if (written) {
     if (record->write == NEVER) {

@@ -166,12 +166,10 @@
     expect_state(REKEY_IDLE, 0, what);
   endtask
 
-  // A job line whose write the controller failed may or may not be counted, so up to that many more are taken
-  task expect_written(longint lines, string what, int write_errors = 0);
+  task expect_written(longint lines, string what);
     bit [31:0] value;
     fw.read_ok(REG_REKEY_WRITTEN, value);
-    if (value < 32'(lines) || value > 32'(lines + write_errors))
-      tb_fail($sformatf("%s: REKEY_WRITTEN %0d, expected %0d to %0d", what, value, lines, lines + write_errors));
+    if (value != 32'(lines)) tb_fail($sformatf("%s: REKEY_WRITTEN %0d, expected %0d", what, value, lines));
   endtask
 
   task expect_fail_line(bit valid, line_idx_t line, string what);
@@ -971,7 +969,7 @@
     holes = '{line};
     check_holes(holes, "DS_WR");
     expect_fail_line(1, line, "DS_WR");
-    expect_written(env.job.written, "DS_WR", 1);
+    expect_written(env.job.written, "DS_WR");
     pop_expect_job(line, ERR_DS_WR, dst, "DS_WR");
     expect_job_irq("DS_WR");
     read_and_wait(PORT_IO, line, dst, req);
@@ -2397,7 +2395,7 @@
     job_command(REKEY_CMD_RESUME, "RESUME after DS_WR");
     wait_job(REKEY_DONE, 1, holes.size(), job_end(), "DONE with three holes");
     expect_port_counters(kept, "DONE");
-    expect_written(env.job.written, "DONE", 1);
+    expect_written(env.job.written, "DONE");
     ds.read_error_lines.delete(fetch_line);
     ds.write_error_lines.delete(write_line);
     release_job("counters");
