@@ -441,9 +441,13 @@ At most CAP lines in any window after the CAP was seen          bucket         k
 Deficit credit from 1 to the turn port's weight                 arbiter        abc pdr
 An eligible port is admitted within 16 cycles                   arbiter        abc pdr
 Read quota, read reserve of 8, write and RMW quotas, pool sizes quota          k-induction, depth 4
+Job: no grant without a token, at most CAP lines in any window  bucket         k-induction, depth 4
+Job: no write grant in the cycle after a job grant              arbiter        abc pdr
+Job: a job that requests alone waits at most one cycle          arbiter        abc pdr
+Job: a grant leaves the RMW pool within its size                quota          k-induction, depth 4
 =============================================================== ============== =====================
 
-The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv``, and ``make formal`` applies each fault to a copy of the sources and expects its property to fail. A bucket or arbiter fault runs under abc pdr, which finds a counterexample of any length, and a quota fault as a bounded search of 24 cycles, because abc pdr is slow on the quota products. The two window cap faults (``refill_at_cap`` and ``change_keeps_tokens``) are also bounded searches, with abc bmc3 to depth 40. pdr took 382 and 527 CPU seconds on them and returned traces of 25 and 35 frames, while bmc3 finds a 19-frame trace for each in about 5 CPU seconds. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
+The window check is a shift register of the last 16 admissions per port in the checker, with helper properties that bound every slice of it by the bucket and the carries still to come. Each property but the read reserve has a planted fault in ``formal/regulator/faults.tsv`` (the job's five among them), and ``make formal`` applies each fault to a copy of the sources and expects its property to fail. A bucket or arbiter fault runs under abc pdr, which finds a counterexample of any length, and a quota fault as a bounded search of 24 cycles, because abc pdr is slow on the quota products. The two window cap faults (``refill_at_cap`` and ``change_keeps_tokens``) are also bounded searches, with abc bmc3 to depth 40. pdr took 382 and 527 CPU seconds on them and returned traces of 25 and 35 frames, while bmc3 finds a 19-frame trace for each in about 5 CPU seconds. Note that no fault in the reserve logic alone can break the reserve, because the read quota already stops a port at 128 x 15 / 16 = 120 read tags, which leaves 8 for the other port.
 
 Flow control
 ------------

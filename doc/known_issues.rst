@@ -8,19 +8,20 @@ Missed targets
 
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48, and the test holds them to that. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
-- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of this release, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out on this release's RTL after four earlier attempts were killed for memory (see the README).
+- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out on release 1.1's RTL after four earlier attempts were killed for memory (see the README).
 - The hazard CAM is laid out only at a reduced size of 16 tags (8 read tags), where it routes with 0 violations and positive setup and hold slack at both corners (``make pnr``). Two runs at 32 tags did not finish. Both reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack. The first was stopped in pin access of detailed route to leave the memory to the key unit, and the second was killed for memory at 9.2 GB early in the third pass of detailed route. The full CAM of 272 tags is not laid out.
-- The encrypt and inverse AES rounds are laid out only as leaves, round 2 of each between two flops of its pipe, timed by the leaf SDC. The whole pipes are not laid out. The first run of the inverse round in this release and the first run of the CAM at 16 tags were killed for memory by the kernel in detailed route while the machine was shared with CI and mutant runs, and their second runs finished.
+- The encrypt and inverse AES rounds are laid out only as leaves, round 2 of each between two flops of its pipe, timed by the leaf SDC. The whole pipes are not laid out. The first run of the inverse round in release 1.1 and the first run of the CAM at 16 tags were killed for memory by the kernel in detailed route while the machine was shared with CI and mutant runs, and their second runs finished.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
-- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On this release five top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm`` and ``mac_mixed``) pass on the synthesized netlists of the four units, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The CSR block and the downstream port ran only as synthesized netlists, because no routed netlist of this release was at hand, and the top part used the synthesized regulator, whose routed netlist was run on the regulator bench alone. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
+- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.1 five top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm`` and ``mac_mixed``) pass on the synthesized netlists of the four units, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The CSR block and the downstream port ran only as synthesized netlists, because no routed netlist of release 1.1 was at hand, and the top part used the synthesized regulator, whose routed netlist was run on the regulator bench alone. The re-key engine changed the regulator, the CSR block and the key unit, and ``make gls`` was not run again on this release's RTL. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
 - The two mutant rows on the write lanes bench (``m62`` and ``m63``) take 17 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
 - The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,230 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
 --------------------
 
-- The items that the requirements leave to later work, other than the integrity MAC, are not built: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
+- The items that the requirements leave to later work, other than the integrity MAC and the background re-key engine, are not built: read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
+- ``ime_rekey`` (15,385 cells) is not laid out, and ``make gls`` does not run it or the re-key tests on gates. Its timing rests on ``make synth``.
 - The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
@@ -30,12 +31,14 @@ Weaknesses found by probes and by reasoning
 
 - ``.ci/run`` takes 69 min 44 s and 135 CPU minutes on two cores (``taskset -c 0,1``, clean clone, empty HOME, with the other six cores loaded), within the limit of 90. On eight cores it took 20 min 00 s and 118 CPU minutes, within the half hour that CI aims at. CI meets these times only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, the package, its bench folder, the model, its table row or its test changes, not when another RTL file that its bench builds changes.
 - The top bench's hazard coverage treats every AxBURST other than INCR as a failure at the handshake on both ports, while the coherent port does not check AxBURST. Coherent one-beat FIXED, WRAP and reserved-value requests that succeed are therefore left out of the ``cg_hazard`` samples. The scoreboard and the model predict their outcome and data as for any request.
-- ``pnr/report.py`` checks the router's DRC count and the slacks, but not that every net is routed. For the regulator and the downstream port of this release, a check outside the flow found the pins of every net joined by its resistors in the extracted parasitics. The other layout rows rest on the router's DRC count alone.
+- ``pnr/report.py`` checks the router's DRC count and the slacks, but not that every net is routed. For the regulator and the downstream port of release 1.1, a check outside the flow found the pins of every net joined by its resistors in the extracted parasitics. The other layout rows rest on the router's DRC count alone.
 - The GHASH multiply's layout row is not from one plain ``make pnr`` run. Its first detailed route was stopped for memory, the flow was resumed by hand from the global route result, and the time and status files that ``pnr/report.py`` reads were written by hand. The time (84 minutes) is the sum of the flow steps of the completed pass. Every net being routed rests on the router's 0 violations and 0 antenna nets, with no separate open-net check.
 - The integrity MAC cannot detect the replay of an older line with its MAC at the same address under the same key, because the engine keeps no per-line state. ``mac_tamper`` shows such a read return the older line with OKAY, as the interface states.
 - The MAC is 32 bits, so a forged line passes with probability 2^-32. Nothing limits how often a failed check may be retried, and a failure is only logged and counted.
 - A line never written under an integrity key fails its check when read under it, so firmware must write every line of a page before its first read (``mac_never_written``).
 - Coverage makes the top bench far more costly to build. Its verilation took 621 CPU seconds against 155 without coverage, and it gives 227 MB of C++ against 125 MB. The testbench code is instrumented as well, although the report counts only ``rtl/`` and the covergroups. A Verilator control file with ``coverage_off`` for ``dv/`` was tried on the top and write lanes benches. It left every RTL point, covergroup bin and figure the same, but it cut the top bench's C++ by only 0.25% and gave no build or run time gain that stood out from the noise of the shared machine, so it was not kept.
+- When both k2 words of one job line are uncorrectable, the interface lets the log entry carry either key ID, and the tests accept either. The RTL logs SRC in that case.
+- REKEY_WRITTEN read while a job runs may lag the lines whose B has arrived by a few cycles, so the tests check it exactly only once the job has ended, and mid-job only against the range between the lines ended and the lines the controller has taken.
 - The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
 - A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so ``make coverage`` lists it as not measured and does not fail on it. This holds for the GHASH multiplier, the GHASH maps and their package. Their bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways.
 - The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.
@@ -57,7 +60,7 @@ Weaknesses found by probes and by reasoning
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist, because eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs). The released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
 - The mutant ``m62`` (the W-MAC key table also read for lines without integrity and in idle cycles) was first caught only by RTL assertions. The write lanes bench now checks that the key table is read for exactly the integrity line that enters the MAC unit next, and with ``+verilator+noassert`` ``wl_mac_reset`` seed 29 fails on the mutant at cycle 1 through that check.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
-- The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests pass on the RTL with the new check in the CI run of this release.
+- The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests pass on the RTL with the new check in the CI run of release 1.1.
 - The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.
 - The interface leaves some behaviour of the firmware sequences open, so ``regs_header`` does not judge it. The order of the KEY_DATA writes and of the two error address reads is not given, and the test accepts any order (the header writes k1 and k2 words in turn and reads ERR_ADDR_LO first). What ``ime_port_share`` writes for a cap beyond the 13-bit field or a weight beyond the 4-bit field is not given either. The header writes a cap of 4,096 there, but it keeps only the low four bits of the weight, so a weight of 16 is written as 0 and stored as 1. The test prints these values and does not check them. ``ime_err_pop`` returns 0 for an empty log and 1 otherwise, and the test checks only that the two differ.
 - The key command sequences do not check that their KEY_CMD write was taken. A write that returns PSLVERR (key ID 0, or a command still busy) leaves KEY_STS to the previous command, and the sequence returns that command's CODE. The KEY_DATA writes of ``ime_key_program`` are dropped in the same way while a command is busy, and the KEY_STS poll has no time limit.

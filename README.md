@@ -9,8 +9,13 @@ Guiro-IME is a multi-key inline memory encryption engine for one DDR5-6400 subch
                |  intake   |              |  intake   |   checks, line split, W join,
                +-----+-----+              +-----+-----+   per-ID R/B order
                      |      +------------+      |
-                     +----->| regulator  |<-----+         weighted DRR, caps, quotas
-                            +-----+------+
+                     +----->| regulator  |<-----+         weighted DRR, caps, quotas,
+                            |            |<---------+     re-key remap at admission
+                            +-----+------+          |
+                                  |          +------+-----+
+                                  |          |   re-key   |  job lines, PTR,
+                                  |          |   engine   |  holes, states
+                                  |          +------------+
             +---------------------+----------------------+
             |                     |                      |
       +-----v------+      +-------v-------+      +-------v-------+
@@ -50,6 +55,7 @@ The list below says what the current RTL does. Features not built yet are in the
 - Share regulator with weighted deficit round-robin, a per-port cap that holds over any 4,096-cycle window, tracker quotas and a read reserve.
 - Key store with six SECDED-protected banks (four of key words, and R-MAC and W-MAC with the MAC keys H and Km), scrub after reset, and key updates that take effect between two requests while other key IDs keep flowing.
 - Per-line integrity MAC for key IDs programmed with KEY_CMD.INTEGRITY. A 32-bit MAC over the ciphertext, bound to the line's address and key ID (GHASH under H, then AES-128 under Km), is written beside each line on the controller's WUSER and checked from RUSER on every read and read-modify-write fetch. A failed check returns SLVERR with zero data, or fails the read-modify-write without a write, and is logged with cause MAC and counted per port. Integrity reads keep their latency, and integrity writes take 14 cycles longer.
+- Background re-key engine. A job re-encrypts a region of up to 2^32 lines in place from key ID SRC to key ID DST while both ports run. Host operations of SRC or DST on the region are remapped at admission (DST below the job's pointer PTR, SRC at and above it and on holes), an operation on a line with a job line in flight waits for it, and the job is a third requester of the write pick with its own weight, cap and number of RMW contexts. A failed job line becomes a hole that firmware reads back over APB, and the job stops. SRC and DST are held against key commands until RELEASE.
 - Key commands (program, random from the entropy port, zeroize, with or without integrity) over APB4, KEY_INFO with a key ID's valid, mode and integrity flags, an error log FIFO, interrupts, ECC and per-port counters, and a C register header (`sw/ime_regs.h`) with the firmware sequences.
 
 ## Using it
@@ -74,9 +80,9 @@ The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `mak
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the design review `doc/design_review.rst` and the known issues `doc/known_issues.rst`.
 
-## Release 1.1
+## Release 1.2
 
-This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 1.0, and the MAC grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. The items that the requirements leave to later work, other than the MAC, are not in this release: a background re-key engine, read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
+This is release 1.2 of Guiro-IME. It adds the background re-key engine to release 1.1, which added the per-line integrity MAC to release 1.0, and the MAC grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements and of the re-key engine beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. The items that the requirements leave to later work, other than the MAC and the re-key engine, are not in this release: read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
@@ -88,11 +94,17 @@ This is release 1.1 of Guiro-IME. It adds the per-line integrity MAC to release 
 | Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.44% and 0.10% off | `make test TEST=fair_share` |
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +0.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 3 | `make test TEST=key_isolation` |
-| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +61.0 ps) and by the linked top (+96.5 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply of this release are routed at full size and meet all of it, and so do the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
-| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. Five top tests, `mac_mixed` among them, pass with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replay them from X with no mismatch and every control output known. The regulator and the key unit also pass their own bench tests on gates. The whole synthesized top is not simulated | `make gls` |
-| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.0% of lines and 94.7% of branches in every unit, the MAC units at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
-| Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
+| Re-key rate, host idle, CONTEXTS 16, 60-cycle controller, every SRC and DST pair of XTS-128, XTS-256 and bypass, with and without integrity | at least 0.07 line/cycle | 0.0751 (XTS-256 with integrity to XTS-256 with integrity) to 0.0875 | `make test TEST=rekey_rate` |
+| Job lines admitted per 4,096-cycle window, ports idle, CAP 64, 300 and 4,096 at START and written mid-job | never above CAP, at least min(CAP, rate alone x 4,096) - 16 | 64 to 64, 299 to 300, and 343 to 346 with no cap (rate alone 0.084, bound 328) | `make test TEST=rekey_cap` |
+| Coherent median read latency at 0.5 and 0.9 line/cycle with a job at the defaults | rise of at most 25% | +0.0% to +2.0% | `make test TEST=rekey_share_latency` |
+| Both ports saturated at 3:1 and 1:1 with a job at the defaults | each port within 5% of its share in every window, the job progressing | 0.25% and 0.01% off, the job at least 159 lines in every window | `make test TEST=rekey_fair_share` |
+| Stall of other key IDs during a key command with a job running | at most 4 cycles | 3 | `make test TEST=rekey_key_held` |
+| Every figure above with no job | unchanged | the 158 figure lines of the other tests are the same as without the re-key engine | `make coverage` |
+| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +80.4 ps, `ime_rekey`) and by the linked top (+102.8 ps) | `make synth` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply of release 1.1 are routed at full size and meet all of it, and so do the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out. The re-key engine changed the key unit, the CSR block and the regulator, and they were not laid out again | `make pnr` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part, on release 1.1's RTL. Five top tests, `mac_mixed` among them, passed with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. They were not run again on this release, and the whole synthesized top is not simulated | `make gls` |
+| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units and `ime_rekey` at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
+| Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 48 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
 | CI time | at most 90 minutes on two cores, and about half an hour on eight | 69 min 44 s on two cores (135 CPU minutes) and 20 min 00 s on eight cores (118 CPU minutes), with the mutant rows that changed since the last full run (none at this commit) | `.ci/run` |
@@ -101,8 +113,8 @@ Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply at full size on this release's RTL, and for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
-- The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release the top tests pass with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The whole synthesized top, about 1.88 million cells, is too large to simulate here.
+- Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply at full size on release 1.1's RTL, not on this release's, which changed the key unit, the CSR block and the regulator for the re-key engine, and `ime_rekey` is not laid out. It is also finished and for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.1's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and they were not run again on this release, and the rest of the top stays RTL. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `3a4305b`, where all 53 rows passed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
@@ -180,7 +192,7 @@ The whole table takes about 100 CPU minutes, so CI runs only the rows that may d
 
 The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
 
-`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. The candidate rows gave the results below. `m37`, `m41` and `m24` were run on release 1.0, and `m14` on this release.
+`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. The candidate rows gave the results below. `m37`, `m41` and `m24` were run on release 1.0, and `m14` on release 1.1.
 
 | Row | Top | Size | Partitions | Result | Wall time |
 |---|---|---|---|---|---|
@@ -203,20 +215,22 @@ Rows `m01` and `m35` were moved with the AES round bodies into `ime_aes_enc_roun
 
 | Unit | Sizes | Properties | Result | Planted faults |
 |---|---|---|---|---|
-| `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes | proved (k-induction and abc pdr), 87 s CPU | 10, all fail their property |
-| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved in one task (1-induction, bitwuzla), 179 s CPU | 6, all fail their property |
+| `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size, the two ports and the re-key job | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes, and for the job no grant without a token, its sliding-window cap, two write slots per grant, a free RMW tag per grant and a grant when it requests alone | proved (k-induction and abc pdr), 218 s CPU | 15, all fail their property |
+| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 11 entries | grant once, drop once, line order, held place, internal and inductive invariants | proved in one task (1-induction, bitwuzla), 162 s CPU | 6, all fail their property |
 | `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The whole target, with the 17 planted faults, took 398 CPU seconds and under 6 minutes with three runs in parallel (`make formal FORMAL_JOBS=3`) on a shared machine, and CI runs it beside the tests. The microarchitecture notes give each property, its bound and its depth (Formal checks).
+The whole target, with the 22 planted faults, took 771 CPU seconds with two runs in parallel (`make formal FORMAL_JOBS=2`) on a shared machine, and CI runs it beside the tests. The microarchitecture notes give each property, its bound and its depth (Formal checks).
 
 ### Coverage
 
-`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. In the CI run of this release every unit reaches at least 97.0% of lines and 94.7% of branches, and 36 of the 38 measured units reach 100% of both, the new MAC units among them.
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. In the coverage run of this release every unit reaches at least 97.1% of lines and 94.7% of branches, and 36 of the 39 measured units reach 100% of both, `ime_rekey` and the MAC units among them.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| `ime_intake` | 130 of 134 (97.0%) | 71 of 75 (94.7%) |
-| `ime_csr` | 139 of 139 (100%) | 58 of 59 (98.3%) |
+| `ime_intake` | 141 of 145 (97.2%) | 71 of 75 (94.7%) |
+| `ime_top` | 33 of 34 (97.1%) | 18 of 19 (94.7%) |
+| `ime_rekey` | 158 of 158 (100%) | 72 of 72 (100%) |
+| `ime_csr` | 188 of 188 (100%) | 100 of 101 (99.0%) |
 | `ime_mac_check` | 46 of 46 (100%) | 29 of 29 (100%) |
 | `ime_mac_core` | 38 of 38 (100%) | 10 of 10 (100%) |
 | `ime_mac_gen` | 3 of 3 (100%) | 2 of 2 (100%) |
@@ -232,7 +246,7 @@ The top bench samples eight covergroups from what it sees at the ports. The figu
 
 | Covergroup | Hit | Unreachable | Gaps |
 |---|---|---|---|
-| op kind x cipher x port x outcome | 140 of 240 | 100 | 0 |
+| op kind x cipher x port x outcome | 142 of 240 | 98 | 0 |
 | line hazard pairs, one port and across ports | 17 of 18 | 1 | 0 |
 | key command x work in flight on its key ID | 12 of 12 | 0 | 0 |
 | AxSIZE x alignment x partial head and tail | 36 of 56 | 20 | 0 |
@@ -241,7 +255,7 @@ The top bench samples eight covergroups from what it sees at the ports. The figu
 | integrity line outcome (pass, MAC fail, controller error, key UE) x read, RMW fetch or write x port | 16 of 16 | 0 | 0 |
 | controller tamper kind (data bit, MAC bit, swap, replay, never written, other key ID, older key) | 7 of 7 | 0 | 0 |
 
-The figures are from the CI run of this release (`.ci/run`, every test list on the coverage builds), and the op kind row is from the report that was run again after the last change of `burst_types`.
+The figures are from `make coverage` on this release's RTL and tests, every test list on the coverage builds, before the last change of the re-key model, which made REKEY_WRITTEN exact and touched no RTL. `.ci/run` of the release prints the same report.
 
 ### Synthesis
 
@@ -249,29 +263,30 @@ The figures are from the CI run of this release (`.ci/run`, every test list on t
 
 | Unit | Cells | Area (um2) | Worst setup slack (ps) |
 |---|---|---|---|
-| `ime_intake` (coherent) | 97,629 | 14,196 | +179.1 |
-| `ime_intake` (I/O) | 97,943 | 14,224 | +61.0 |
-| `ime_regulator` | 4,795 | 556 | +271.4 |
-| `ime_tracker` with the hazard CAM | 329,572 | 44,488 | +249.0 |
-| `ime_key_store` (24 RAM macros) | 65,466 | 45,780 | +292.5 |
-| `ime_key_unit` | 12,501 | 1,641 | +743.6 |
-| `ime_tweak_engine` | 142,349 | 20,232 | +253.6 |
+| `ime_intake` (coherent) | 97,687 | 14,206 | +168.8 |
+| `ime_intake` (I/O) | 97,983 | 14,234 | +97.0 |
+| `ime_regulator` | 5,948 | 688 | +209.6 |
+| `ime_rekey` | 15,385 | 1,995 | +80.4 |
+| `ime_tracker` with the hazard CAM | 332,779 | 44,842 | +212.9 |
+| `ime_key_store` (24 RAM macros) | 70,941 | 46,263 | +296.4 |
+| `ime_key_unit` | 12,781 | 1,657 | +586.1 |
+| `ime_tweak_engine` | 142,239 | 20,242 | +296.4 |
 | `ime_write_lanes` (10 register files) | 350,143 | 53,209 | +480.6 |
 | `ime_mac_gen` (1 register file) | 189,782 | 26,300 | +908.6 |
-| `ime_read_lanes` (12 register files) | 306,433 | 49,138 | +249.3 |
+| `ime_read_lanes` (12 register files) | 306,067 | 49,074 | +255.9 |
 | `ime_mac_check` | 192,793 | 24,723 | +899.0 |
-| `ime_rmw_engine` | 67,736 | 10,033 | +1171.2 |
+| `ime_rmw_engine` | 75,335 | 11,256 | +1045.3 |
 | `ime_ds_port` | 11,872 | 1,799 | +615.4 |
-| `ime_csr` | 12,014 | 1,471 | +372.5 |
-| `ime_top`, all units linked, one run | about 1,881,000 | | +96.5 |
+| `ime_csr` | 12,413 | 1,573 | +290.3 |
+| `ime_top`, all units linked, one run | about 1,914,000 | | +102.8 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+96.5 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the count of the coherent intake's R order queue, and it is also the worst path of the whole engine. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.2 GB and 19 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before its last testbench and document changes, which touched no RTL file.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+102.8 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the coherent intake's R order queue, and it is also the worst path of the whole engine. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The re-key engine added the job's pick and remap to the regulator, whose admission path (`i_cfg` to `o_wr_adm_line`) has +229.2 ps, against +231.3 ps before the host wait on line PTR was masked by the job's grant terms and +271.4 ps in release 1.1. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.3 GB and 11 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before the SECDED check matrix became a constant table. That change is proved equivalent by a SAT miter on the encoder and the decoder, and on release 1.1 it gave the same key store netlist, cell for cell, with the same slack.
 
 ### Layout
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Four units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. Every row is from this release's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which this release changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
+Four units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. Every row is from release 1.1's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
@@ -286,7 +301,7 @@ Four units and one GHASH multiply are laid out at full size, and the hazard CAM 
 
 The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the MAC core, the multiply of one GHASH stage, timed as described below for the AES rounds. Every operand bit fans out across the whole AND array, so its core is kept at 30% utilisation. Global route had no overflow. Its first detailed route was stopped in the second pass to keep the shared machine from running out of memory, and the flow was resumed from the global route result. The time is the sum of the flow steps of that one pass, without the stopped attempt. Detailed route took 65 minutes and five passes (3,656, 539, 269, 2 and 0 violations), and its memory peaked at 5.7 GB.
 
-The CAM and the two AES rounds were run side by side with two threads each on this release's RTL, the rounds with the leaf SDC described below. Each detailed route took five passes and ended with 0 violations (CAM 4,488, 617, 538, 10 and 0, encrypt round 8,417, 1,141, 784, 12 and 0, inverse round 6,897, 778, 465, 3 and 0). Setup and hold are positive at both corners in all three, and the smallest hold slack at either corner is the CAM's +15.5 ps at WC. The first runs of the CAM at 16 tags and of the inverse round were killed for memory by the kernel in their first detailed route pass, while the machine was shared with CI and mutant runs, and the rows are from their second runs.
+The CAM and the two AES rounds were run side by side with two threads each on release 1.1's RTL, the rounds with the leaf SDC described below. Each detailed route took five passes and ended with 0 violations (CAM 4,488, 617, 538, 10 and 0, encrypt round 8,417, 1,141, 784, 12 and 0, inverse round 6,897, 778, 465, 3 and 0). Setup and hold are positive at both corners in all three, and the smallest hold slack at either corner is the CAM's +15.5 ps at WC. The first runs of the CAM at 16 tags and of the inverse round were killed for memory by the kernel in their first detailed route pass, while the machine was shared with CI and mutant runs, and the rows are from their second runs.
 
 Two more layouts did not finish, the key store and the CAM at 32 tags, whose configuration is now the 16-tag one above. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
@@ -295,11 +310,11 @@ Two more layouts did not finish, the key store and the CAM at 32 tags, whose con
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
 | `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | third detailed route pass (1,947 violations after the second) |
 
-The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of this release, which the shared machine did not have free at any time.
+The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine did not have free at any time.
 
 The hazard CAM is laid out at 16 tags, 8 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. At 32 tags, its second run reached global route after 28 minutes, with no overflow and the same figures as the first. Detailed route left 10,450 violations after its first pass and 1,947 after its second, and early in the third pass, 95 minutes into the step, the kernel killed it for memory at 9.2 GB while the machine was shared with other builds. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it both rounds route and meet the clock at both corners. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
 
-The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (350,143 cells), the read lanes (306,433), the tracker with the CAM (329,572), the MAC check (192,793), the MAC generator (189,782), the tweak engine (142,349), the two intakes (97,943 and 97,629), the RMW engine (67,736), the key store (65,466) and the whole top (about 1,881,000).
+The RMW engine and the tracker have no parameters, and the intake has only the choice of its port, so none of them can be reduced without editing its RTL. Neither they nor their leaf modules are laid out. The units beyond the layout budget of this machine, which routes about 30,000 cells an hour, have their timing from `make synth` alone: the write lanes (350,143 cells), the read lanes (306,067), the tracker with the CAM (332,779), the MAC check (192,793), the MAC generator (189,782), the tweak engine (142,239), the two intakes (97,983 and 97,687), the RMW engine (75,335), the key store (70,941) and the whole top (about 1,914,000).
 
 ### Gate-level simulation
 
@@ -315,9 +330,9 @@ Verilator has no X, so the known-value check on these four units is done in Icar
 - a payload output (address, ID, data, strobes, key words, read data) is known whenever its valid or read access is asserted,
 - every known output bit equals the RTL.
 
-As a deliberate test fault, the reset was taken out of the `o_irq` flop in a copy of the synthesized `ime_csr` netlist of this release, and the replay of `err_log` reported `o_irq` unknown in the cycle after the first reset edge, where the unchanged netlist passed. `GLS_TOP_TESTS` sets the top tests and `GLS_PARTS` the parts that run (`regulator`, `key_unit`, `top`). The default top tests are `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm` and `mac_mixed`, which programs six key IDs with integrity and drives integrity reads, full-line writes and merges through the downstream port with the MAC on WUSER and RUSER.
+As a deliberate test fault, the reset was taken out of the `o_irq` flop in a copy of the synthesized `ime_csr` netlist of release 1.1, and the replay of `err_log` reported `o_irq` unknown in the cycle after the first reset edge, where the unchanged netlist passed. `GLS_TOP_TESTS` sets the top tests and `GLS_PARTS` the parts that run (`regulator`, `key_unit`, `top`). The default top tests are `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm` and `mac_mixed`, which programs six key IDs with integrity and drives integrity reads, full-line writes and merges through the downstream port with the MAC on WUSER and RUSER.
 
-Every row below is from this release's RTL. The four unit netlists were built by `make synth` for these runs, and the routed regulator is from this release's layout of that unit.
+Every row below is from release 1.1's RTL. The four unit netlists were built by `make synth` for these runs, and the routed regulator is from release 1.1's layout of that unit.
 
 | Unit | Netlist | Runs | Result |
 |---|---|---|---|
@@ -328,7 +343,7 @@ Every row below is from this release's RTL. The four unit netlists were built by
 | `ime_top` with four unit netlists | all four synthesized | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, `mac_mixed`, seed 1, two flop starts each | all pass, same output as the RTL |
 | the four units in the top, replayed | all four synthesized | 152,639 cycles per unit | every control known after the first reset edge, no mismatch |
 
-`GLS_PARTS="regulator top" make gls` ran the synthesized regulator in 11 min 35 s and then the top part in 84 min, of which 37 min went to the two Verilator builds and 47 min to the five tests. The routed regulator (`GLS_PARTS=regulator`, 28 min) and the synthesized key unit (`GLS_PARTS=key_unit`, 24 min) ran beside the top part on the shared machine, so their times are longer than they would be alone. The top part uses the synthesized regulator, because the routed one was not ready when it started. The routed key unit row is from an earlier run of this release on the netlist of the key unit layout above, in 7 min 49 s. That netlist is no longer on the machine, so the run was not repeated. With the unit gates, a top test takes 1.8 to 2.7 times the CPU time of the RTL run in Verilator, and the Icarus replays of the four units take about half of each test's time. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+`GLS_PARTS="regulator top" make gls` ran the synthesized regulator in 11 min 35 s and then the top part in 84 min, of which 37 min went to the two Verilator builds and 47 min to the five tests. The routed regulator (`GLS_PARTS=regulator`, 28 min) and the synthesized key unit (`GLS_PARTS=key_unit`, 24 min) ran beside the top part on the shared machine, so their times are longer than they would be alone. The top part uses the synthesized regulator, because the routed one was not ready when it started. The routed key unit row is from an earlier run of release 1.1 on the netlist of the key unit layout above, in 7 min 49 s. That netlist is no longer on the machine, so the run was not repeated. With the unit gates, a top test takes 1.8 to 2.7 times the CPU time of the RTL run in Verilator, and the Icarus replays of the four units take about half of each test's time. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
 
 ## Known issues
 
