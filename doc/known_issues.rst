@@ -14,8 +14,8 @@ Missed targets
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.1 five top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm`` and ``mac_mixed``) pass on the synthesized netlists of the four units, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The CSR block and the downstream port ran only as synthesized netlists, because no routed netlist of release 1.1 was at hand, and the top part used the synthesized regulator, whose routed netlist was run on the regulator bench alone. The re-key engine changed the regulator, the CSR block and the key unit, and ``make gls`` was not run again on this release's RTL. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
-- The two mutant rows on the write lanes bench (``m62`` and ``m63``) take 17 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
-- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,230 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
+- The two mutant rows on the write lanes bench (``m62`` and ``m63``) take about 10 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,239 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
 
 Not built or not run
 --------------------
@@ -29,19 +29,19 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
-- ``.ci/run`` takes 69 min 44 s and 135 CPU minutes on two cores (``taskset -c 0,1``, clean clone, empty HOME, with the other six cores loaded), within the limit of 90. On eight cores it took 20 min 00 s and 118 CPU minutes, within the half hour that CI aims at. CI meets these times only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, the package, its bench folder, the model, its table row or its test changes, not when another RTL file that its bench builds changes.
+- CI meets its time only because it runs no more than the mutant rows that changed since the last full run of the table (about 60 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, the package ``ime_pkg``, its bench folder, the model, its table row or its test changes, not when another RTL file that its bench builds changes (``ime_secded_pkg``, for one).
 - The top bench's hazard coverage treats every AxBURST other than INCR as a failure at the handshake on both ports, while the coherent port does not check AxBURST. Coherent one-beat FIXED, WRAP and reserved-value requests that succeed are therefore left out of the ``cg_hazard`` samples. The scoreboard and the model predict their outcome and data as for any request.
 - ``pnr/report.py`` checks the router's DRC count and the slacks, but not that every net is routed. For the regulator and the downstream port of release 1.1, a check outside the flow found the pins of every net joined by its resistors in the extracted parasitics. The other layout rows rest on the router's DRC count alone.
 - The GHASH multiply's layout row is not from one plain ``make pnr`` run. Its first detailed route was stopped for memory, the flow was resumed by hand from the global route result, and the time and status files that ``pnr/report.py`` reads were written by hand. The time (84 minutes) is the sum of the flow steps of the completed pass. Every net being routed rests on the router's 0 violations and 0 antenna nets, with no separate open-net check.
 - The integrity MAC cannot detect the replay of an older line with its MAC at the same address under the same key, because the engine keeps no per-line state. ``mac_tamper`` shows such a read return the older line with OKAY, as the interface states.
 - The MAC is 32 bits, so a forged line passes with probability 2^-32. Nothing limits how often a failed check may be retried, and a failure is only logged and counted.
 - A line never written under an integrity key fails its check when read under it, so firmware must write every line of a page before its first read (``mac_never_written``).
-- Coverage makes the top bench far more costly to build. Its verilation took 621 CPU seconds against 155 without coverage, and it gives 227 MB of C++ against 125 MB. The testbench code is instrumented as well, although the report counts only ``rtl/`` and the covergroups. A Verilator control file with ``coverage_off`` for ``dv/`` was tried on the top and write lanes benches. It left every RTL point, covergroup bin and figure the same, but it cut the top bench's C++ by only 0.25% and gave no build or run time gain that stood out from the noise of the shared machine, so it was not kept.
+- Line coverage is off in the testbench code and the RTL packages (``dv/coverage.vlt``). Verilator 5.052 registers no point of a package function, so nothing of the gate is lost, but a line of a package function that no test reaches would not be reported. A control file that turned coverage off only for ``dv/`` had been tried before and gave no gain, because the cost was in the SECDED package functions of the key store.
 - When both k2 words of one job line are uncorrectable, the interface lets the log entry carry either key ID, and the tests accept either. The RTL logs SRC in that case.
 - REKEY_WRITTEN read while a job runs may lag the lines whose B has arrived by a few cycles, so the tests check it exactly only once the job has ended, and mid-job only against the range between the lines ended and the lines the controller has taken.
 - The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
 - A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so ``make coverage`` lists it as not measured and does not fail on it. This holds for the GHASH multiplier, the GHASH maps and their package. Their bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways.
-- The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. On the loaded machine the CAM drop, order and held proofs took 591, 457 and 412 CPU seconds, up to 42% of it system time, while the CAM's whole part of ``make formal``, faults included, took 1,294 CPU seconds on the release. A proof near the limit can therefore fail on a loaded machine.
+- The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. The CAM proof task ``all`` takes about 180 CPU seconds, and it took up to 591 for one of the five tasks it replaces on a loaded machine, so it is far from its limit. The two window cap faults of the regulator run abc bmc3 to depth 40. Should a change stop them from failing, bmc3 would run to its time limit and report the fault as surviving, never as killed.
 - At full write rate with half of the lines on integrity, lines without integrity wait behind MAC lines for the one output per cycle. In the write lanes bench (``wl_mac_half``) they take 37.3 cycles on average and at most 43 from admission to the output, against 31 at full rate without integrity (``wl_throughput``) and 23 when idle. Throughput stays at line rate, and the idle latency targets are not affected.
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.
 - A read-modify-write holds its context from admission to the controller's B, about 190 cycles with a 60-cycle controller. With 16 contexts a pure RMW stream runs at 0.084 line per cycle (``rmw_occupancy``). The requirements set no RMW rate.

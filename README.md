@@ -105,7 +105,7 @@ This is release 1.2 of Guiro-IME. It adds the background re-key engine to releas
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part, on release 1.1's RTL. Five top tests, `mac_mixed` among them, passed with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. They were not run again on this release, and the whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units and `ime_rekey` at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
-| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 53 rows, 27 in control: 48 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 65 rows, 33 in control: 60 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
 | CI time | at most 90 minutes on two cores, and about half an hour on eight | 69 min 44 s on two cores (135 CPU minutes) and 20 min 00 s on eight cores (118 CPU minutes), with the mutant rows that changed since the last full run (none at this commit) | `.ci/run` |
 
@@ -116,7 +116,7 @@ Not met, or met only in part:
 - Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply at full size on release 1.1's RTL, not on this release's, which changed the key unit, the CSR block and the regulator for the re-key engine, and `ime_rekey` is not laid out. It is also finished and for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.1's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and they were not run again on this release, and the rest of the top stays RTL. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `3a4305b`, where all 53 rows passed.
+- CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `9fe0054`, where all 65 rows passed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -149,44 +149,46 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 ### CI time and cost
 
-CI must finish within 90 minutes on a two-core machine and aims at about half an hour on eight cores. Release 1.1 as first landed took 161 min 12 s on two cores and 314 CPU minutes, 127 of them in `make mutants`, which rebuilt a bench for each of the 53 rows. CI now runs only the mutant rows that changed since the last full run of the table (see Mutants), and the full table runs outside CI. Every other check is unchanged: every test list runs on the coverage builds with every seed, the line and branch gate holds for every unit, and `make formal` runs every proof and planted fault.
+CI must finish within 90 minutes on a two-core machine and aims at about half an hour on eight cores. `.ci/run` of release 1.1 (commit `4e982cb`) took 99 min 42 s and 198 CPU minutes pinned to two cores of a quiet machine, and 69 min 44 s and 135 CPU minutes on another. Three changes cut that to a third with every check kept: every test list runs on the coverage builds with every seed, the line and branch gate holds for every unit, and `make formal` proves the same properties and kills the same planted faults.
 
-Each run below is `.ci/run` on a clean clone of commit `4ae4717` with an empty HOME, and the job count follows the cores it may use. The two-core run was pinned with `taskset -c 0,1` while layout runs, the full mutant run and feature builds used the other six cores. The six-core run had cores 2 to 7 only, after the layouts had ended, and the eight-core run had the whole machine. Feature builds at a lower priority ran beside both. In the six- and eight-core runs `make formal` (about 25 minutes with its two jobs) is the longest part.
+- The SECDED check matrix is a constant table (`ime_secded_pkg`). `check_bits()` called the column search at every use, and Verilator unrolled it in each of the key store's 24 decoders and its encoders, with a line counter on every step under coverage. That was 79% of the key store bench's C++, and it ran in every key lookup of every bench that holds the key store. The RTL is proved equivalent by a SAT miter on the encoder and the decoder, and `make synth` gave the same key store netlist.
+- Line coverage is off in the testbench code and the RTL packages (`dv/coverage.vlt`). The gate counts RTL module lines only, and Verilator registers no point of a package function. Every RTL point of the coverage files and every covergroup bin stayed the same.
+- The five CAM proofs run as one induction task (`cam:all`), which proves the invariant set once instead of five times, and the two window cap faults of the regulator are found by abc bmc3 to depth 40 instead of abc pdr. The number of formal checks printed falls from 26 to 22 because of the merged task.
 
-| Run | Wall time | CPU minutes | Checks |
+The `secded` test moved from the key store bench to its own bench (`dv/bench/secded`) with the same sweep, every single and double flip of 300 code words, 788,700 checks. The key store tests keep their flips injected in the banks.
+
+| Run | Commit | Wall time | CPU minutes | Checks |
+|---|---|---|---|---|
+| two cores (`taskset -c 0,1`), before the re-key engine | `8ef4a8a` | 30 min 07 s | 59 | 407 passed, 0 failed |
+| all eight cores, with the re-key engine and its tests | FINALCOMMIT | FINALWALL | FINALCPU | FINALCHECKS |
+| two cores (`taskset -c 0,1`), with the re-key engine and its tests | FINALCOMMIT | TWOWALL | TWOCPU | TWOCHECKS |
+
+Each run is `.ci/run` on a clean clone with an empty HOME. The first two-core run had builds and a mutant run on the other six cores. In every run all mutant rows were skipped as unchanged since the full run of the table (see Mutants).
+
+| Part | CPU seconds before (`4e982cb`, two cores) | After (`8ef4a8a`, two cores) | What changed |
 |---|---|---|---|
-| two cores (`taskset -c 0,1`) | 69 min 44 s | 135 | 411 passed, 0 failed |
-| six cores (`taskset -c 2-7`) | 25 min 06 s | 118 | 411 passed, 0 failed |
-| eight cores | 20 min 00 s | 118 | 411 passed, 0 failed |
+| bench builds | 3,410 | 1,634 | top 1,205 to 596, key store 856 to 69, write lanes 438 to 370, AES 211 to 141 |
+| top bench runs (145) | 4,446 | 929 | `port_cap` 486 to 100 over 3 seeds, `rmw_storm` 408 to 84 over 2, `io_narrow` 322 to 74 over 2 |
+| key store bench runs | 1,476 | under 30 | each of the 30 runs under 1 s, `secded` 617 to under 1 on its own bench |
+| `make formal` | 1,398 | 438 | the CAM proofs 1,020 to about 180 in one task, the window cap faults from 909 (pdr) to under 10 (bmc3) |
+| `make lint`, `make elab` | 411 | 250 | the key store's part of Verilator's lint |
+| full `make mutants`, outside CI | 6,144 | 3,347 (on `dbf4aeb`, the same RTL and benches) | every row's bench build and test |
 
-The 411 checks are 345 test runs, 38 units at or above 90% of lines and branches, 8 proofs, 1 bounded check and 17 planted faults of `make formal`, lint and elab. All 53 mutant rows were skipped as unchanged since the full run of commit `3a4305b`, which differs from `4ae4717` only in the table's header.
+The figures of every test are counted in cycles, so none of them changed. The C++ of the benches stays at `OPT_FAST=-O1`: on the top bench `-O0` ran `port_cap` five times slower, and `-Os` and `-O2` took 30% and 65% more compile time for no faster runs.
 
-The CPU time of each part is printed by the CI run (`cost:` lines of `dv/run_tests.sh`, `dv/mutants/run.sh` and `.ci/run`, and the CPU column of `make formal`). The table gives the two-core run, where the other six cores were loaded, so some parts took more CPU time than in a quieter run (the top bench build took 1,474 CPU seconds there and 906 in an earlier run with four jobs). The full mutant table is from its own run with three jobs on six shared cores.
-
-| Part | CPU minutes | Largest items |
-|---|---|---|
-| bench builds with coverage (14 benches) | 46.2 | top 24.6, key store 5.6, write lanes 4.5, AES 4.1, read lanes 2.3, tweak engine 1.6 |
-| test runs (345) | 39.2 | `keys.list` 8.9 (of which `secded` 3.4), `rmw.list` 8.5, `top.list` 6.1, `mac.list` 4.4, `csr_top.list` 4.0, `review.list` 3.3, `aes_wr.list` 1.8 |
-| coverage merge, report and test harness | 2.7 | |
-| `make formal` (9 proofs, 17 faults) | 39.9 | CAM proofs 18.7, two regulator faults 16.7, regulator proofs 1.7 |
-| `make lint`, `make elab` | 7.4 | |
-| `make mutants MUTANTS=changed` | 0 | 53 rows skipped |
-| full `make mutants`, outside CI (53 rows) | 102.4 | write lanes rows `m62` and `m63` 34.0, key store bench 22.9 (11 rows), read lanes 13.6 (4 rows), tracker 11.5 (10 rows) |
-
-Every mutant row already runs on the bench of its own unit, the smallest that contains it, and each of `m62` and `m63` takes 17 CPU minutes because the write lanes bench takes that long to build. The C++ of the benches is already compiled with `OPT_FAST=-O1` and `OPT_SLOW=-O0`, and a run at `-O0` was not tried because the test runs take nearly as much CPU as the builds. The formal system time of the two-core run (776 of its 2,392 CPU seconds) shows the memory pressure of the shared machine.
-
-Release 1.0 took 35 min 52 s and 186 CPU minutes for the same checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores. Its predecessor took 51 min 06 s on two cores.
+Release 1.0 took 35 min 52 s and 186 CPU minutes for its checks (388 of them), and before coverage and formal joined CI it took 19 min 27 s on six cores.
 
 ### Mutants
 
-`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 53 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 27 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run.
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 65 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 33 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run. Draw 6 took its 12 lines from `ime_rekey` and from the lines that the re-key engine added or changed in the units it extends, and it was committed before any of its rows ran. Rows whose unit's default test runs no job point at a job test of the same bench, as the table's comment lists.
 
-The whole table takes about 100 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, `rtl/ime_pkg.sv`, its bench folder, `dv/model/`, its own table row or its test's list line differs from the commit that the table's header gives. Without a commit that git knows every row runs. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` on a clean clone of commit `3a4305b` on 2026-12-22. It passed all 53 rows (48 killed, 3 proved equivalent, 2 waived) in 102 CPU minutes.
+The whole table takes about 65 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, `rtl/ime_pkg.sv`, its bench folder, `dv/model/`, its own table row or its test's list line differs from the commit that the table's header gives. Without a commit that git knows every row runs. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` on a clean clone of commit `9fe0054` on 2026-12-22. It passed all 65 rows (60 killed, 3 proved equivalent, 2 waived) in 66 CPU minutes.
 
 | Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
 |---|---|---|---|---|---|
 | 42 (draws 1 to 4) | 21 | 37 | 3 (`m14`, `m37`, `m41`) | 2 (`m04`, `m24`) | 0 |
 | 11 (draw 5) | 6 | 11 | 0 | 0 | 0 |
+| 12 (draw 6) | 6 | 12 | 0 | 0 | 0 |
 
 `m60` also reads the read lanes' line RAM for read beats without integrity and in idle cycles. No read lanes test saw it until the bench checked the RAM's read enable against its own record of each tag. `m62` does the same to the write side's key table and was first caught only by RTL assertions. The write lanes bench now checks that the table is read for exactly the integrity line that enters the MAC unit next, and it catches `m62` with assertions off.
 
