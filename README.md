@@ -116,7 +116,7 @@ Not met, or met only in part:
 - Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply at full size on release 1.1's RTL, not on this release's, which changed the key unit, the CSR block and the regulator for the re-key engine, and `ime_rekey` is not laid out. It is also finished and for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.1's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and they were not run again on this release, and the rest of the top stays RTL. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `9fe0054`, where all 65 rows passed.
+- CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `5eb3c3d`, where all 65 rows passed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -182,7 +182,7 @@ Release 1.0 took 35 min 52 s and 186 CPU minutes for its checks (388 of them), a
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 65 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 33 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run. Draw 6 took its 12 lines from `ime_rekey` and from the lines that the re-key engine added or changed in the units it extends, and it was committed before any of its rows ran. Rows whose unit's default test runs no job point at a job test of the same bench, as the table's comment lists.
 
-The whole table takes about 65 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, `rtl/ime_pkg.sv`, its bench folder, `dv/model/`, its own table row or its test's list line differs from the commit that the table's header gives. Without a commit that git knows every row runs. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` on a clean clone of commit `9fe0054` on 2026-12-22. It passed all 65 rows (60 killed, 3 proved equivalent, 2 waived) in 66 CPU minutes.
+The whole table takes about 65 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, `rtl/ime_pkg.sv`, its bench folder, `dv/model/`, its own table row or its test's list line differs from the commit that the table's header gives. Without a commit that git knows every row runs. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` on a clean clone of commit `5eb3c3d` on 2026-12-22. It passed all 65 rows (60 killed, 3 proved equivalent, 2 waived) in 65 CPU minutes.
 
 | Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
 |---|---|---|---|---|---|
