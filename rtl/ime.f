@@ -20,6 +20,7 @@ rtl/ime_ghash_map.sv
 rtl/ime_mac_core.sv
 rtl/ime_mac_gen.sv
 rtl/ime_tweak_engine.sv
+rtl/ime_write_data_buffer.sv
 rtl/ime_write_lanes.sv
 rtl/ime_aes_dec_round.sv
 rtl/ime_read_pipe.sv

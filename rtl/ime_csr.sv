@@ -54,6 +54,10 @@ module ime_csr
     input logic [NUM_PORTS-1:0] i_wr_line,
     input logic [NUM_PORTS-1:0] i_mac_fail,
 
+    // READ-AFTER-WRITE FORWARDING
+    output logic                 o_fwd_enable,
+    input  logic [NUM_PORTS-1:0] i_rd_fwd,
+
     // RE-KEY JOB
     output rekey_cfg_t                       o_rekey_cfg,
     output rekey_share_t                     o_rekey_share,
@@ -127,6 +131,7 @@ module ime_csr
   localparam int REKEY_CODE_LSB = 8;
   localparam int REKEY_HOLES_LSB = 16;
   localparam int REKEY_HOLE_VALID_BIT = 31;
+  localparam int FWD_ENABLE_BIT = 0;
 
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] ALLOW_ADDR = {REG_PORT1_ALLOW, REG_PORT0_ALLOW};
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] SHARE_ADDR = {REG_PORT1_SHARE, REG_PORT0_SHARE};
@@ -141,6 +146,9 @@ module ime_csr
   };
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] MAC_FAIL_ADDR = {
     REG_PORT1_MAC_FAIL, REG_PORT0_MAC_FAIL
+  };
+  localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] RD_FWD_ADDR = {
+    REG_PORT1_RD_FWD, REG_PORT0_RD_FWD
   };
 
   function automatic logic [BANK_CNT_W-1:0] bank_events(logic [NUM_BANKS-1:0] events);
@@ -183,6 +191,8 @@ module ime_csr
   logic [NUM_PORTS-1:0][CNT_W-1:0] wr_lines_r;
   logic [NUM_PORTS-1:0][CNT_W-1:0] err_lines_r;
   logic [NUM_PORTS-1:0][CNT_W-1:0] mac_fail_r;
+  logic [NUM_PORTS-1:0][CNT_W-1:0] rd_fwd_r;
+  logic fwd_enable_r;
   kid_t info_kid_r;
   logic [NUM_PORTS-1:0][SRC_CNT_W-1:0] port_errors;
   rekey_cfg_t rekey_cfg_r;
@@ -237,6 +247,7 @@ module ime_csr
         read_data[STS_CODE_LSB+:$bits(key_err_e)] = i_key_sts.code;
         read_data[STS_KID_LSB+:KID_W] = i_key_sts.kid;
       end
+      REG_FWD_CTRL: read_data[FWD_ENABLE_BIT] = fwd_enable_r;
       REG_KEY_INFO: begin
         read_data[KINFO_VALID_BIT] = i_info_valid;
         read_data[KINFO_MODE_BIT] = i_info_xts256;
@@ -320,6 +331,10 @@ module ime_csr
         mapped = 1'b1;
         read_data = mac_fail_r[p];
       end
+      if (i_paddr == RD_FWD_ADDR[p]) begin
+        mapped = 1'b1;
+        read_data = rd_fwd_r[p];
+      end
     end
   end
 
@@ -380,6 +395,7 @@ module ime_csr
 
   assign o_port_cfg = port_cfg_r;
   assign o_info_kid = info_kid_r;
+  assign o_fwd_enable = fwd_enable_r;
 
   // ERROR LOG PUSHES
   // A pop in the same cycle frees its place for that cycle's pushes.
@@ -433,8 +449,10 @@ module ime_csr
         wr_lines_r[p] <= '0;
         err_lines_r[p] <= '0;
         mac_fail_r[p] <= '0;
+        rd_fwd_r[p] <= '0;
       end
       info_kid_r <= '0;
+      fwd_enable_r <= 1'b1;
       rekey_cfg_r <= '0;
       rekey_share_r.weight <= WEIGHT_MIN;
       rekey_share_r.contexts <= CONTEXTS_RESET;
@@ -469,8 +487,11 @@ module ime_csr
             + CNT_W'(port_errors[p]);
         mac_fail_r[p] <= ((write_ok && (i_paddr == MAC_FAIL_ADDR[p])) ? '0 : mac_fail_r[p])
             + CNT_W'(i_mac_fail[p]);
+        rd_fwd_r[p] <= ((write_ok && (i_paddr == RD_FWD_ADDR[p])) ? '0 : rd_fwd_r[p])
+            + CNT_W'(i_rd_fwd[p]);
       end
       if (write_ok && (i_paddr == REG_KEY_INFO)) info_kid_r <= i_pwdata[KINFO_KID_LSB+:KID_W];
+      if (write_ok && (i_paddr == REG_FWD_CTRL)) fwd_enable_r <= i_pwdata[FWD_ENABLE_BIT];
 
       if (write_ok && !i_rekey_held) begin
         if (i_paddr == REG_REKEY_SRC) rekey_cfg_r.src <= i_pwdata[KID_W-1:0];

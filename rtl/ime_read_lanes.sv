@@ -1,4 +1,4 @@
-// Four AES inverse lanes with a shared reverse key schedule, tweak buffer and read data buffer.
+// Four AES inverse lanes with a shared reverse key schedule, tweak buffer and read data buffers.
 module ime_read_lanes
   import ime_pkg::*;
   import ime_aes_pkg::*;
@@ -29,6 +29,11 @@ module ime_read_lanes
     input logic     i_rmw_adm_epoch,
     input cipher_e  i_rmw_adm_cipher,
     input logic     i_rmw_adm_integrity,
+
+    // FORWARDED LINES FROM THE WRITE LANES
+    input logic       i_fwd_valid,
+    input rd_tag_t    i_fwd_tag,
+    input line_data_t i_fwd_data,
 
     // CONTROLLER R BEAT (captured, tweak present)
     input logic                   i_r_valid,
@@ -182,6 +187,13 @@ module ime_read_lanes
   rd_tag_t                     rdb_rd_tag;
   logic                        rdb_last_r;
   logic                        rdb_last_nxt;
+  line_data_t                  rdb_line;
+
+  logic        [  RD_TAGS-1:0] forwarded_r;
+  logic        [NUM_PORTS-1:0] port_forwarded;
+  logic                        read_forwarded;
+  logic                        fdb_sel_r;
+  line_data_t                  fdb_line;
 
   // TAG TABLE
   // Kid, epoch, cipher and the integrity flag sit in flops because the key lookups leave in the
@@ -444,10 +456,44 @@ module ime_read_lanes
       .i_wr_en(o_done_valid),
       .i_wr_addr(o_done_tag),
       .i_wr_data(o_done_data),
-      .i_rd_en(rdb_rd_en),
+      .i_rd_en(rdb_rd_en && !read_forwarded),
       .i_rd_addr(rdb_rd_tag),
-      .o_rd_data(o_rdb_data)
+      .o_rd_data(rdb_line)
   );
+
+  // FORWARD DATA BUFFER
+  // The lane exit owns the RDB write port, so a forwarded line goes into a buffer of its own. A
+  // tag's flag is set by its forwarded line and cleared when the tag is admitted again, so a
+  // grant from the cycle after the FDB write on reads the FDB.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forwarded_r <= '0;
+    end else begin
+      if (i_adm_valid) forwarded_r[i_adm_tag] <= 1'b0;
+      if (i_fwd_valid) forwarded_r[i_fwd_tag] <= 1'b1;
+    end
+  end
+
+  ime_ram_1r1w #(
+      .DEPTH(RD_TAGS),
+      .WIDTH(LINE_W)
+  ) u_fdb (
+      .i_clk(i_clk),
+      .i_wr_en(i_fwd_valid),
+      .i_wr_addr(i_fwd_tag),
+      .i_wr_data(i_fwd_data),
+      .i_rd_en(rdb_rd_en && read_forwarded),
+      .i_rd_addr(rdb_rd_tag),
+      .o_rd_data(fdb_line)
+  );
+
+  // The select follows the last read, so the output holds like the RAM output between reads.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fdb_sel_r <= 1'b0;
+    else if (rdb_rd_en) fdb_sel_r <= read_forwarded;
+  end
+
+  assign o_rdb_data = fdb_sel_r ? fdb_line : rdb_line;
 
   // RDB ARBITER
   // Round robin between the two intakes. The port granted last loses a tie.
@@ -455,12 +501,15 @@ module ime_read_lanes
     $error("the RDB arbiter serves exactly two intakes");
   end
 
+  // Each port's flag is looked up beside the arbitration, so only the grant mux follows it.
   always_comb begin
     rdb_gnt = i_rdb_req;
     if (&i_rdb_req) rdb_gnt = rdb_last_r ? 2'b01 : 2'b10;
     rdb_rd_en    = |rdb_gnt;
     rdb_rd_tag   = rdb_gnt[1] ? i_rdb_tag[1] : i_rdb_tag[0];
     rdb_last_nxt = rdb_rd_en ? rdb_gnt[1] : rdb_last_r;
+    for (int p = 0; p < NUM_PORTS; p++) port_forwarded[p] = forwarded_r[i_rdb_tag[p]];
+    read_forwarded = rdb_gnt[1] ? port_forwarded[1] : port_forwarded[0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -515,8 +564,9 @@ module ime_read_lanes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid == pipe_next_valid);
 
   a_next_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    next_valid |=> exit_fetch == $past(next_fetch));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid |=> exit_fetch == $past(
+      next_fetch
+  ));
 
   a_rmac_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rmac_valid || c3_ctrl_r.valid);
@@ -537,6 +587,13 @@ module ime_read_lanes
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_flight_r[t] |-> (age_r[t] < 8'(MAX_AGE)));
   end
+
+  a_forward_idle_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fwd_valid |-> !in_flight_r[i_fwd_tag] && !(i_adm_valid && (i_adm_tag == i_fwd_tag)));
+
+  a_forwarded_without_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_read |-> !forwarded_r[i_r_tag]);
 
   a_rdb_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -17,6 +17,14 @@ module ime_write_lanes
     input line_idx_t  i_adm_line,
     input line_data_t i_adm_data,
 
+    // FORWARD READ OF THE WRITE DATA BUFFER COPY
+    input  logic       i_wdbf_req,
+    input  wr_tag_t    i_wdbf_wtag,
+    input  rd_tag_t    i_wdbf_rtag,
+    output logic       o_fwd_valid,  // WDBF_LATENCY cycles after i_wdbf_req
+    output rd_tag_t    o_fwd_tag,
+    output line_data_t o_fwd_data,
+
     // TWEAKS
     input logic       i_wt_soon,      // i_wt_valid without ue follows in exactly three cycles
     input wr_tag_t    i_wt_soon_tag,
@@ -46,6 +54,8 @@ module ime_write_lanes
     input  logic    i_wk1_ue,
     output logic    o_ue_valid,    // line dropped on an uncorrectable k1 or MAC key word
     output wr_tag_t o_ue_tag,
+    output logic    o_kg_valid,    // host write whose last key words came back correctable
+    output wr_tag_t o_kg_tag,
 
     // W-MAC LOOKUP (kid and epoch of the W-K1 lookup, keys to the MAC unit)
     output logic    o_wmac_req,
@@ -218,7 +228,8 @@ module ime_write_lanes
   logic [1:0] ready_pushes;
   logic [CREDIT_W-1:0] owned_r;
   logic ue_valid_r;
-  wr_tag_t ue_tag_r;
+  logic kg_valid_r;
+  wr_tag_t key_event_tag_r;
 
   // ADMISSION
   always_ff @(posedge i_clk) begin
@@ -234,17 +245,21 @@ module ime_write_lanes
 
   // Every buffer enable is gated with reset, because the enable registers hold random values
   // until the first reset edge and the buffers must see no access before then.
-  ime_ram_1r1w #(
-      .DEPTH(WR_TAGS),
-      .WIDTH(LINE_W)
-  ) u_wdb (
+  ime_write_data_buffer u_wdb (
       .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
       .i_wr_en(i_adm_valid && !i_adm_rmw && i_rst_n),
-      .i_wr_addr(write_index(i_adm_tag)),
+      .i_wr_tag(i_adm_tag),
       .i_wr_data(i_adm_data),
       .i_rd_en(fetch_valid_r && !fetch_rmw && i_rst_n),
-      .i_rd_addr(write_index(fetch_tag_r)),
-      .o_rd_data(wdb_data)
+      .i_rd_tag(fetch_tag_r),
+      .o_rd_data(wdb_data),
+      .i_fwd_req(i_wdbf_req),
+      .i_fwd_wtag(i_wdbf_wtag),
+      .i_fwd_rtag(i_wdbf_rtag),
+      .o_fwd_valid(o_fwd_valid),
+      .o_fwd_tag(o_fwd_tag),
+      .o_fwd_data(o_fwd_data)
   );
 
   ime_ram_1r1w #(
@@ -423,13 +438,17 @@ module ime_write_lanes
   assign o_mkey_tag = white_tag_r;
 
   // LANE ENTRY
+  // A host write that enters has passed its last key reads, which the CAM needs before it lets
+  // a read take the write's data. The event leaves with the same timing as a drop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       entry_valid_r <= 1'b0;
       ue_valid_r    <= 1'b0;
+      kg_valid_r    <= 1'b0;
     end else begin
       entry_valid_r <= enter;
       ue_valid_r    <= drop;
+      kg_valid_r    <= enter && !white_rmw_r;
     end
   end
 
@@ -445,11 +464,13 @@ module ime_write_lanes
         line: line_data,
         t0: tweaks[0]
     };
-    ue_tag_r <= white_tag_r;
+    key_event_tag_r <= white_tag_r;
   end
 
   assign o_ue_valid = ue_valid_r;
-  assign o_ue_tag   = ue_tag_r;
+  assign o_ue_tag   = key_event_tag_r;
+  assign o_kg_valid = kg_valid_r;
+  assign o_kg_tag   = key_event_tag_r;
 
   // LANES
   ime_aes_enc_pipe #(
@@ -690,6 +711,9 @@ module ime_write_lanes
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_waiting_r |-> o_out_valid && (out_head == out_held_r));
+
+  a_one_key_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_kg_valid && o_ue_valid));
 
   a_bypass_without_tweak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,6 +11,7 @@
 #define IME_KEY_CMD_OFS          0x010u
 #define IME_KEY_STS_OFS          0x014u
 #define IME_KEY_INFO_OFS         0x018u
+#define IME_FWD_CTRL_OFS         0x01Cu
 #define IME_KEY_DATA_OFS(w)      (0x040u + 4u * (uint32_t)(w))
 #define IME_PORT_ALLOW_OFS(p)    (0x080u + 8u * (uint32_t)(p))
 #define IME_PORT_SHARE_OFS(p)    (0x084u + 8u * (uint32_t)(p))
@@ -25,6 +26,7 @@
 #define IME_PORT_WR_LINES_OFS(p)  (0x144u + 0x10u * (uint32_t)(p))
 #define IME_PORT_ERR_LINES_OFS(p) (0x148u + 0x10u * (uint32_t)(p))
 #define IME_PORT_MAC_FAIL_OFS(p)  (0x14Cu + 0x10u * (uint32_t)(p))
+#define IME_PORT_RD_FWD_OFS(p)    (0x160u + 4u * (uint32_t)(p))
 #define IME_REKEY_SRC_OFS        0x180u
 #define IME_REKEY_DST_OFS        0x184u
 #define IME_REKEY_BASE_LO_OFS    0x188u
@@ -103,6 +105,9 @@
 #define IME_KEY_INFO_INTEGRITY  (1u << 5)
 #define IME_KEY_INFO_KID_SHIFT  16
 #define IME_KEY_INFO_KID_MASK   (0x1FFu << IME_KEY_INFO_KID_SHIFT)
+
+/* FWD_CTRL */
+#define IME_FWD_CTRL_ENABLE (1u << 0)
 
 /* PORTn_ALLOW */
 #define IME_ALLOW_KID_LO_SHIFT 0
