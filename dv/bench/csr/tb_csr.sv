@@ -22,6 +22,7 @@ module tb_csr;
   logic [ERR_SRCS-1:0] err_valid; err_entry_t [ERR_SRCS-1:0] err;
   logic [NUM_BANKS-1:0] ecc_ce, ecc_ue;
   logic [NUM_PORTS-1:0] rd_line, wr_line, mac_fail;
+  logic fwd_enable; logic [NUM_PORTS-1:0] rd_fwd;
   rekey_cfg_t rekey_cfg; rekey_share_t rekey_share; logic rekey_ctrl_valid; logic [3:0] rekey_ctrl;
   logic [REKEY_HOLE_W-1:0] rekey_hole_index;
   rekey_status_t rekey_status; rekey_ptr_t rekey_ptr; line_idx_t rekey_fail_line, rekey_hole_line;
@@ -39,7 +40,7 @@ module tb_csr;
     .i_info_integrity(info_integrity),
     .o_port_cfg(port_cfg), .i_scrub_done(scrub_done), .i_err_valid(err_valid), .i_err(err),
     .i_ecc_ce(ecc_ce), .i_ecc_ue(ecc_ue), .i_rd_line(rd_line), .i_wr_line(wr_line),
-    .i_mac_fail(mac_fail), .o_rekey_cfg(rekey_cfg), .o_rekey_share(rekey_share),
+    .i_mac_fail(mac_fail), .o_fwd_enable(fwd_enable), .i_rd_fwd(rd_fwd), .o_rekey_cfg(rekey_cfg), .o_rekey_share(rekey_share),
     .o_rekey_ctrl_valid(rekey_ctrl_valid), .o_rekey_ctrl(rekey_ctrl), .o_rekey_hole_index(rekey_hole_index),
     .i_rekey_status(rekey_status), .i_rekey_ptr(rekey_ptr), .i_rekey_fail_line(rekey_fail_line),
     .i_rekey_hole_valid(rekey_hole_valid), .i_rekey_hole_line(rekey_hole_line), .i_rekey_written(rekey_written),
@@ -167,7 +168,7 @@ module tb_csr;
     rd(REG_PORT1_SHARE, (32'd4096 << 16) | 1);
 
     // Unmapped and read-only
-    rd(12'h01C, 0, 1);
+    rd(12'h020, 0, 1);
     rd(12'h090, 0, 1);
     rd(12'h0D4, 0, 1);
     rd(12'h042, 0, 1);
@@ -790,11 +791,132 @@ module tb_csr;
     rd(OFS_IRQ_STATUS, IRQ_BIT_REKEY);
   endtask
 
+  // FORWARDING REGISTERS
+  // Offsets and fields typed from the interface table. The model follows every APB access and
+  // count pulse at the falling edge, where the inputs of the cycle are stable, and checks the
+  // read data, PSLVERR and o_fwd_enable of the same cycle before it steps.
+  localparam bit [11:0] OFS_FWD_CTRL = 12'h01C;
+  localparam bit [11:0] OFS_RD_FWD[2] = '{12'h160, 12'h164};
+
+  bit fwd_model_on;
+  bit enable_model;
+  bit [31:0] rd_fwd_model[2];
+  bit pulses_on;
+  int pulse_percent;
+  int fwd_reads, fwd_clears, fwd_refused, fwd_pulses, enable_changes;
+
+  function automatic bit fwd_register(bit [11:0] addr);
+    return addr inside {OFS_FWD_CTRL, OFS_RD_FWD[0], OFS_RD_FWD[1]};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !pulses_on) rd_fwd <= '0;
+    else rd_fwd <= {1'($urandom_range(99) < pulse_percent), 1'($urandom_range(99) < pulse_percent)};
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && fwd_model_on) begin
+      bit access;
+      bit full;
+      bit [31:0] want;
+      access = psel && penable;
+      full = pstrb == 4'hF;
+      if (fwd_enable !== enable_model) fail($sformatf("o_fwd_enable %b, model %b", fwd_enable, enable_model));
+      if (access && fwd_register(paddr)) begin
+        if (pslverr !== (pwrite && !full))
+          fail($sformatf("%s %h strobe %h: PSLVERR %b", pwrite ? "write" : "read", paddr, pstrb, pslverr));
+        if (!pwrite) begin
+          want = (paddr == OFS_FWD_CTRL) ? 32'(enable_model) : rd_fwd_model[paddr == OFS_RD_FWD[1]];
+          if (prdata !== want) fail($sformatf("read %h = %h, model %h", paddr, prdata, want));
+          fwd_reads++;
+        end else if (!full) begin
+          fwd_refused++;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        bit clear;
+        clear = access && pwrite && full && paddr == OFS_RD_FWD[p];
+        if (clear) fwd_clears++;
+        rd_fwd_model[p] = (clear ? 32'h0 : rd_fwd_model[p]) + 32'(rd_fwd[p]);
+        fwd_pulses += int'(rd_fwd[p]);
+      end
+      if (access && pwrite && full && paddr == OFS_FWD_CTRL) begin
+        if (enable_model != pwdata[0]) enable_changes++;
+        enable_model = pwdata[0];
+      end
+    end
+  end
+
+  task automatic test_fwd();
+    logic [31:0] r;
+    logic e;
+    bit [11:0] addr;
+    bit [31:0] value;
+    pulse_percent = 40;
+
+    // Reset values, before any pulse
+    rd(OFS_FWD_CTRL, 32'h1);
+    rd(OFS_RD_FWD[0], 0);
+    rd(OFS_RD_FWD[1], 0);
+    if (fwd_enable !== 1'b1) fail("o_fwd_enable is not 1 after reset");
+    enable_model = 1;
+    rd_fwd_model = '{0, 0};
+    fwd_model_on = 1;
+
+    // ENABLE alone is stored, and the other bits read 0
+    wr(OFS_FWD_CTRL, 32'hFFFF_FFFE);
+    rd(OFS_FWD_CTRL, 32'h0);
+    wr(OFS_FWD_CTRL, 32'h8000_0001);
+    rd(OFS_FWD_CTRL, 32'h1);
+    wr(OFS_FWD_CTRL, 32'h0, 1, 4'h7);
+    rd(OFS_FWD_CTRL, 32'h1);
+
+    // Random accesses against the model while both ports count
+    pulses_on = 1;
+    repeat (600) begin
+      case ($urandom_range(5))
+        0: addr = OFS_FWD_CTRL;
+        1, 2: addr = OFS_RD_FWD[0];
+        default: addr = OFS_RD_FWD[1];
+      endcase
+      value = random_word();
+      if ($urandom_range(1)) apb(0, addr, 0, 0, r, e);
+      else apb(1, addr, value, ($urandom_range(9) == 0) ? 4'($urandom_range(14)) : 4'hF, r, e);
+      repeat ($urandom_range(6)) @(posedge clk);
+    end
+
+    // The counters wrap: both are forced near the top while no pulse comes
+    pulses_on = 0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    force u_dut.rd_fwd_r = {32'hFFFF_FFFE, 32'hFFFF_FFFD};
+    @(posedge clk);
+    @(negedge clk);
+    release u_dut.rd_fwd_r;
+    rd_fwd_model = '{32'hFFFF_FFFD, 32'hFFFF_FFFE};
+    rd(OFS_RD_FWD[0], 32'hFFFF_FFFD);
+    rd(OFS_RD_FWD[1], 32'hFFFF_FFFE);
+    pulses_on = 1;
+    pulse_percent = 100;
+    repeat (5) @(posedge clk);
+    pulses_on = 0;
+    repeat (2) @(posedge clk);
+    if (rd_fwd_model[0] >= 32'hFFFF_FFFD || rd_fwd_model[1] >= 32'hFFFF_FFFE) fail("counters did not wrap");
+    apb(0, OFS_RD_FWD[0], 0, 0, r, e);
+    apb(0, OFS_RD_FWD[1], 0, 0, r, e);
+
+    $display("FWD_CTRL and PORTn_RD_FWD: %0d reads, %0d clears, %0d refused writes, %0d pulses, %0d enable changes",
+             fwd_reads, fwd_clears, fwd_refused, fwd_pulses, enable_changes);
+    if (fwd_reads < 200 || fwd_clears < 50 || fwd_refused == 0 || enable_changes < 10) fail("access mix too thin");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "csr_registers";
     rst_n = 0; psel = 0; penable = 0; pwrite = 0; paddr = 0; pwdata = 0; pstrb = 0;
     kd_allowed = 1; cmd_allowed = 1; key_sts = '0; key_done = 0; scrub_done = 0;
     err_valid = 0; err = '0; ecc_ce = 0; ecc_ue = 0; rd_line = 0; wr_line = 0; mac_fail = 0;
+    fwd_model_on = 0; pulses_on = 0; pulse_percent = 0;
+    fwd_reads = 0; fwd_clears = 0; fwd_refused = 0; fwd_pulses = 0; enable_changes = 0;
     rekey_status = '0; rekey_ptr = '0; rekey_fail_line = '0; rekey_hole_valid = 0; rekey_hole_line = '0;
     rekey_written = '0; rekey_end = 0; rekey_held = 0;
     kd_pulses = 0; cmd_pulses = 0; ctrl_pulses = 0;
@@ -805,6 +927,7 @@ module tb_csr;
       "csr_registers": test_registers();
       "csr_rekey": test_rekey();
       "csr_rekey_irq": test_rekey_irq();
+      "csr_fwd": test_fwd();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("TEST PASSED");
