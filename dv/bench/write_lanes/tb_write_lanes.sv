@@ -20,6 +20,11 @@ module tb_write_lanes;
     line_data_t       cipher_text;
     logic [MAC_W-1:0] mac;
     logic             k2_ue;
+    bit               rmw;         // merged RMW line, data and T0 from the engine stand-in
+    block_t           t0;
+    bit               t0_ready;
+    bit               launched;
+    bit               kg_seen;
     longint           admitted;
     longint           go_due;
     bit               go_sent;
@@ -42,6 +47,17 @@ module tb_write_lanes;
     wob_slot_t slot;
   } mac_due_t;
 
+  typedef struct {
+    bit   good;
+    kid_t kid;
+    logic epoch;
+  } key_result_t;
+
+  typedef struct {
+    rd_tag_t    tag;
+    line_data_t data;
+  } fwd_expect_t;
+
   // SETTINGS
   string                  test_name;
   int                     seed;
@@ -61,6 +77,8 @@ module tb_write_lanes;
   int                     min_both;
   bit                     idle;
   int                     reset_every;
+  int                     fwd_pct;
+  int                     rmw_pct;
 
   // KEY STORE STAND-IN
   kid_t                   slot_kid         [KEY_SLOTS];
@@ -83,6 +101,10 @@ module tb_write_lanes;
   int                     mac_lookups      [int];
   kid_epoch_t             k1_ue_queue      [        $];
   mac_due_t               mac_due          [        $];
+  key_result_t            key_result       [  longint];  // by the cycle of its event
+  line_data_t             wdb_model        [  WR_TAGS];
+  bit                     wdb_written      [  WR_TAGS];
+  fwd_expect_t            fwd_expect       [  longint];  // by the cycle of the line out
 
   // SCOREBOARD
   op_t                    ops              [int];
@@ -99,6 +121,13 @@ module tb_write_lanes;
   int                     both_ready_count;
   int                     in_flight;
   int                     in_flight_max;
+  int                     kg_count;
+  int                     kg_missing;  // good key words without an event, one per RMW line
+  int                     rmw_written;
+  int                     rmw_count;
+  int                     fwd_count;
+  int                     fwd_live;  // forward reads of a write in flight
+  int                     admitted_tag;  // tag admitted by the current drive, or -1
   longint                 latency_min      [  2*MODES];
   longint                 latency_max      [  2*MODES];
   longint                 latency_sum      [  2*MODES];
@@ -173,6 +202,20 @@ module tb_write_lanes;
   rd_tag_t                rt_tag;
   block_t                 rt_t0;
   logic                   rt_ue;
+  logic                   adm_rmw;
+  logic       [RMW_TAGS-1:0] rmw_ready;
+  logic                   rmw_read_en;
+  rmw_tag_t               rmw_read_tag;
+  line_data_t             rmw_data;
+  block_t                 rmw_t0;
+  logic                   wdbf_req;
+  wr_tag_t                wdbf_wtag;
+  rd_tag_t                wdbf_rtag;
+  logic                   fwd_valid;
+  rd_tag_t                fwd_tag;
+  line_data_t             fwd_data;
+  logic                   kg_valid;
+  wr_tag_t                kg_tag;
 
   ime_tweak_engine u_tweak_engine (
       .i_clk(clk),
@@ -224,7 +267,7 @@ module tb_write_lanes;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_adm_valid(adm_valid),
-      .i_adm_rmw(1'b0),
+      .i_adm_rmw(adm_rmw),
       .i_adm_tag(adm_tag),
       .i_adm_kid(adm_kid),
       .i_adm_epoch(adm_epoch),
@@ -232,6 +275,12 @@ module tb_write_lanes;
       .i_adm_integrity(adm_integrity),
       .i_adm_line(adm_line),
       .i_adm_data(adm_data),
+      .i_wdbf_req(wdbf_req),
+      .i_wdbf_wtag(wdbf_wtag),
+      .i_wdbf_rtag(wdbf_rtag),
+      .o_fwd_valid(fwd_valid),
+      .o_fwd_tag(fwd_tag),
+      .o_fwd_data(fwd_data),
       .i_wt_soon(wt_soon),
       .i_wt_soon_tag(wt_soon_tag),
       .i_wt_valid(wt_valid),
@@ -240,13 +289,11 @@ module tb_write_lanes;
       .i_wt_ue(wt_ue),
       .i_go_valid(go_valid),
       .i_go_tag(go_tag),
-      .i_rmw_ready('0),
-      // verilator lint_off PINCONNECTEMPTY
-      .o_rmw_read_en(),
-      .o_rmw_read_tag(),
-      // verilator lint_on PINCONNECTEMPTY
-      .i_rmw_data('0),
-      .i_rmw_t0('0),
+      .i_rmw_ready(rmw_ready),
+      .o_rmw_read_en(rmw_read_en),
+      .o_rmw_read_tag(rmw_read_tag),
+      .i_rmw_data(rmw_data),
+      .i_rmw_t0(rmw_t0),
       .i_bank_stall_early(bank_stall_early),
       .o_wk1_req(wk1_req),
       .o_wk1_kid(wk1_kid),
@@ -256,6 +303,8 @@ module tb_write_lanes;
       .i_wk1_ue(wk1_ue),
       .o_ue_valid(ue_valid),
       .o_ue_tag(ue_tag),
+      .o_kg_valid(kg_valid),
+      .o_kg_tag(kg_tag),
       .o_wmac_req(wmac_req),
       .i_wmac_valid(wmac_valid),
       .i_wmac_ue(wmac_ue),
@@ -377,11 +426,27 @@ module tb_write_lanes;
   endfunction
 
   // ADMISSION
+  function automatic int free_rmw_tag();
+    int free[$];
+    for (int r = 0; r < RMW_TAGS; r++) if (!ops.exists(WR_TAGS + r)) free.push_back(WR_TAGS + r);
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(free.size() - 1, 0)];
+  endfunction
+
   task automatic admit();
     op_t op;
     int  slot;
     int  tag;
-    do tag = int'($urandom_range(WR_TAGS - 1, 0)); while (ops.exists(tag));
+    tag = -1;
+    if (rmw_pct > 0 && percent() < rmw_pct) tag = free_rmw_tag();
+    if (tag < 0) begin
+      do tag = int'($urandom_range(WR_TAGS - 1, 0)); while (ops.exists(tag));
+    end
+    op.rmw = tag >= WR_TAGS;
+    op.t0 = '0;
+    op.t0_ready = 1'b0;
+    op.launched = 1'b0;
+    op.kg_seen = 1'b0;
     slot = pick_slot();
     op.tag = tag;
     op.kid = slot_kid[slot];
@@ -417,6 +482,15 @@ module tb_write_lanes;
     adm_integrity <= op.integrity;
     adm_line   <= op.line;
     adm_data   <= op.plain;
+    adm_rmw    <= op.rmw;
+    admitted_tag = tag;
+    if (op.rmw) begin
+      adm_data <= ~op.plain;
+      rmw_count++;
+    end else begin
+      wdb_model[tag]   = op.plain;
+      wdb_written[tag] = 1'b1;
+    end
   endtask
 
   task automatic finish_op(input int tag);
@@ -488,6 +562,7 @@ module tb_write_lanes;
         mac_lookups[lookup_key(wk1_kid, wk1_epoch)]++;
       end
       if (next.ue || mac_next.ue) k1_ue_queue.push_back('{kid: wk1_kid, epoch: wk1_epoch});
+      key_result[now+3] = '{good: !(next.ue || mac_next.ue), kid: wk1_kid, epoch: wk1_epoch};
     end
     wk1_valid <= wk1_bank_r.valid;
     wk1_key <= wk1_bank_r.key;
@@ -543,9 +618,76 @@ module tb_write_lanes;
     if (in_flight > WOB_LINES) fail($sformatf("%0d lines hold credits", in_flight));
   endtask
 
+  // KEYS-GOOD EVENT AND FORWARD READS
+  // A W-K1 lookup in cycle L gives its outcome in cycle L + 3, the cycle of a drop. Good key
+  // words must give the event exactly for a host write, so every good lookup without an event is
+  // counted against the RMW lines, and every host write must have had its event when it leaves.
+  task automatic check_forwarding();
+    if (key_result.exists(now)) begin
+      key_result_t result;
+      result = key_result[now];
+      key_result.delete(now);
+      if (kg_valid === 1'b1) begin
+        int tag;
+        tag = int'(kg_tag);
+        if (!result.good) fail($sformatf("keys-good event of tag %0d after a bad key word", tag));
+        if (!ops.exists(tag)) fail($sformatf("keys-good event of tag %0d, not in flight", tag));
+        if (ops[tag].rmw) fail($sformatf("keys-good event of RMW line %0d", tag));
+        if (ops[tag].kid != result.kid || ops[tag].epoch != result.epoch)
+          fail($sformatf("keys-good event of tag %0d is not the line of that lookup", tag));
+        if (ops[tag].kg_seen) fail($sformatf("second keys-good event of tag %0d", tag));
+        if (!ops[tag].go_sent) fail($sformatf("keys-good event of tag %0d before its go", tag));
+        ops[tag].kg_seen = 1'b1;
+        kg_count++;
+      end else if (kg_valid !== 1'b0) begin
+        fail("keys-good valid unknown");
+      end else if (result.good) begin
+        kg_missing++;
+      end
+    end else if (kg_valid !== 1'b0) begin
+      fail("keys-good event without a W-K1 lookup three cycles earlier");
+    end
+
+    if (fwd_expect.exists(now)) begin
+      if (fwd_valid !== 1'b1) fail("forward read did not come back after WDBF_LATENCY cycles");
+      if (fwd_tag !== fwd_expect[now].tag)
+        fail($sformatf("forward read tag %0d, want %0d", fwd_tag, fwd_expect[now].tag));
+      if (fwd_data !== fwd_expect[now].data)
+        fail($sformatf("forward read of read tag %0d: %h, want %h", fwd_tag, fwd_data,
+                       fwd_expect[now].data));
+      fwd_expect.delete(now);
+      fwd_count++;
+    end else if (fwd_valid !== 1'b0) begin
+      fail("forward read output without a request");
+    end
+  endtask
+
   // OUTPUT CHECKS
   task automatic check_outputs();
     if (wt_valid && wt_pass) fail("second tweak pass of a line that makes one");
+
+    if (wt_valid && !wt_ue && int'(wt_tag) >= WR_TAGS) begin
+      int tag;
+      tag = int'(wt_tag);
+      if (!ops.exists(tag) || !ops[tag].rmw)
+        fail($sformatf("tweak for RMW tag %0d not in flight", tag));
+      ops[tag].t0 = wt_tweak[BLOCK_W-1:0];
+      ops[tag].t0_ready = 1'b1;
+    end
+
+    // The engine stand-in answers a merged line read in the next cycle
+    if (rmw_read_en) begin
+      int tag;
+      tag = WR_TAGS + int'(rmw_read_tag);
+      if (!ops.exists(tag) || !ops[tag].rmw || !ops[tag].go_sent || ops[tag].launched)
+        fail($sformatf("merged line read of RMW tag %0d, not ready", tag));
+      ops[tag].launched = 1'b1;
+      rmw_data <= ops[tag].plain;
+      rmw_t0   <= ops[tag].t0;
+    end else begin
+      rmw_data <= ~rmw_data;
+      rmw_t0   <= ~rmw_t0;
+    end
 
     if (wt_valid && wt_ue) begin
       int tag;
@@ -566,6 +708,7 @@ module tb_write_lanes;
       if (ops[tag].kid != dropped.kid || ops[tag].epoch != dropped.epoch)
         fail("o_ue_tag kid or epoch");
       if (!ops[tag].go_sent) fail("dropped line entered without its go");
+      if (ops[tag].kg_seen) fail($sformatf("tag %0d dropped after its keys-good event", tag));
       in_flight--;
       close_lookup(tag);
       k1_drop_count++;
@@ -628,6 +771,10 @@ module tb_write_lanes;
                ops[tag].mac
                ));
         end
+        if (ops[tag].kg_seen == ops[tag].rmw)
+          fail($sformatf("%s %0d left with keys-good seen %0b", ops[tag].rmw ? "RMW line" : "write",
+                         tag, ops[tag].kg_seen));
+        if (ops[tag].rmw) rmw_written++;
         in_flight--;
         close_lookup(tag);
         written_count++;
@@ -639,9 +786,10 @@ module tb_write_lanes;
 
   // STIMULUS
   task automatic drive_inputs();
-    int            due           [$];
-    logic    [1:0] go_valid_next;
-    wr_tag_t [1:0] go_tag_next;
+    int                     due           [$];
+    logic    [         1:0] go_valid_next;
+    wr_tag_t [         1:0] go_tag_next;
+    logic    [RMW_TAGS-1:0] rmw_ready_next;
 
     // Switch stalls come in pairs of cycles, and nothing is admitted during them. The early
     // stall flag leads each stall cycle by one, as in the key store.
@@ -653,16 +801,53 @@ module tb_write_lanes;
     out_ready        <= percent() < ready_pct;
 
     adm_valid        <= 1'b0;
+    adm_rmw          <= 1'b0;
     adm_data         <= {LINE_W / 32{$urandom()}};
+    admitted_tag = -1;
     if (stimulus_on && !stall_next && ops.num() < WR_TAGS && percent() < rate_pct
         && (!idle || ops.num() == 0)) begin
       admit();
     end
 
+    // Forward reads, mostly of writes in flight, never of the tag admitted in the same cycle
+    wdbf_req <= 1'b0;
+    if (fwd_pct > 0 && stimulus_on && percent() < fwd_pct) begin
+      int pool[$];
+      if (percent() < 80) begin
+        foreach (ops[t])
+          if (!ops[t].rmw && t != admitted_tag && ops[t].admitted <= now) pool.push_back(t);
+      end
+      if (pool.size() == 0) begin
+        for (int t = 0; t < WR_TAGS; t++) if (wdb_written[t] && t != admitted_tag) pool.push_back(t);
+      end
+      if (pool.size() > 0) begin
+        int      tag;
+        rd_tag_t read_tag;
+        tag = pool[$urandom_range(pool.size() - 1, 0)];
+        read_tag = rd_tag_t'($urandom());
+        if (ops.exists(tag)) fwd_live++;
+        wdbf_req  <= 1'b1;
+        wdbf_wtag <= wr_tag_t'(tag);
+        wdbf_rtag <= read_tag;
+        fwd_expect[now+1+WDBF_LATENCY] = '{tag: read_tag, data: wdb_model[tag]};
+      end
+    end
+
+    // Merged RMW lines become ready once their tweak is in and their wait is over
+    rmw_ready_next = '0;
+    foreach (ops[t]) begin
+      if (ops[t].rmw && ops[t].t0_ready && !ops[t].launched && ops[t].go_due <= now + 1) begin
+        rmw_ready_next[t-WR_TAGS] = 1'b1;
+        ops[t].go_sent = 1'b1;
+      end
+    end
+    rmw_ready <= rmw_ready_next;
+
     // Up to two gos per cycle, in random order among those due. The vectors are built first
     // because Verilator keeps only the last of several indexed nonblocking writes in a task loop.
     foreach (ops[t])
-      if (!ops[t].go_sent && ops[t].go_due <= now + 1 && ops[t].admitted <= now) due.push_back(t);
+      if (!ops[t].rmw && !ops[t].go_sent && ops[t].go_due <= now + 1 && ops[t].admitted <= now)
+        due.push_back(t);
     due.shuffle();
     go_valid_next = '0;
     go_tag_next   = '0;
@@ -685,6 +870,8 @@ module tb_write_lanes;
     mac_lookups.delete();
     k1_ue_queue.delete();
     mac_due.delete();
+    key_result.delete();
+    fwd_expect.delete();
     mac_read_valid_q = 1'b0;
     in_flight = 0;
     wk1_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
@@ -697,6 +884,8 @@ module tb_write_lanes;
     last_wk1 = 1'b0;
     rst_n <= 1'b0;
     adm_valid <= 1'b0;
+    wdbf_req <= 1'b0;
+    rmw_ready <= '0;
     go_valid <= '0;
     bank_stall <= 1'b0;
     bank_stall_early <= 1'b0;
@@ -737,6 +926,8 @@ module tb_write_lanes;
     if (!$value$plusargs("MIN_BOTH=%d", min_both)) min_both = 0;
     idle = $test$plusargs("IDLE");
     if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
+    if (!$value$plusargs("FWD=%d", fwd_pct)) fwd_pct = 0;
+    if (!$value$plusargs("RMW=%d", rmw_pct)) rmw_pct = 0;
     void'($urandom(seed));
     make_keys();
     $display(
@@ -745,6 +936,7 @@ module tb_write_lanes;
     $display("  ready %0d%%, late go %0d%% up to %0d cycles, stall %0d per mille%s", ready_pct,
              go_late_pct, go_max, stall_per_mille, idle ? ", idle" : "");
     $display("  integrity on %0d%% of the keys, MAC key ue %0d%%", integrity_pct, mac_ue_pct);
+    $display("  RMW lines %0d%%, forward reads %0d%% of the cycles", rmw_pct, fwd_pct);
 
     for (int m = 0; m < 2 * MODES; m++) begin
       latency_min[m]   = 1 << 30;
@@ -764,7 +956,21 @@ module tb_write_lanes;
     wmac_bank_r = '{valid: 1'b0, key: '0, ue: 1'b0};
     in_flight = 0;
     in_flight_max = 0;
+    kg_count = 0;
+    kg_missing = 0;
+    rmw_written = 0;
+    rmw_count = 0;
+    fwd_count = 0;
+    fwd_live = 0;
+    foreach (wdb_written[t]) wdb_written[t] = 1'b0;
     rst_n = 1'b0;
+    adm_rmw = 1'b0;
+    wdbf_req = 1'b0;
+    wdbf_wtag = '0;
+    wdbf_rtag = '0;
+    rmw_ready = '0;
+    rmw_data = '0;
+    rmw_t0 = '0;
     mac_read_valid_q = 1'b0;
     adm_valid = 1'b0;
     go_valid = '0;
@@ -800,6 +1006,7 @@ module tb_write_lanes;
         fail($sformatf("%0d lines never finished", ops.num()));
       end
       check_mac_path();
+      check_forwarding();
       check_outputs();
       if (stimulus_on && reset_every > 0 && now % reset_every == reset_every - 1) begin
         mid_reset();
@@ -815,6 +1022,7 @@ module tb_write_lanes;
     foreach (mac_lookups[k])
     if (mac_lookups[k] != 0) fail("W-MAC lookup count does not match the integrity lines");
     if (mac_due.size() != 0) fail("line left in the MAC unit");
+    if (key_result.size() != 0 || fwd_expect.size() != 0) fail("key outcome or forward read left over");
 
     $display(
         "%0d lines: %0d written, %0d dropped on a k1 ue, %0d failed on a k2 ue, %0d dropped by reset",
@@ -836,6 +1044,15 @@ module tb_write_lanes;
         "  %0d lines through the MAC unit, %0d dropped on a MAC key ue, %0d cycles with a MAC and a plain exit",
         mac_line_count, mac_drop_count, both_ready_count);
     $display("  at most %0d lines held output credits (%0d credits)", in_flight_max, WOB_LINES);
+    $display("  %0d keys-good events, %0d RMW lines admitted and %0d written, %0d good key reads without an event",
+             kg_count, rmw_count, rmw_written, kg_missing);
+    $display("  %0d forward reads, %0d of them of a write in flight", fwd_count, fwd_live);
+    if (reset_every == 0 && kg_missing != rmw_written)
+      fail("good key reads without an event are not the RMW lines written");
+    if (reset_every == 0 && kg_count + rmw_written != written_count)
+      fail("keys-good events do not match the host writes written");
+    if (fwd_pct > 0 && fwd_live < 100) fail("too few forward reads of writes in flight");
+    if (rmw_pct > 0 && rmw_written == 0) fail("no RMW line written");
     if (integrity_pct > 0 && mac_line_count == 0) fail("no line went through the MAC unit");
     if (mac_ue_pct > 0 && mac_drop_count == 0) fail("no line dropped on a MAC key ue");
     if (both_ready_count < min_both) fail("too few cycles with a MAC and a plain exit together");
