@@ -21,6 +21,7 @@ module tb_read_lanes;
     TAG_ADMITTED,
     TAG_TWEAKED,
     TAG_IN_PIPE,
+    TAG_FORWARDED,
     TAG_DONE
   } tag_state_e;
 
@@ -53,6 +54,7 @@ module tb_read_lanes;
     tamper_e          tamper;
     logic [MAC_W-1:0] mac;
     logic             job;         // re-key fetch, no MAC failure count
+    bit               fwd;         // line from the write lanes, plain is the forwarded data
     int               stamp;       // cycle of the last state change
     int               exit_cycle;
   } tag_rec_t;
@@ -139,6 +141,9 @@ module tb_read_lanes;
   logic                       fetch_err;
   err_cause_e                 fetch_cause;
   line_data_t                 fetch_data;
+  logic                       fwd_valid;
+  rd_tag_t                    fwd_tag;
+  line_data_t                 fwd_data;
 
   ime_read_lanes u_dut (
       .i_clk(clk),
@@ -154,6 +159,9 @@ module tb_read_lanes;
       .i_rt_valid(rt_valid),
       .i_rt_tag(rt_tag),
       .i_rt_t0(rt_t0),
+      .i_fwd_valid(fwd_valid),
+      .i_fwd_tag(fwd_tag),
+      .i_fwd_data(fwd_data),
       .i_rmw_adm_valid(fadm_valid),
       .i_rmw_adm_tag(fadm_tag),
       .i_rmw_adm_job(fadm_job),
@@ -303,6 +311,13 @@ module tb_read_lanes;
   int          job_percent;  // fetches of re-key lines, drawn only when above zero
   int          alias_read_first;
   int          alias_fetch_first;
+  int          fwd_percent;  // forwarded lines, drawn only when above zero
+  int          fwd_count;
+  int          fwd_reuse;  // forwarded line on a tag whose last line came from the RDB, or back
+  int          switch_count;  // grants in back-to-back cycles, one from each buffer
+  int          fdb_last_grant;  // cycle and buffer of the last grant
+  bit          fdb_last_fwd;
+  bit          tag_last_fwd [RD_TAGS];
 
   // CHECKING
   task automatic fail(input string reason);
@@ -407,6 +422,7 @@ module tb_read_lanes;
     rec.tamper = TAMPER_NONE;
     if (rec.integrity && percent(tamper_percent)) rec.tamper = percent(50) ? TAMPER_DATA : TAMPER_MAC;
     rec.job = 1'b0;
+    rec.fwd = 1'b0;
     rec.stamp = stamp;
     if (kid_cipher[kid] == CIPH_BYPASS) begin
       rec.cipher = rec.plain;
@@ -503,6 +519,9 @@ module tb_read_lanes;
     rt_valid   <= 1'b0;
     rt_tag     <= '0;
     rt_t0      <= '0;
+    fwd_valid  <= 1'b0;
+    fwd_tag    <= '0;
+    fwd_data   <= '0;
     r_valid    <= 1'b0;
     r_tag      <= '0;
     r_data     <= '0;
@@ -575,6 +594,28 @@ module tb_read_lanes;
     adm_cipher <= kid_cipher[kid];
     adm_integrity <= kid_integrity[kid];
     adm_line   <= tags[t].line;
+  endtask
+
+  // Forwarded line of an admitted read, before or after its tweak, in place of its R beat
+  task automatic drive_forward(input int next_cycle);
+    int t;
+    fwd_valid <= 1'b0;
+    if (fwd_percent == 0) return;
+    fwd_data <= random_line();
+    if (!percent(fwd_percent)) return;
+    t = pick_tag(percent(50) ? TAG_ADMITTED : TAG_TWEAKED, next_cycle);
+    if (t < 0) return;
+    tags[t].state = TAG_FORWARDED;
+    tags[t].stamp = next_cycle;
+    tags[t].fwd = 1'b1;
+    tags[t].r_err = 1'b0;
+    tags[t].ue = 1'b0;
+    tags[t].rmac_ue = 1'b0;
+    tags[t].tamper = TAMPER_NONE;
+    tags[t].plain = random_line();
+    fwd_valid <= 1'b1;
+    fwd_tag   <= rd_tag_t'(t);
+    fwd_data  <= tags[t].plain;
   endtask
 
   task automatic drive_tweak(input int next_cycle);
@@ -790,6 +831,15 @@ module tb_read_lanes;
       end
     end
 
+    // A forwarded line may be asked for from the cycle after its FDB write
+    if (fwd_valid === 1'b1) begin
+      if (tags[fwd_tag].state != TAG_FORWARDED) fail($sformatf("forward of tag %0d not driven", fwd_tag));
+      tags[fwd_tag].state = TAG_DONE;
+      tags[fwd_tag].stamp = cycle;
+      fwd_count++;
+      rdb_queue[tags[fwd_tag].port].push_back(fwd_tag);
+    end
+
     // Error log, the cycle after the failed read leaves
     if (err_valid === 1'b1) begin
       if (!err_expect.exists(cycle)) fail("unexpected error log entry");
@@ -817,7 +867,9 @@ module tb_read_lanes;
       tag_rec_t rec;
       rec = tags[rdb_check_tag];
       expect_eq(rdb_data, (outcome_of(rec) != OUT_PASS) ? '0 : rec.plain, $sformatf(
-                "RDB data of tag %0d", rdb_check_tag));
+                "%s data of tag %0d", rec.fwd ? "FDB" : "RDB", rdb_check_tag));
+      if (rec.fwd != tag_last_fwd[rdb_check_tag]) fwd_reuse++;
+      tag_last_fwd[rdb_check_tag] = rec.fwd;
       tags[rdb_check_tag].state = TAG_FREE;
       tags[rdb_check_tag].stamp = cycle;
       lines_freed++;
@@ -833,10 +885,20 @@ module tb_read_lanes;
         rdb_ties++;
       end
       expect_eq(512'(rdb_gnt), 512'(want), "RDB grant");
+      if (want == '0) begin
+        expect_eq(512'({u_dut.u_rdb.i_rd_en, u_dut.u_fdb.i_rd_en}), 512'(0), "buffer read without a grant");
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (rdb_gnt[p]) begin
+          bit fwd;
           if (rdb_tag[p] != rdb_queue[p][0]) fail("RDB request tag");
           if (tags[rdb_tag[p]].state != TAG_DONE) fail("RDB read of a line not done");
+          fwd = tags[rdb_tag[p]].fwd;
+          expect_eq(512'({u_dut.u_rdb.i_rd_en, u_dut.u_fdb.i_rd_en}), 512'({!fwd, fwd}), $sformatf(
+                    "buffer read of tag %0d, forwarded %0b", rdb_tag[p], fwd));
+          if (fdb_last_grant == cycle - 1 && fdb_last_fwd != fwd) switch_count++;
+          fdb_last_grant = cycle;
+          fdb_last_fwd = fwd;
           rdb_check_valid = 1'b1;
           rdb_check_tag = rdb_tag[p];
           rdb_last = 1'(p);
@@ -868,6 +930,7 @@ module tb_read_lanes;
     err_expect.delete();
     mac_fail_expect.delete();
     for (int p = 0; p < NUM_PORTS; p++) rdb_queue[p].delete();
+    foreach (tag_last_fwd[t]) tag_last_fwd[t] = 1'b0;
     rdb_last = 1'b0;
     rdb_check_valid = 1'b0;
     lookup_now = '{valid: 1'b0, fetch: 1'b0, tag: '0, ue: 1'b0, rmac: 1'b0, rmac_ue: 1'b0};
@@ -877,6 +940,7 @@ module tb_read_lanes;
       @(posedge clk);
       cycle++;
       if (i > 0 && (done_valid !== 1'b0 || err_valid !== 1'b0 || fetch_valid !== 1'b0 ||
+                    u_dut.forwarded_r !== '0 ||
                     mac_fail !== '0)) begin
         fail("output during reset");
       end
@@ -910,6 +974,7 @@ module tb_read_lanes;
     rmac_ue_percent = 2;
     alias_mode = 1'b0;
     job_percent = 0;
+    fwd_percent = 0;
     case (test_name)
       "read_lanes_random": ;
       "read_lanes_bursty": begin
@@ -947,6 +1012,16 @@ module tb_read_lanes;
         r_err_percent = 0;
         ue_percent = 0;
         fetch_percent = 60;
+      end
+      "read_lanes_forward": begin
+        lines_wanted = 6000;
+        fwd_percent = 40;
+        rdb_percent = 90;
+      end
+      "read_lanes_forward_reset": begin
+        lines_wanted = 3000;
+        fwd_percent = 30;
+        reset_at = $urandom_range(300, 900);
       end
       "read_lanes_reset": begin
         lines_wanted = 2000;
@@ -1006,6 +1081,12 @@ module tb_read_lanes;
     outcome_count = '{0, 0, 0, 0};
     fetch_outcome = '{0, 0, 0, 0};
     job_mac_fetches = 0;
+    fwd_count = 0;
+    fwd_reuse = 0;
+    switch_count = 0;
+    fdb_last_grant = -10;
+    fdb_last_fwd = 1'b0;
+    foreach (tag_last_fwd[t]) tag_last_fwd[t] = 1'b0;
     begin
       int bad;
       bad = tb_ghash_check(seed, 20);
@@ -1028,6 +1109,7 @@ module tb_read_lanes;
       drive_admission(cycle);
       drive_fetch_admission(cycle);
       drive_tweak(cycle);
+      drive_forward(cycle);
       drive_r(cycle);
       drive_lookup();
       drive_rdb();
@@ -1080,6 +1162,11 @@ module tb_read_lanes;
       fail("a read and a fetch of one tag number did not meet in both orders");
     end
     if (fetch_percent > 0 && fetch_count == 0) fail("no fetch went through");
+    $display("forwarded lines %0d, tag changed between RDB and FDB %0d, back-to-back grants from both buffers %0d",
+             fwd_count, fwd_reuse, switch_count);
+    if (fwd_percent > 0 && (fwd_count < lines_wanted / 10 || fwd_reuse < 50 || switch_count < 100)) begin
+      fail("forwarded lines did not mix with the RDB lines");
+    end
     if (test_name == "read_lanes_errors" && fetch_fail_count == 0) fail("no fetch failed");
     $display("%0d checks", checks);
     $display("TEST PASSED");
