@@ -6,6 +6,7 @@ module ime_hazard_cam
     parameter int NUM_READ_TAGS = RD_TAGS,  // tags below this are reads, the rest writes or RMWs
     parameter int TAG_W = CAM_TAG_W,
     parameter int LINE_BITS = LINE_IDX_W,
+    parameter int KID_BITS = KID_W,
     parameter int NUM_CPL = 3,
     parameter int NUM_FAIL = 2,
     localparam int NUM_ENTRIES = NUM_TAGS + 2,
@@ -26,6 +27,22 @@ module ime_hazard_cam
     input logic [    TAG_W-1:0] i_rd_lk_tag,
     input logic [LINE_BITS-1:0] i_rd_lk_line,
 
+    // FORWARDING
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                i_fwd_enable,   // sampled with the read lookup
+    input logic                i_wr_lk_host,   // full-line host write
+    input logic [KID_BITS-1:0] i_wr_lk_kid,    // served key ID
+    input logic                i_wr_lk_epoch,
+    input logic [KID_BITS-1:0] i_rd_lk_kid,
+    input logic                i_rd_lk_epoch,
+    input logic                i_key_epoch,
+    input logic                i_shadow_live,
+    input logic [KID_BITS-1:0] i_shadow_kid,
+    input logic                i_switch,       // cycle after a switch of i_shadow_kid
+    input logic                i_kg_valid,     // keys of a host write came back good
+    input logic [   TAG_W-1:0] i_kg_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // COMPLETIONS OF GRANTED OPS
     input logic [NUM_CPL-1:0]            i_cpl_valid,
     input logic [NUM_CPL-1:0][TAG_W-1:0] i_cpl_tag,
@@ -38,7 +55,10 @@ module ime_hazard_cam
     output logic [NUM_GRANTS-1:0]            o_grant_valid,  // op may issue
     output logic [NUM_GRANTS-1:0][TAG_W-1:0] o_grant_tag,
     output logic [ NUM_DROPS-1:0]            o_drop_valid,   // failed op has left the CAM
-    output logic [ NUM_DROPS-1:0][TAG_W-1:0] o_drop_tag
+    output logic [ NUM_DROPS-1:0][TAG_W-1:0] o_drop_tag,
+    output logic                             o_fwd_valid,    // read served from a write, no grant
+    output logic [     TAG_W-1:0]            o_fwd_rd_tag,
+    output logic [     TAG_W-1:0]            o_fwd_wr_tag
 );
 
   localparam int NUM_EVENTS = NUM_CPL + NUM_FAIL;
@@ -413,6 +433,10 @@ module ime_hazard_cam
       o_drop_tag[NUM_SLOTS+j] <= ev_tag[NUM_CPL+j];
     end
   end
+
+  assign o_fwd_valid  = 1'b0;
+  assign o_fwd_rd_tag = '0;
+  assign o_fwd_wr_tag = '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -306,6 +306,18 @@ module ime_tracker
       .i_rd_lk_valid(rd_live),
       .i_rd_lk_tag(cam_tag_t'(rd_head)),
       .i_rd_lk_line(i_rd_adm_line.line),
+      .i_fwd_enable(1'b0),
+      .i_wr_lk_host(1'b0),
+      .i_wr_lk_kid('0),
+      .i_wr_lk_epoch(1'b0),
+      .i_rd_lk_kid('0),
+      .i_rd_lk_epoch(1'b0),
+      .i_key_epoch(1'b0),
+      .i_shadow_live(1'b0),
+      .i_shadow_kid('0),
+      .i_switch(1'b0),
+      .i_kg_valid(1'b0),
+      .i_kg_tag('0),
       .i_cpl_valid(cam_cpl_valid),
       .i_cpl_tag(cam_cpl_tag),
       .i_fail_valid(cam_fail_valid),
@@ -313,7 +325,12 @@ module ime_tracker
       .o_grant_valid(cam_grant_valid),
       .o_grant_tag(cam_grant_tag),
       .o_drop_valid(cam_drop_valid),
-      .o_drop_tag(cam_drop_tag)
+      .o_drop_tag(cam_drop_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_fwd_valid(),
+      .o_fwd_rd_tag(),
+      .o_fwd_wr_tag()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------
