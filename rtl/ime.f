@@ -37,6 +37,7 @@ rtl/ime_hazard_cam_array.sv
 rtl/ime_hazard_cam_spare.sv
 rtl/ime_hazard_cam_tags.sv
 rtl/ime_hazard_cam_wake.sv
+rtl/ime_hazard_cam_fwd.sv
 rtl/ime_hazard_cam.sv
 rtl/ime_tracker_ar.sv
 rtl/ime_tracker_done.sv

@@ -28,7 +28,6 @@ module ime_hazard_cam
     input logic [LINE_BITS-1:0] i_rd_lk_line,
 
     // FORWARDING
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic                i_fwd_enable,   // sampled with the read lookup
     input logic                i_wr_lk_host,   // full-line host write
     input logic [KID_BITS-1:0] i_wr_lk_kid,    // served key ID
@@ -41,7 +40,6 @@ module ime_hazard_cam
     input logic                i_switch,       // cycle after a switch of i_shadow_kid
     input logic                i_kg_valid,     // keys of a host write came back good
     input logic [   TAG_W-1:0] i_kg_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // COMPLETIONS OF GRANTED OPS
     input logic [NUM_CPL-1:0]            i_cpl_valid,
@@ -75,6 +73,12 @@ module ime_hazard_cam
   logic lk_rd_valid_r;
   logic [TAG_W-1:0] lk_rd_tag_r;
   logic [LINE_BITS-1:0] lk_rd_line_r;
+  logic lk_wr_host_r;
+  logic [KID_BITS-1:0] lk_wr_kid_r;
+  logic lk_wr_epoch_r;
+  logic lk_rd_enable_r;
+  logic [KID_BITS-1:0] lk_rd_kid_r;
+  logic lk_rd_epoch_r;
 
   // COMPARE STAGE
   logic match_wr_hit;
@@ -90,6 +94,13 @@ module ime_hazard_cam
   logic cmp_rd_hit;
   logic [ENTRY_W-1:0] cmp_rd_idx;
   logic cmp_same;
+  logic [NUM_ENTRIES-1:0] match_rd;
+  logic cmp_wr_shadow;
+  logic cmp_wr_flag;
+  logic cmp_rd_shadow;
+  logic entry_fwd_ok;
+  logic [TAG_W-1:0] entry_fwd_tag;
+  logic cmp_rd_fwd;
 
   // UPDATE STAGE
   logic up_wr_valid_r;
@@ -103,6 +114,14 @@ module ime_hazard_cam
   logic up_rd_hit_r;
   logic [ENTRY_W-1:0] up_rd_hit_idx_r;
   logic up_same_r;  // both lookups on one line, so on one entry
+  logic up_wr_host_r;
+  logic [KID_BITS-1:0] up_wr_kid_r;
+  logic up_wr_flag_r;
+  logic up_rd_fwd_r;
+  logic [TAG_W-1:0] up_rd_fwd_tag_r;
+  logic [KID_BITS-1:0] up_rd_kid_r;
+  logic up_rd_insert;  // read lookup that was not forwarded
+  logic rd_fwd;
 
   logic [ENTRY_W-1:0] up_wr_idx;
   logic [ENTRY_W-1:0] up_rd_idx;
@@ -137,6 +156,7 @@ module ime_hazard_cam
 
   // TAGS AND EVENTS
   logic [NUM_EVENTS-1:0] ev_done;
+  logic [NUM_EVENTS-1:0] ev_mark;
   logic [NUM_EVENTS-1:0] ev_read;
   logic [NUM_EVENTS-1:0][TAG_W-1:0] ev_tag;
   logic [NUM_EVENTS-1:0][ENTRY_W-1:0] ev_idx;
@@ -144,6 +164,19 @@ module ime_hazard_cam
   logic [NUM_TAGS-1:0] tag_live;
   logic [NUM_TAGS-1:0][ENTRY_W-1:0] tag_entry;
   logic [NUM_TAGS-1:0][TAG_W-1:0] tag_next;
+
+  // KEYS-GOOD STAGE
+  logic kg_valid_r;
+  logic [TAG_W-1:0] kg_tag_r;
+  logic [ENTRY_W-1:0] kg_idx_r;
+
+  // YOUNGEST WRITE-TYPE OPS
+  logic [NUM_ENTRIES-1:0] yw_valid;
+  logic [NUM_ENTRIES-1:0][TAG_W-1:0] yw_tag;
+  logic [NUM_ENTRIES-1:0] yw_host;
+  logic [NUM_ENTRIES-1:0][KID_BITS-1:0] yw_kid;
+  logic [NUM_ENTRIES-1:0] yw_flag;
+  logic [NUM_ENTRIES-1:0] yw_kg;
 
   // WAKE SLOTS
   logic [NUM_SLOTS-1:0] slot_valid;
@@ -173,10 +206,16 @@ module ime_hazard_cam
   end
 
   always_ff @(posedge i_clk) begin
-    lk_wr_tag_r  <= i_wr_lk_tag;
-    lk_wr_line_r <= i_wr_lk_line;
-    lk_rd_tag_r  <= i_rd_lk_tag;
-    lk_rd_line_r <= i_rd_lk_line;
+    lk_wr_tag_r    <= i_wr_lk_tag;
+    lk_wr_line_r   <= i_wr_lk_line;
+    lk_wr_host_r   <= i_wr_lk_host;
+    lk_wr_kid_r    <= i_wr_lk_kid;
+    lk_wr_epoch_r  <= i_wr_lk_epoch;
+    lk_rd_tag_r    <= i_rd_lk_tag;
+    lk_rd_line_r   <= i_rd_lk_line;
+    lk_rd_enable_r <= i_fwd_enable;
+    lk_rd_kid_r    <= i_rd_lk_kid;
+    lk_rd_epoch_r  <= i_rd_lk_epoch;
   end
 
   // ---------------------------------------------------------------------------
@@ -187,9 +226,9 @@ module ime_hazard_cam
   // An entry the update stage allocates this cycle is not yet in the array, so each lookup is also
   // compared with the two ops in the update stage and takes their entry on a match.
   assign fwd_wr_wr = up_wr_valid_r && (lk_wr_line_r == up_wr_line_r);
-  assign fwd_wr_rd = up_rd_valid_r && (lk_wr_line_r == up_rd_line_r);
+  assign fwd_wr_rd = up_rd_insert && (lk_wr_line_r == up_rd_line_r);
   assign fwd_rd_wr = up_wr_valid_r && (lk_rd_line_r == up_wr_line_r);
-  assign fwd_rd_rd = up_rd_valid_r && (lk_rd_line_r == up_rd_line_r);
+  assign fwd_rd_rd = up_rd_insert && (lk_rd_line_r == up_rd_line_r);
 
   always_comb begin
     cmp_wr_hit = fwd_wr_wr || fwd_wr_rd || match_wr_hit;
@@ -205,13 +244,28 @@ module ime_hazard_cam
 
   assign cmp_same = lk_wr_valid_r && lk_rd_valid_r && (lk_wr_line_r == lk_rd_line_r);
 
+  // Read forwarding
+  // A write in the update stage or beside the read on its line becomes the youngest write-type op
+  // and cannot have its keys good yet, so either one stops the forward.
+  assign cmp_wr_shadow = i_shadow_live && (lk_wr_kid_r == i_shadow_kid) &&
+      (lk_wr_epoch_r != i_key_epoch);
+  assign cmp_wr_flag = !cmp_wr_shadow && !(i_switch && (lk_wr_kid_r == i_shadow_kid));
+  assign cmp_rd_shadow = i_shadow_live && (lk_rd_kid_r == i_shadow_kid) &&
+      (lk_rd_epoch_r != i_key_epoch);
+  assign cmp_rd_fwd = lk_rd_valid_r && lk_rd_enable_r && !cmp_rd_shadow && entry_fwd_ok &&
+      !fwd_rd_wr && !cmp_same;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       up_wr_valid_r <= 1'b0;
       up_rd_valid_r <= 1'b0;
+      up_wr_flag_r  <= 1'b0;
+      up_rd_fwd_r   <= 1'b0;
     end else begin
       up_wr_valid_r <= lk_wr_valid_r;
       up_rd_valid_r <= lk_rd_valid_r;
+      up_wr_flag_r  <= cmp_wr_flag;
+      up_rd_fwd_r   <= cmp_rd_fwd;
     end
   end
 
@@ -225,25 +279,33 @@ module ime_hazard_cam
     up_rd_hit_r     <= cmp_rd_hit;
     up_rd_hit_idx_r <= cmp_rd_idx;
     up_same_r       <= cmp_same;
+    up_wr_host_r    <= lk_wr_host_r;
+    up_wr_kid_r     <= lk_wr_kid_r;
+    up_rd_fwd_tag_r <= entry_fwd_tag;
+    up_rd_kid_r     <= lk_rd_kid_r;
   end
 
   // ---------------------------------------------------------------------------
   // UPDATE STAGE
   // ---------------------------------------------------------------------------
 
+  // A forwarded read leaves here and takes no entry, list place or grant
+  assign rd_fwd = up_rd_valid_r && up_rd_fwd_r;
+  assign up_rd_insert = up_rd_valid_r && !up_rd_fwd_r;
+
   // Insert targets
   assign up_wr_idx = up_wr_hit_r ? up_wr_hit_idx_r : cand[0];
   assign up_rd_idx = up_same_r ? up_wr_idx : (up_rd_hit_r ? up_rd_hit_idx_r : cand[1]);
   assign up_wr_alloc = up_wr_valid_r && !up_wr_hit_r;
-  assign up_rd_alloc = up_rd_valid_r && !up_rd_hit_r && !up_same_r;
+  assign up_rd_alloc = up_rd_insert && !up_rd_hit_r && !up_same_r;
 
   // Insert decisions, write first
   // Lines are unique in the array, so two ops share an entry exactly when they share a line, and
   // up_same_r stands in for an index compare.
   assign wr_grant = up_wr_valid_r && wr_open[up_wr_idx];
-  assign rd_grant = up_rd_valid_r && !up_same_r && rd_open[up_rd_idx];
+  assign rd_grant = up_rd_insert && !up_same_r && rd_open[up_rd_idx];
   assign wr_append = up_wr_valid_r && !wr_grant;
-  assign rd_append = up_rd_valid_r && !rd_grant;
+  assign rd_append = up_rd_insert && !rd_grant;
 
   // Links written this cycle
   function automatic logic popped_single(logic [ENTRY_W-1:0] idx);
@@ -287,13 +349,14 @@ module ime_hazard_cam
       .o_cmp_wr_idx(match_wr_idx),
       .o_cmp_rd_hit(match_rd_hit),
       .o_cmp_rd_idx(match_rd_idx),
+      .o_cmp_rd_match(match_rd),
       .i_wr_valid(up_wr_valid_r),
       .i_wr_idx(up_wr_idx),
       .i_wr_alloc(up_wr_alloc),
       .i_wr_grant(wr_grant),
       .i_wr_tag(up_wr_tag_r),
       .i_wr_line(up_wr_line_r),
-      .i_rd_valid(up_rd_valid_r),
+      .i_rd_valid(up_rd_insert),
       .i_rd_idx(up_rd_idx),
       .i_rd_alloc(up_rd_alloc),
       .i_rd_grant(rd_grant),
@@ -350,7 +413,7 @@ module ime_hazard_cam
       .i_wr_tag(up_wr_tag_r),
       .i_wr_idx(up_wr_idx),
       .i_wr_grant(wr_grant),
-      .i_rd_valid(up_rd_valid_r),
+      .i_rd_valid(up_rd_insert),
       .i_rd_tag(up_rd_tag_r),
       .i_rd_idx(up_rd_idx),
       .i_rd_grant(rd_grant),
@@ -362,6 +425,7 @@ module ime_hazard_cam
       .o_slot_failed(slot_failed),
       .o_slot_next(slot_next),
       .o_ev_done(ev_done),
+      .o_ev_mark(ev_mark),
       .o_ev_read(ev_read),
       .o_ev_tag(ev_tag),
       .o_ev_idx(ev_idx),
@@ -387,7 +451,7 @@ module ime_hazard_cam
       .i_wr_valid(up_wr_valid_r),
       .i_wr_idx(up_wr_idx),
       .i_wr_tag(up_wr_tag_r),
-      .i_rd_valid(up_rd_valid_r),
+      .i_rd_valid(up_rd_insert),
       .i_rd_idx(up_rd_idx),
       .i_rd_tag(up_rd_tag_r),
       .i_slot_failed(slot_failed),
@@ -407,6 +471,54 @@ module ime_hazard_cam
       slot_read[k] = is_read(slot_tag[k]);
     end
   end
+
+  // Keys-good events are indexed by tag, like completions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) kg_valid_r <= 1'b0;
+    else kg_valid_r <= i_kg_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    kg_tag_r <= i_kg_tag;
+    kg_idx_r <= tag_entry[i_kg_tag];
+  end
+
+  ime_hazard_cam_fwd #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .TAG_W(TAG_W),
+      .KID_BITS(KID_BITS),
+      .NUM_EVENTS(NUM_EVENTS)
+  ) u_fwd (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cmp_match(match_rd),
+      .i_cmp_kid(lk_rd_kid_r),
+      .o_cmp_ok(entry_fwd_ok),
+      .o_cmp_tag(entry_fwd_tag),
+      .i_wr_valid(up_wr_valid_r),
+      .i_wr_idx(up_wr_idx),
+      .i_wr_tag(up_wr_tag_r),
+      .i_wr_host(up_wr_host_r),
+      .i_wr_kid(up_wr_kid_r),
+      .i_wr_flag(up_wr_flag_r),
+      .i_freed(freed),
+      .i_rd_alloc(up_rd_alloc),
+      .i_rd_idx(up_rd_idx),
+      .i_ev_valid(ev_done | ev_mark),
+      .i_ev_tag(ev_tag),
+      .i_ev_idx(ev_idx),
+      .i_kg_valid(kg_valid_r),
+      .i_kg_tag(kg_tag_r),
+      .i_kg_idx(kg_idx_r),
+      .i_switch(i_switch),
+      .i_shadow_kid(i_shadow_kid),
+      .o_yw_valid(yw_valid),
+      .o_yw_tag(yw_tag),
+      .o_yw_host(yw_host),
+      .o_yw_kid(yw_kid),
+      .o_yw_flag(yw_flag),
+      .o_yw_kg(yw_kg)
+  );
 
   // ---------------------------------------------------------------------------
   // RESULTS
@@ -434,9 +546,15 @@ module ime_hazard_cam
     end
   end
 
-  assign o_fwd_valid  = 1'b0;
-  assign o_fwd_rd_tag = '0;
-  assign o_fwd_wr_tag = '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_fwd_valid <= 1'b0;
+    else o_fwd_valid <= rd_fwd;
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_fwd_rd_tag <= up_rd_tag_r;
+    o_fwd_wr_tag <= up_rd_fwd_tag_r;
+  end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -589,5 +707,66 @@ module ime_hazard_cam
   assert property (@(posedge i_clk) !i_rst_n || &tag_ok_live);
   assert property (@(posedge i_clk) !i_rst_n || &tag_ok_wait);
   assert property (@(posedge i_clk) !i_rst_n || &tag_ok_link);
+
+  // Forwarding (formal form)
+  // A valid entry holds an op, or an insert in the update stage is about to give it one. The
+  // youngest write-type op is a write-side tag that waits or is live on the entry and has not
+  // failed, and a forwarded read leaves with the entry's youngest op as its source.
+  logic [NUM_ENTRIES-1:0] entry_ok_busy;
+  logic [NUM_ENTRIES-1:0] entry_ok_youngest;
+  logic                   fwd_ok_source;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      entry_ok_busy[e] = !valid[e] || reads[e] != '0 || writing[e] || listed[e] ||
+          (up_wr_valid_r && up_wr_idx == ENTRY_W'(e)) || (up_rd_insert && up_rd_idx == ENTRY_W'(e));
+      entry_ok_youngest[e] = !yw_valid[e] ||
+          (valid[e] && !is_read(yw_tag[e]) && (tag_wait[yw_tag[e]] || tag_live[yw_tag[e]]) &&
+           tag_entry[yw_tag[e]] == ENTRY_W'(e) && !u_tags.failed_r[yw_tag[e]]);
+    end
+    fwd_ok_source = !rd_fwd ||
+        (up_rd_hit_r && !up_same_r && valid[up_rd_idx] && yw_valid[up_rd_idx] &&
+         yw_tag[up_rd_idx] == up_rd_fwd_tag_r && yw_host[up_rd_idx] && yw_flag[up_rd_idx] &&
+         yw_kg[up_rd_idx] && yw_kid[up_rd_idx] == up_rd_kid_r);
+  end
+
+  assert property (@(posedge i_clk) !i_rst_n || &entry_ok_busy);
+  assert property (@(posedge i_clk) !i_rst_n || &entry_ok_youngest);
+  assert property (@(posedge i_clk) !i_rst_n || fwd_ok_source);
+
+`ifndef SYNTHESIS
+  // Forwarding (concurrent twins)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_fwd |-> up_rd_hit_r && !up_same_r && valid[up_rd_idx] && yw_valid[up_rd_idx] &&
+        yw_tag[up_rd_idx] == up_rd_fwd_tag_r)
+  else
+    $error(
+        "read %0d forwarded from tag %0d, not the youngest write of its line",
+        up_rd_tag_r,
+        up_rd_fwd_tag_r
+    );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_fwd |-> yw_host[up_rd_idx] && yw_kid[up_rd_idx] == up_rd_kid_r)
+  else $error("read %0d forwarded from a write of another key ID or not a host write", up_rd_tag_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_fwd |-> yw_flag[up_rd_idx] && yw_kg[up_rd_idx])
+  else $error("read %0d forwarded without the flag and keys-good bit of its write", up_rd_tag_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_fwd |-> !rd_grant && !rd_append && !up_rd_alloc)
+  else $error("forwarded read %0d takes an entry, a list place or a grant", up_rd_tag_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kg_valid |-> !is_read(
+      i_kg_tag
+  ) && tag_live[i_kg_tag])
+  else $error("keys-good event of tag %0d, which is not a granted write", i_kg_tag);
+  generate
+    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry_busy
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid[e] |-> reads[e] != '0 || writing[e] || listed[e] ||
+            (up_wr_valid_r && up_wr_idx == ENTRY_W'(e)) ||
+            (up_rd_insert && up_rd_idx == ENTRY_W'(e)))
+      else $error("entry %0d valid with no op", e);
+    end
+  endgenerate
+`endif
 
 endmodule

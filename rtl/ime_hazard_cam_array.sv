@@ -13,14 +13,15 @@ module ime_hazard_cam_array #(
     input logic i_rst_n,
 
     // COMPARE STAGE
-    input  logic                 i_cmp_wr_valid,
-    input  logic [LINE_BITS-1:0] i_cmp_wr_line,
-    input  logic                 i_cmp_rd_valid,
-    input  logic [LINE_BITS-1:0] i_cmp_rd_line,
-    output logic                 o_cmp_wr_hit,
-    output logic [  ENTRY_W-1:0] o_cmp_wr_idx,
-    output logic                 o_cmp_rd_hit,
-    output logic [  ENTRY_W-1:0] o_cmp_rd_idx,
+    input  logic                   i_cmp_wr_valid,
+    input  logic [  LINE_BITS-1:0] i_cmp_wr_line,
+    input  logic                   i_cmp_rd_valid,
+    input  logic [  LINE_BITS-1:0] i_cmp_rd_line,
+    output logic                   o_cmp_wr_hit,
+    output logic [    ENTRY_W-1:0] o_cmp_wr_idx,
+    output logic                   o_cmp_rd_hit,
+    output logic [    ENTRY_W-1:0] o_cmp_rd_idx,
+    output logic [NUM_ENTRIES-1:0] o_cmp_rd_match,
 
     // INSERTS FROM THE UPDATE STAGE
     input logic                 i_wr_valid,
@@ -104,8 +105,9 @@ module ime_hazard_cam_array #(
     end
   end
 
-  assign o_cmp_wr_hit = |match_wr;
-  assign o_cmp_rd_hit = |match_rd;
+  assign o_cmp_wr_hit   = |match_wr;
+  assign o_cmp_rd_hit   = |match_rd;
+  assign o_cmp_rd_match = match_rd;
 
   // ---------------------------------------------------------------------------
   // NEXT STATE

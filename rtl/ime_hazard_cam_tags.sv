@@ -41,6 +41,7 @@ module ime_hazard_cam_tags #(
 
     // EVENT STAGE
     output logic [NUM_EVENTS-1:0]              o_ev_done,  // op leaves its entry in this cycle
+    output logic [NUM_EVENTS-1:0]              o_ev_mark,  // waiting op is marked failed
     output logic [NUM_EVENTS-1:0]              o_ev_read,
     output logic [NUM_EVENTS-1:0][  TAG_W-1:0] o_ev_tag,
     output logic [NUM_EVENTS-1:0][ENTRY_W-1:0] o_ev_idx,
@@ -143,6 +144,7 @@ module ime_hazard_cam_tags #(
   end
 
   assign o_ev_done = ev_done_r;
+  assign o_ev_mark = ev_mark_r;
   assign o_ev_read = ev_read_r;
   assign o_ev_tag  = ev_tag_r;
   assign o_ev_idx  = ev_idx_r;

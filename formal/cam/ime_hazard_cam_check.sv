@@ -4,6 +4,7 @@ module ime_hazard_cam_check #(
     parameter int NUM_READ_TAGS = 128,
     parameter int TAG_W = 8,
     parameter int LINE_BITS = 34,
+    parameter int KID_BITS = 9,
     parameter int NUM_CPL = 3,
     parameter int NUM_FAIL = 2,
     parameter int NUM_ENTRIES = NUM_TAGS + 2,
@@ -38,6 +39,21 @@ module ime_hazard_cam_check #(
     input logic [NUM_GRANTS-1:0][TAG_W-1:0] i_grant_tag,
     input logic [ NUM_DROPS-1:0]            i_drop_valid,
     input logic [ NUM_DROPS-1:0][TAG_W-1:0] i_drop_tag,
+    input logic                             i_fwd_enable,
+    input logic                             i_wr_lk_host,
+    input logic [  KID_BITS-1:0]            i_wr_lk_kid,
+    input logic                             i_wr_lk_epoch,
+    input logic [  KID_BITS-1:0]            i_rd_lk_kid,
+    input logic                             i_rd_lk_epoch,
+    input logic                             i_key_epoch,
+    input logic                             i_shadow_live,
+    input logic [  KID_BITS-1:0]            i_shadow_kid,
+    input logic                             i_switch,
+    input logic                             i_kg_valid,
+    input logic [     TAG_W-1:0]            i_kg_tag,
+    input logic                             i_fwd_valid,
+    input logic [     TAG_W-1:0]            i_fwd_rd_tag,
+    input logic [     TAG_W-1:0]            i_fwd_wr_tag,
 
     // CAM STATE
     input logic [   NUM_TAGS-1:0]              i_tag_wait,
@@ -52,7 +68,8 @@ module ime_hazard_cam_check #(
     output logic [NUM_TAGS-1:0] o_granted,
     output logic [NUM_TAGS-1:0] o_failed,
     output logic [NUM_TAGS-1:0] o_settled,  // inserted, so a failure may name it
-    output logic [NUM_TAGS-1:0] o_due       // granted op that must complete in this cycle
+    output logic [NUM_TAGS-1:0] o_due,      // granted op that must complete in this cycle
+    output logic [NUM_TAGS-1:0] o_kg        // write whose keys-good event was taken
 );
 
   function automatic logic is_read(logic [TAG_W-1:0] tag);
@@ -76,6 +93,15 @@ module ime_hazard_cam_check #(
   logic [NUM_TAGS-1:0][AGE_W-1:0] age_r;  // cycles since the grant, or since the failure
   logic late_r;  // some granted op was not completed in time
 
+  // FORWARDING SHADOW
+  logic [NUM_TAGS-1:0] host_r;
+  logic [NUM_TAGS-1:0][KID_BITS-1:0] kid_r;
+  logic [NUM_TAGS-1:0] flag_r;  // write served with the key now current for its key ID
+  logic [NUM_TAGS-1:0] kg_r;
+  logic [NUM_TAGS-1:0] newest_r;  // last write-type op admitted on its line
+  logic [NUM_TAGS-1:0] fwd_exp_r;  // read that must be forwarded
+  logic [NUM_TAGS-1:0][TAG_W-1:0] fwd_src_r;
+
   // EVENTS OF THIS CYCLE
   logic [NUM_TAGS-1:0] admit_wr;
   logic [NUM_TAGS-1:0] admit_rd;
@@ -85,6 +111,12 @@ module ime_hazard_cam_check #(
   logic [NUM_TAGS-1:0] drop;
   logic [AHEAD_W-1:0] ahead_wr;
   logic [AHEAD_W-1:0] ahead_rd;
+  logic [NUM_TAGS-1:0] kg;
+  logic [NUM_TAGS-1:0] fwd;
+  logic wr_shadow;
+  logic rd_shadow;
+  logic rd_fwd_exp;
+  logic [TAG_W-1:0] rd_fwd_src;
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -106,6 +138,30 @@ module ime_hazard_cam_check #(
       for (int k = 0; k < NUM_DROPS; k++) begin
         if (i_drop_valid[k] && (i_drop_tag[k] == TAG_W'(t))) drop[t] = 1'b1;
       end
+      kg[t]  = i_kg_valid && (i_kg_tag == TAG_W'(t));
+      fwd[t] = i_fwd_valid && (i_fwd_rd_tag == TAG_W'(t));
+    end
+  end
+
+  // Forward rule for the read looked up in this cycle
+  // It sees the completions, failures and keys-good events of its own cycle, and a write of its
+  // line in the same cycle is younger than any held write and has no keys-good event yet.
+  assign wr_shadow = i_shadow_live && i_wr_lk_kid == i_shadow_kid && i_wr_lk_epoch != i_key_epoch;
+  assign rd_shadow = i_shadow_live && i_rd_lk_kid == i_shadow_kid && i_rd_lk_epoch != i_key_epoch;
+
+  always_comb begin
+    rd_fwd_exp = 1'b0;
+    rd_fwd_src = '0;
+    for (int a = 0; a < NUM_TAGS; a++) begin
+      if (live_r[a] && newest_r[a] && line_r[a] == i_rd_lk_line && !complete[a] && !drop[a]) begin
+        rd_fwd_src = TAG_W'(a);
+        rd_fwd_exp = !failed_r[a] && !fail[a] && host_r[a] && (kg_r[a] || kg[a]) &&
+            flag_r[a] && !(i_switch && kid_r[a] == i_shadow_kid) && kid_r[a] == i_rd_lk_kid;
+      end
+    end
+    if (!i_rd_lk_valid || !i_fwd_enable || rd_shadow ||
+        (i_wr_lk_valid && i_wr_lk_line == i_rd_lk_line)) begin
+      rd_fwd_exp = 1'b0;
     end
   end
 
@@ -139,13 +195,53 @@ module ime_hazard_cam_check #(
           failed_r[t] <= 1'b0;
           failed_old_r[t] <= 1'b0;
         end else begin
-          if (complete[t] || drop[t]) live_r[t] <= 1'b0;
+          if (complete[t] || drop[t] || fwd[t]) live_r[t] <= 1'b0;
           if (grant[t]) granted_r[t] <= 1'b1;
           if (fail[t]) failed_r[t] <= 1'b1;
           failed_old_r[t] <= failed_r[t];
         end
       end
       if (|(o_due & ~complete & ~fail)) late_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newest_r <= '0;
+      kg_r <= '0;
+      flag_r <= '0;
+      fwd_exp_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (admit_wr[t]) begin
+          newest_r[t] <= 1'b1;
+          kg_r[t] <= 1'b0;
+          flag_r[t] <= !wr_shadow;
+          fwd_exp_r[t] <= 1'b0;
+        end else if (admit_rd[t]) begin
+          newest_r[t] <= 1'b0;
+          kg_r[t] <= 1'b0;
+          flag_r[t] <= 1'b0;
+          fwd_exp_r[t] <= rd_fwd_exp;
+        end else begin
+          if (i_wr_lk_valid && line_r[t] == i_wr_lk_line) newest_r[t] <= 1'b0;
+          if (kg[t]) kg_r[t] <= 1'b1;
+          if (i_switch && kid_r[t] == i_shadow_kid) flag_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (admit_wr[t]) begin
+        host_r[t] <= i_wr_lk_host;
+        kid_r[t]  <= i_wr_lk_kid;
+      end else if (admit_rd[t]) begin
+        host_r[t] <= 1'b0;
+        kid_r[t] <= i_rd_lk_kid;
+        fwd_src_r[t] <= rd_fwd_src;
+      end
     end
   end
 
@@ -181,6 +277,7 @@ module ime_hazard_cam_check #(
           (32'(age_r[t]) >= COMPLETE_WITHIN - 1);
     end
   end
+  assign o_kg = kg_r;
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -209,6 +306,8 @@ module ime_hazard_cam_check #(
   logic [  NUM_TAGS-1:0] held_ok;
   logic [  NUM_TAGS-1:0] bound_ok;
   logic [  NUM_TAGS-1:0] fail_drop_ok;
+  logic                  fwd_source_ok;
+  logic [  NUM_TAGS-1:0] fwd_taken_ok;
 
   always_comb begin
     for (int k = 0; k < NUM_GRANTS; k++) begin
@@ -237,7 +336,7 @@ module ime_hazard_cam_check #(
     for (int t = 0; t < NUM_TAGS; t++) begin
       logic [ENTRY_W-1:0] entry;
       entry = i_tag_entry[t];
-      held_ok[t] = !o_settled[t] || drop[t] ||
+      held_ok[t] = !o_settled[t] || drop[t] || fwd[t] ||
           ((i_tag_wait[t] || i_tag_live[t]) && i_valid[entry] &&
            (!granted_r[t] || failed_r[t] || i_tag_live[t]) &&
            (!granted_r[t] || failed_r[t] || (is_read(TAG_W'(t)) ? i_reads[entry] != '0 :
@@ -245,7 +344,17 @@ module ime_hazard_cam_check #(
       bound_ok[t] = !live_r[t] || granted_r[t] || late_r || (wait_r[t] <= bound(ahead_r[t]));
       fail_drop_ok[t] = !live_r[t] || !failed_r[t] || !(granted_r[t] || grant[t]) ||
           (32'(age_r[t]) <= FAIL_DROP);
+
+      // A read that meets the rule leaves at its update stage and nowhere else
+      fwd_taken_ok[t] = !live_r[t] || !is_read(TAG_W'(t)) || !fwd_exp_r[t] ||
+          (!grant[t] && (since_r[t] != 2'd2 || fwd[t]));
     end
+
+    // A forward names a read that meets the rule, the write the rule names, and no CAM place
+    fwd_source_ok = !i_fwd_valid ||
+        (is_read(i_fwd_rd_tag) && live_r[i_fwd_rd_tag] && !granted_r[i_fwd_rd_tag] &&
+         since_r[i_fwd_rd_tag] == 2'd2 && fwd_exp_r[i_fwd_rd_tag] && fwd_src_r[i_fwd_rd_tag] ==
+         i_fwd_wr_tag && !i_tag_wait[i_fwd_rd_tag] && !i_tag_live[i_fwd_rd_tag]);
   end
 
   // Formal form, one expression each, selected by the proof task
@@ -265,6 +374,12 @@ module ime_hazard_cam_check #(
 `ifdef CHECK_HELD
   place_held :
   assert property (@(posedge i_clk) !i_rst_n || &held_ok);
+`endif
+`ifdef CHECK_FWD
+  fwd_source :
+  assert property (@(posedge i_clk) !i_rst_n || fwd_source_ok);
+  fwd_taken :
+  assert property (@(posedge i_clk) !i_rst_n || &fwd_taken_ok);
 `endif
 `ifdef CHECK_BOUND
   wait_bound :
@@ -324,9 +439,33 @@ module ime_hazard_cam_check #(
       else $error("failed tag %0d dropped past an older op of its line", i_drop_tag[k]);
     end
 
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_valid |-> is_read(
+        i_fwd_rd_tag
+    ) && live_r[i_fwd_rd_tag] && !granted_r[i_fwd_rd_tag] && since_r[i_fwd_rd_tag] == 2'd2 &&
+        fwd_exp_r[i_fwd_rd_tag])
+    else $error("read %0d forwarded against the rule", i_fwd_rd_tag);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_valid |-> fwd_src_r[i_fwd_rd_tag] == i_fwd_wr_tag)
+    else
+      $error(
+          "read %0d forwarded from tag %0d, not from tag %0d",
+          i_fwd_rd_tag,
+          i_fwd_wr_tag,
+          fwd_src_r[i_fwd_rd_tag]
+      );
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_valid |-> !i_tag_wait[i_fwd_rd_tag] && !i_tag_live[i_fwd_rd_tag])
+    else $error("forwarded read %0d holds a place in the CAM", i_fwd_rd_tag);
+
     for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag
+      if (t < NUM_READ_TAGS) begin : g_read
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          live_r[t] && fwd_exp_r[t] |-> !grant[t] && (since_r[t] != 2'd2 || fwd[t]))
+        else $error("read %0d meets the forward rule and was not forwarded", t);
+      end
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_settled[t] && !drop[t] |-> (i_tag_wait[t] || i_tag_live[t]) && i_valid[i_tag_entry[t]])
+        o_settled[t] && !drop[t] && !fwd[t] |-> (i_tag_wait[t] || i_tag_live[t]) &&
+            i_valid[i_tag_entry[t]])
       else $error("tag %0d lost its place in the CAM", t);
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_settled[t] && granted_r[t] && !failed_r[t] |-> i_tag_live[t] &&
