@@ -40,6 +40,7 @@ rtl/ime_hazard_cam_wake.sv
 rtl/ime_hazard_cam.sv
 rtl/ime_tracker_ar.sv
 rtl/ime_tracker_done.sv
+rtl/ime_tracker_fwd.sv
 rtl/ime_tracker.sv
 rtl/ime_rmw_engine.sv
 rtl/ime_ds_port.sv

@@ -31,9 +31,9 @@ module ime_key_store
     output key_t [NUM_BANKS-1:0] o_lk_key,
     output logic [NUM_BANKS-1:0] o_lk_ue,
 
-    // CLOSES OF FAILED OPS
-    input logic [1:0] i_close_valid,
-    input logic [1:0] i_close_epoch,
+    // CLOSES OF FAILED AND FORWARDED OPS (2 is a forwarded read)
+    input logic [2:0] i_close_valid,
+    input logic [2:0] i_close_epoch,
 
     // SWITCH STALLS
     output logic o_bank_stall,       // high in switch cycles S and S+1
@@ -52,12 +52,16 @@ module ime_key_store
     output logic     o_sw_ack,        // pulse in S+1
     output logic     o_drain_done,    // pulse when the retiring count reaches zero
 
+    // RETIRING KEY
+    output logic o_shadow_live,
+    output kid_t o_shadow_kid,
+
     // ECC EVENTS
     output logic [NUM_BANKS-1:0] o_ecc_ce,
     output logic [NUM_BANKS-1:0] o_ecc_ue
 );
 
-  localparam int CLOSE_SRCS = BANK_RMAC + 2;  // data banks and the two failure closes
+  localparam int CLOSE_SRCS = BANK_RMAC + 3;  // data banks and the three tracker closes
   localparam int OPEN_SUM_W = BURST_CNT_W + 2;
   localparam int CLOSE_SUM_W = $clog2(CLOSE_SRCS + 1);
 
@@ -218,7 +222,7 @@ module ime_key_store
     for (int b = 0; b < BANK_RMAC; b++) begin
       if (i_lk_req[b] && i_lk_close[b]) close_sum[i_lk_epoch[b]] += 1'b1;
     end
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < 3; i++) begin
       if (i_close_valid[i]) close_sum[i_close_epoch[i]] += 1'b1;
     end
     for (int e = 0; e < 2; e++) begin
@@ -311,6 +315,9 @@ module ime_key_store
       shadow_ue_r   <= '0;
     end
   end
+
+  assign o_shadow_live = shadow_live_r;
+  assign o_shadow_kid  = shadow_kid_r;
 
   // LOOKUP PIPELINE
   always_ff @(posedge i_clk) begin

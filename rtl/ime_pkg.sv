@@ -69,6 +69,7 @@ package ime_pkg;
   localparam int WR_TAG_W = 8;  // wide enough for every write-side index
   localparam int RMW_TAG_W = 4;
   localparam int WDBF_LATENCY = 2;  // forward read request to its line out of the WDB copy
+  localparam int WR_TAG_HOLD = 3;  // cycles a completed write tag waits before its pool
   localparam int CAM_TAGS = RD_TAGS + WR_TAGS + RMW_TAGS;
   localparam int CAM_TAG_W = 9;
   localparam int CAM_WR_BASE = RD_TAGS;

@@ -19,6 +19,19 @@ module ime_tracker
     /* verilator lint_on UNUSEDSIGNAL */
     output wr_tag_t  o_wr_adm_tag,    // write-side index, WR_TAGS + RMW tag for an RMW
 
+    // FORWARDING
+    input  logic                 i_fwd_enable,
+    input  logic                 i_key_epoch,
+    input  logic                 i_shadow_live,
+    input  kid_t                 i_shadow_kid,
+    input  logic                 i_switch,       // cycle S+1 of a switch of i_shadow_kid
+    input  logic                 i_kg_valid,     // keys of a host write came back correctable
+    input  wr_tag_t              i_kg_tag,
+    output logic                 o_wdbf_req,     // read WDB-F at o_wdbf_wtag for o_wdbf_rtag
+    output wr_tag_t              o_wdbf_wtag,
+    output rd_tag_t              o_wdbf_rtag,
+    output logic [NUM_PORTS-1:0] o_rd_fwd,       // forwarded line returned OKAY
+
     // TWEAK EVENTS
     input  logic                  i_rt_start,
     input  rd_tag_t               i_rt_start_tag,
@@ -75,13 +88,14 @@ module ime_tracker
     // TAG RELEASES
     input  logic    [NUM_PORTS-1:0]      i_rd_free_valid,
     input  rd_tag_t [NUM_PORTS-1:0]      i_rd_free_tag,
+    output logic    [NUM_PORTS-1:0]      o_rd_rel,       // read tag back in the pool, by port
     output logic    [NUM_PORTS-1:0][1:0] o_wr_rel_cnt,
     output logic    [NUM_PORTS-1:0][1:0] o_rmw_rel_cnt,
     output logic    [          1:0]      o_job_rel_cnt,  // RMW tags of re-key lines
 
-    // CLOSES OF FAILED OPS
-    output logic [1:0] o_close_valid,
-    output logic [1:0] o_close_epoch,
+    // CLOSES OF FAILED AND FORWARDED OPS
+    output logic [2:0] o_close_valid,
+    output logic [2:0] o_close_epoch,
 
     // ERROR LOG (0 read, 1 write)
     output logic       [1:0] o_err_valid,
@@ -127,6 +141,8 @@ module ime_tracker
   logic          [ WR_FREES-1:0]   rmw_free_valid;
   rmw_tag_t      [ WR_FREES-1:0]   rmw_free_tag;
   logic          [  WT_TAGS-1:0]   freed_wt;
+  logic          [NUM_PORTS:0]     rd_pool_free_valid;
+  rd_tag_t       [NUM_PORTS:0]     rd_pool_free_tag;
 
   // ADMISSION
   logic                            rd_live;
@@ -144,6 +160,20 @@ module ime_tracker
   logic          [  RD_TAGS-1:0]   rd_sent_r;
   logic          [  RD_TAGS-1:0]   rd_in_cam_r;
   logic          [  RD_TAGS-1:0]   rd_owed;
+
+  // FORWARDED READS
+  logic                            cam_fwd_valid;
+  cam_tag_t                        cam_fwd_rd_tag;
+  cam_tag_t                        cam_fwd_wr_tag;
+  logic                            fwd_valid;
+  rd_tag_t                         fwd_rd_tag;
+  logic          [  RD_TAGS-1:0]   rd_fwd;
+  logic                            fwd_fail_valid;
+  rd_tag_t                         fwd_fail_tag;
+  logic                            notice_valid;
+  rd_tag_t                         notice_tag;
+  logic                            fwd_close_valid;
+  rd_tag_t                         fwd_close_tag;
 
   // WRITE TAG STATE
   logic          [  WT_TAGS-1:0]   wt_busy_r;
@@ -214,15 +244,15 @@ module ime_tracker
 
   ime_tag_pool #(
       .N(RD_TAGS),
-      .FREES(NUM_PORTS)
+      .FREES(NUM_PORTS + 1)
   ) u_rd_pool (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_alloc(i_rd_adm_valid),
       .o_valid(rd_head_valid),
       .o_tag(rd_head),
-      .i_free_valid(i_rd_free_valid),
-      .i_free_tag(i_rd_free_tag)
+      .i_free_valid(rd_pool_free_valid),
+      .i_free_tag(rd_pool_free_tag)
   );
 
   ime_tag_pool #(
@@ -290,7 +320,8 @@ module ime_tracker
   assign cam_cpl_valid[3] = i_rmw_fail_valid;
   assign cam_cpl_tag[3] = wt_cam_tag(rmw_fail_wt);
 
-  assign cam_fail_valid[0] = i_rt_valid && i_rt_ue;
+  // A forwarded read has no CAM entry, so its bad k2 word is no CAM event
+  assign cam_fail_valid[0] = i_rt_valid && i_rt_ue && !rd_fwd[i_rt_tag];
   assign cam_fail_tag[0] = cam_tag_t'(i_rt_tag);
   assign cam_fail_valid[1] = wt_fail;
   assign cam_fail_tag[1] = wt_cam_tag(wt_ue_wt);
@@ -306,18 +337,18 @@ module ime_tracker
       .i_rd_lk_valid(rd_live),
       .i_rd_lk_tag(cam_tag_t'(rd_head)),
       .i_rd_lk_line(i_rd_adm_line.line),
-      .i_fwd_enable(1'b0),
-      .i_wr_lk_host(1'b0),
-      .i_wr_lk_kid('0),
-      .i_wr_lk_epoch(1'b0),
-      .i_rd_lk_kid('0),
-      .i_rd_lk_epoch(1'b0),
-      .i_key_epoch(1'b0),
-      .i_shadow_live(1'b0),
-      .i_shadow_kid('0),
-      .i_switch(1'b0),
-      .i_kg_valid(1'b0),
-      .i_kg_tag('0),
+      .i_fwd_enable(i_fwd_enable),
+      .i_wr_lk_host(wr_live),
+      .i_wr_lk_kid(i_wr_adm_line.kid),
+      .i_wr_lk_epoch(i_wr_adm_line.epoch),
+      .i_rd_lk_kid(i_rd_adm_line.kid),
+      .i_rd_lk_epoch(i_rd_adm_line.epoch),
+      .i_key_epoch(i_key_epoch),
+      .i_shadow_live(i_shadow_live),
+      .i_shadow_kid(i_shadow_kid),
+      .i_switch(i_switch),
+      .i_kg_valid(i_kg_valid),
+      .i_kg_tag(wt_cam_tag(WT_W'(i_kg_tag))),
       .i_cpl_valid(cam_cpl_valid),
       .i_cpl_tag(cam_cpl_tag),
       .i_fail_valid(cam_fail_valid),
@@ -326,11 +357,49 @@ module ime_tracker
       .o_grant_tag(cam_grant_tag),
       .o_drop_valid(cam_drop_valid),
       .o_drop_tag(cam_drop_tag),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_fwd_valid(),
-      .o_fwd_rd_tag(),
-      .o_fwd_wr_tag()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_fwd_valid(cam_fwd_valid),
+      .o_fwd_rd_tag(cam_fwd_rd_tag),
+      .o_fwd_wr_tag(cam_fwd_wr_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FORWARDED READS
+  // ---------------------------------------------------------------------------
+
+  assign fwd_valid  = cam_fwd_valid;
+  assign fwd_rd_tag = rd_tag_t'(cam_fwd_rd_tag);
+
+  ime_tracker_fwd u_fwd (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_adm_valid(i_rd_adm_valid),
+      .i_rd_adm_tag(rd_head),
+      .i_rd_live(rd_live),
+      .i_wr_live(wr_live),
+      .i_wr_adm_tag(wr_head),
+      .i_fwd_valid(fwd_valid),
+      .i_fwd_rd_tag(fwd_rd_tag),
+      .i_fwd_wr_tag(POOL_W'(cam_wt(cam_fwd_wr_tag))),
+      .i_rt_start(i_rt_start),
+      .i_rt_start_tag(i_rt_start_tag),
+      .i_rt_valid(i_rt_valid),
+      .i_rt_tag(i_rt_tag),
+      .i_rt_ue(i_rt_ue),
+      .o_wdbf_req(o_wdbf_req),
+      .o_wdbf_wtag(o_wdbf_wtag),
+      .o_wdbf_rtag(o_wdbf_rtag),
+      .o_fwd(rd_fwd),
+      .o_fail_valid(fwd_fail_valid),
+      .o_fail_tag(fwd_fail_tag),
+      .o_notice_valid(notice_valid),
+      .o_notice_tag(notice_tag),
+      .o_close_valid(fwd_close_valid),
+      .o_close_tag(fwd_close_tag),
+      .i_rd_free_valid(i_rd_free_valid),
+      .i_rd_free_tag(i_rd_free_tag),
+      .o_pool_free_valid(rd_pool_free_valid),
+      .o_pool_free_tag(rd_pool_free_tag),
+      .o_rd_rel(o_rd_rel)
   );
 
   // ---------------------------------------------------------------------------
@@ -381,9 +450,9 @@ module ime_tracker
       rd_sent_r    <= '0;
       rd_in_cam_r  <= '0;
     end else begin
-      // Release by the intake
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (i_rd_free_valid[p]) rd_busy_r[i_rd_free_tag[p]] <= 1'b0;
+      // Release into the pool
+      for (int p = 0; p <= NUM_PORTS; p++) begin
+        if (rd_pool_free_valid[p]) rd_busy_r[rd_pool_free_tag[p]] <= 1'b0;
       end
 
       // Admission
@@ -416,6 +485,7 @@ module ime_tracker
         end
       end
       if (r_read) rd_in_cam_r[r_id_fields.tag] <= 1'b0;
+      if (fwd_valid) rd_in_cam_r[fwd_rd_tag] <= 1'b0;
       if (ar_load) rd_sent_r[ar_pick] <= 1'b1;
     end
   end
@@ -614,11 +684,19 @@ module ime_tracker
       .i_rmw_fail_valid(i_rmw_fail_valid),
       .i_rmw_fail_wt(rmw_fail_wt),
       .i_rmw_fail_cause(i_rmw_fail_cause),
+      .i_fwd_fail_valid(fwd_fail_valid),
+      .i_fwd_fail_tag(fwd_fail_tag),
+      .i_notice_valid(notice_valid),
+      .i_notice_tag(notice_tag),
+      .i_fwd_close_valid(fwd_close_valid),
+      .i_fwd_close_tag(fwd_close_tag),
       .i_line_tag(ar_pick),
       .o_line(ar_pick_line),
       .o_rd_owed(rd_owed),
       .o_rd_done_valid(o_rd_done_valid),
       .o_rd_done_tag(o_rd_done_tag),
+      .o_rd_done_err(o_rd_done_err),
+      .o_rd_fwd(o_rd_fwd),
       .o_wr_done_valid(o_wr_done_valid),
       .o_wr_done_port(o_wr_done_port),
       .o_wr_done_bslot(o_wr_done_bslot),
@@ -639,8 +717,6 @@ module ime_tracker
       .o_err_valid(o_err_valid),
       .o_err(o_err)
   );
-
-  assign o_rd_done_err = 1'b1;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -704,7 +780,7 @@ module ime_tracker
     i_rmw_fail_valid |-> wt_in_cam_r[rmw_fail_wt])
   else $error("fetch failure for an RMW the CAM does not hold");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rt_valid |-> rd_in_cam_r[i_rt_tag] && !rd_tweak_r[i_rt_tag])
+    i_rt_valid |-> (rd_in_cam_r[i_rt_tag] || rd_fwd[i_rt_tag]) && !rd_tweak_r[i_rt_tag])
   else $error("read tweak for an idle tag");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_valid |-> wt_in_cam_r[wt_ue_wt])
   else $error("write tweak for an idle tag");
@@ -746,6 +822,35 @@ module ime_tracker
     go1_valid ? ((go_req & ~go0_onehot) >> go1_tag) == WR_TAGS'(1) &&
         go1_onehot == (WR_TAGS'(1) << go1_tag) : (go_req & ~go0_onehot) == '0)
   else $error("second lane entry is not the highest request left");
+
+  // Forwarded reads take no CAM entry, get no grant and issue no AR
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cam_fwd_valid |-> cam_is_read(cam_fwd_rd_tag) && !cam_is_read(cam_fwd_wr_tag) &&
+        cam_fwd_wr_tag < cam_tag_t'(CAM_RMW_BASE))
+  else $error("forward outcome does not pair a read tag with a write tag");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fwd_valid |-> rd_in_cam_r[fwd_rd_tag] && !rd_granted_r[fwd_rd_tag] && !rd_sent_r[fwd_rd_tag])
+  else $error("forward outcome for read tag %0d, which the CAM does not hold", fwd_rd_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fwd_valid |-> wt_busy_r[cam_wt(cam_fwd_wr_tag)] && wt_in_cam_r[cam_wt(cam_fwd_wr_tag)])
+  else $error("read forwarded from an idle write tag");
+  generate
+    for (genvar i = 0; i < NUM_GRANTS; i++) begin : g_fwd_grant_checks
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cam_grant_valid[i] && cam_is_read(cam_grant_tag[i]) |->
+            !rd_fwd[cam_grant_tag[i][RD_TAG_W-1:0]] &&
+            !(fwd_valid && fwd_rd_tag == cam_grant_tag[i][RD_TAG_W-1:0]))
+      else $error("grant for forwarded read tag %0d", cam_grant_tag[i]);
+    end
+    for (genvar i = 0; i < NUM_DROPS; i++) begin : g_fwd_drop_checks
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cam_drop_valid[i] && cam_is_read(cam_drop_tag[i]) |-> !rd_fwd[cam_drop_tag[i][RD_TAG_W-1:0]])
+      else $error("CAM drop for forwarded read tag %0d", cam_drop_tag[i]);
+    end
+  endgenerate
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kg_valid |-> 32'(i_kg_tag) < WR_TAGS && wt_in_cam_r[WT_W'(i_kg_tag)])
+  else $error("keys-good event for write tag %0d, which the CAM does not hold", i_kg_tag);
 `endif
 
 endmodule

@@ -44,6 +44,14 @@ module ime_tracker_done
     input logic     [     WT_W-1:0] i_rmw_fail_wt,
     input err_cause_e               i_rmw_fail_cause,
 
+    // FORWARDED READS
+    input logic    i_fwd_fail_valid,   // bad R-K2 word, completion and log entry owed
+    input rd_tag_t i_fwd_fail_tag,
+    input logic    i_notice_valid,     // line is in the FDB, OKAY notice next cycle
+    input rd_tag_t i_notice_tag,
+    input logic    i_fwd_close_valid,  // close next cycle on the third port
+    input rd_tag_t i_fwd_close_tag,
+
     // READ LINE FOR THE AR STAGE
     input  rd_tag_t   i_line_tag,
     output line_idx_t o_line,
@@ -52,6 +60,8 @@ module ime_tracker_done
     output logic    [RD_TAGS-1:0] o_rd_owed,
     output logic                  o_rd_done_valid,
     output rd_tag_t               o_rd_done_tag,
+    output logic                  o_rd_done_err,
+    output logic    [NUM_PORTS-1:0] o_rd_fwd,
     output logic    [        1:0] o_wr_done_valid,
     output logic    [        1:0] o_wr_done_port,
     output bslot_t  [        1:0] o_wr_done_bslot,
@@ -72,9 +82,9 @@ module ime_tracker_done
     output logic     [NUM_PORTS-1:0][1:0] o_rmw_rel_cnt,
     output logic     [          1:0]      o_job_rel_cnt,
 
-    // CLOSES OF FAILED OPS
-    output logic [1:0] o_close_valid,
-    output logic [1:0] o_close_epoch,
+    // CLOSES OF FAILED AND FORWARDED OPS
+    output logic [2:0] o_close_valid,
+    output logic [2:0] o_close_epoch,
 
     // ERROR LOG (0 read, 1 write)
     output logic       [1:0] o_err_valid,
@@ -123,8 +133,11 @@ module ime_tracker_done
   logic                                 rd_pick_valid;
   logic          [    RD_TAGS-1:0]      rd_pick_onehot;
   rd_tag_t                              rd_pick;
+  logic                                 rd_pick_take;
   logic                                 rd_done_valid_r;
   rd_tag_t                              rd_done_tag_r;
+  logic                                 rd_done_err_r;
+  logic          [  NUM_PORTS-1:0]      rd_fwd_r;
   logic                                 rd_err_valid_r;
   err_entry_t                           rd_err_r;
 
@@ -163,6 +176,9 @@ module ime_tracker_done
   logic          [       WT_W-1:0]      free_wt                         [WR_FREES];
   logic          [   WR_FREES-1:0]      frees_r;
   logic          [       WT_W-1:0]      free_wt_r                       [WR_FREES];
+  logic          [   WR_FREES-1:0]      hold_valid_r                    [WR_TAG_HOLD];
+  logic          [     POOL_W-1:0]      hold_tag_r                      [WR_TAG_HOLD][WR_FREES];
+  logic          [   WR_FREES-1:0]      hold_port_r                     [WR_TAG_HOLD];
   logic          [            1:0]      wr_done_valid_r;
   logic          [            1:0]      wr_done_port_r;
   bslot_t        [            1:0]      wr_done_bslot_r;
@@ -184,6 +200,8 @@ module ime_tracker_done
   logic          [            1:0]      close_epoch_nxt;
   logic          [            1:0]      close_valid_r;
   logic          [            1:0]      close_epoch_r;
+  logic                                 fwd_close_valid_r;
+  logic                                 fwd_close_epoch_r;
 
   assign wr_no_tag = i_wr_adm_valid && !i_wr_takes_tag;
 
@@ -204,19 +222,21 @@ module ime_tracker_done
         rd_cause_r[i_drop_tag[i][RD_TAG_W-1:0]] <= ERR_KEY_UE;
       end
     end
+    if (i_fwd_fail_valid) rd_cause_r[i_fwd_fail_tag] <= ERR_KEY_UE;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_done_r <= '0;
     end else begin
-      rd_done_r <= rd_done_r & ~(rd_pick_valid ? rd_pick_onehot : '0);
+      rd_done_r <= rd_done_r & ~(rd_pick_take ? rd_pick_onehot : '0);
       if (i_rd_adm_valid) rd_done_r[i_rd_adm_tag] <= !i_rd_live;
       for (int i = 0; i < NUM_DROPS; i++) begin
         if (i_drop_valid[i] && cam_is_read(i_drop_tag[i])) begin
           rd_done_r[i_drop_tag[i][RD_TAG_W-1:0]] <= 1'b1;
         end
       end
+      if (i_fwd_fail_valid) rd_done_r[i_fwd_fail_tag] <= 1'b1;
     end
   end
 
@@ -306,31 +326,39 @@ module ime_tracker_done
   // READ COMPLETIONS
   // ---------------------------------------------------------------------------
 
-  // Every read completed here failed, so each completion carries its log entry.
+  // Every read picked here failed, so each of its completions carries a log entry. The notice of
+  // a forwarded line shares the port and goes first, because it is on the read latency path, and
+  // the failure then waits a cycle.
   ime_rr_pick #(
       .N(RD_TAGS)
   ) u_rd_pick (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_req(rd_done_r),
-      .i_take(1'b1),
+      .i_take(rd_pick_take),
       .o_valid(rd_pick_valid),
       .o_onehot(rd_pick_onehot),
       .o_idx(rd_pick)
   );
 
+  assign rd_pick_take = rd_pick_valid && !i_notice_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_done_valid_r <= 1'b0;
       rd_err_valid_r  <= 1'b0;
+      rd_fwd_r        <= '0;
     end else begin
-      rd_done_valid_r <= rd_pick_valid;
-      rd_err_valid_r  <= rd_pick_valid;
+      rd_done_valid_r <= rd_pick_valid || i_notice_valid;
+      rd_err_valid_r  <= rd_pick_take;
+      rd_fwd_r        <= '0;
+      if (i_notice_valid) rd_fwd_r[rd_port_r[i_notice_tag]] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rd_done_tag_r  <= rd_pick;
+    rd_done_tag_r  <= i_notice_valid ? i_notice_tag : rd_pick;
+    rd_done_err_r  <= !i_notice_valid;
     rd_err_r.addr  <= line_addr(rd_line_r[rd_pick]);
     rd_err_r.kid   <= rd_kid_r[rd_pick];
     rd_err_r.port  <= rd_port_r[rd_pick];
@@ -341,6 +369,8 @@ module ime_tracker_done
 
   assign o_rd_done_valid = rd_done_valid_r;
   assign o_rd_done_tag   = rd_done_tag_r;
+  assign o_rd_done_err   = rd_done_err_r;
+  assign o_rd_fwd        = rd_fwd_r;
 
   // ---------------------------------------------------------------------------
   // WRITE COMPLETIONS
@@ -468,6 +498,37 @@ module ime_tracker_done
     free_wt_r <= free_wt;
   end
 
+  // WRITE TAG HOLD
+  // A read looked up while the CAM takes a write's B can still be forwarded from that write, and
+  // WDB-F is read at the write's tag a few cycles later. A write tag therefore waits WR_TAG_HOLD
+  // cycles before its pool and the regulator see it, so that no admission rewrites WDB-F under
+  // that read. RMW tags are never forwarded from and go back at once.
+  if (WR_TAG_HOLD < 1) begin : g_hold_check
+    $error("WR_TAG_HOLD must be at least 1");
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int d = 0; d < WR_TAG_HOLD; d++) hold_valid_r[d] <= '0;
+    end else begin
+      for (int k = 0; k < WR_FREES; k++) begin
+        hold_valid_r[0][k] <= frees_r[k] && (free_wt_r[k] < WT_W'(WR_TAGS));
+      end
+      for (int d = 1; d < WR_TAG_HOLD; d++) hold_valid_r[d] <= hold_valid_r[d-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < WR_FREES; k++) begin
+      hold_tag_r[0][k]  <= POOL_W'(free_wt_r[k]);
+      hold_port_r[0][k] <= wt_port_r[free_wt_r[k]];
+    end
+    for (int d = 1; d < WR_TAG_HOLD; d++) begin
+      hold_tag_r[d]  <= hold_tag_r[d-1];
+      hold_port_r[d] <= hold_port_r[d-1];
+    end
+  end
+
   // Free decode and release counts
   always_comb begin
     o_wt_freed = '0;
@@ -477,17 +538,22 @@ module ime_tracker_done
     for (int k = 0; k < WR_FREES; k++) begin
       logic is_rmw;
       logic port;
+      logic [POOL_W-1:0] wr_tag;
       is_rmw = free_wt_r[k] >= WT_W'(WR_TAGS);
       port = wt_port_r[free_wt_r[k]];
-      o_wr_free_valid[k] = frees_r[k] && !is_rmw;
-      o_wr_free_tag[k] = POOL_W'(free_wt_r[k]);
+      wr_tag = hold_tag_r[WR_TAG_HOLD-1][k];
+      o_wr_free_valid[k] = hold_valid_r[WR_TAG_HOLD-1][k];
+      o_wr_free_tag[k] = wr_tag;
       o_rmw_free_valid[k] = frees_r[k] && is_rmw;
       o_rmw_free_tag[k] = rmw_tag_t'(free_wt_r[k] - WT_W'(WR_TAGS));
-      if (frees_r[k]) begin
+      if (frees_r[k] && is_rmw) begin
         o_wt_freed[free_wt_r[k]] = 1'b1;
         if (wt_job_r[free_wt_r[k]]) job_rel = job_rel + 2'd1;
-        else if (is_rmw) rmw_rel[port] = rmw_rel[port] + 2'd1;
-        else wr_rel[port] = wr_rel[port] + 2'd1;
+        else rmw_rel[port] = rmw_rel[port] + 2'd1;
+      end
+      if (hold_valid_r[WR_TAG_HOLD-1][k]) begin
+        o_wt_freed[WT_W'(wr_tag)] = 1'b1;
+        wr_rel[hold_port_r[WR_TAG_HOLD-1][k]] = wr_rel[hold_port_r[WR_TAG_HOLD-1][k]] + 2'd1;
       end
     end
   end
@@ -619,16 +685,21 @@ module ime_tracker_done
       close_cnt_r[1] <= '0;
       close_valid_r  <= '0;
       close_epoch_r  <= '0;
+      fwd_close_valid_r <= 1'b0;
+      fwd_close_epoch_r <= 1'b0;
     end else begin
       close_cnt_r[0] <= close_cnt_r[0] + close_add[0] - close_sub[0];
       close_cnt_r[1] <= close_cnt_r[1] + close_add[1] - close_sub[1];
       close_valid_r  <= close_valid_nxt;
       close_epoch_r  <= close_epoch_nxt;
+      fwd_close_valid_r <= i_fwd_close_valid;
+      fwd_close_epoch_r <= i_fwd_close_valid && rd_epoch_r[i_fwd_close_tag];
     end
   end
 
-  assign o_close_valid = close_valid_r;
-  assign o_close_epoch = close_epoch_r;
+  // A forwarded read with a good k2 word closes on a port of its own, so its close never waits
+  assign o_close_valid = {fwd_close_valid_r, close_valid_r};
+  assign o_close_epoch = {fwd_close_epoch_r, close_epoch_r};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -48,8 +48,10 @@ module tb_key_store;
   logic [NUM_BANKS-1:0] lk_valid;
   key_t [NUM_BANKS-1:0] lk_key;
   logic [NUM_BANKS-1:0] lk_ue;
-  logic [1:0] close_valid;
-  logic [1:0] close_epoch;
+  logic [2:0] close_valid;
+  logic [2:0] close_epoch;
+  logic shadow_live;
+  kid_t shadow_kid;
   logic bank_stall;
   logic bank_stall_early;
   logic sw_req;
@@ -119,6 +121,7 @@ module tb_key_store;
   logic epoch_model;
   int count_model[2];
   bit draining;
+  bit shadow_live_model;  // retiring key held, from S+2 to the cycle after the drain
   int drain_wait;
   op_t live[$];
   lookup_t pipe[2][NUM_BANKS];
@@ -220,6 +223,8 @@ module tb_key_store;
       .i_sw_mac          (sw_mac),
       .o_sw_ack          (sw_ack),
       .o_drain_done      (drain_done),
+      .o_shadow_live     (shadow_live),
+      .o_shadow_kid      (shadow_kid),
       .o_ecc_ce          (ecc_ce),
       .o_ecc_ue          (ecc_ue)
   );
@@ -450,6 +455,15 @@ module tb_key_store;
       if (drain_wait > DRAIN_LIMIT) fail("o_drain_done missing after the retiring count emptied");
     end
 
+    // Retiring key outputs
+    expect_bit(shadow_live, shadow_live_model, "o_shadow_live");
+    if (shadow_kid != (shadow_live_model ? prev_kid : '0)) begin
+      fail($sformatf("o_shadow_kid %0d, expected %0d", shadow_kid,
+                     shadow_live_model ? prev_kid : '0));
+    end
+    if (sw_ack) shadow_live_model = 1'b1;
+    if (drain_done) shadow_live_model = 1'b0;
+
     // The key unit shows no key bit outside its switch request
     if (use_unit && !ku_sw_req) begin
       expect_key(ku_sw_k1 | ku_sw_k2 | ku_sw_k1d | ku_sw_mac, '0,
@@ -562,7 +576,7 @@ module tb_key_store;
         end
       end
 
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < 3; c++) begin
         if (live.size() > 0 && $urandom_range(999) < close_pct) begin
           int i;
           i = $urandom_range(live.size() - 1);
@@ -632,6 +646,7 @@ module tb_key_store;
     epoch_model = 1'b0;
     count_model = '{0, 0};
     draining = 1'b0;
+    shadow_live_model = 1'b0;
     switch_pending = 1'b0;
     s_cycle = -1;
     req_cycle = 0;

@@ -10,6 +10,10 @@ module tb_tracker;
   localparam int START_AT = 2;  // admission to tweak start
   localparam int LANE_WRITE = 12;  // write lane entry to output
   localparam int LANE_READ = 24;  // R beat to read completion, also to the fetched line
+  localparam int KG_DELAY = 3;  // write lane entry to the keys-good event
+  localparam int FWD_OUTCOME = 3;  // read admission to its forward outcome, as a CAM grant
+  localparam int FWD_WINDOW = 4;  // events this close to a lookup may or may not count for it
+  localparam int FWD_NOTICE = WDBF_LATENCY + 1;  // WDB-F request to the ready notice
 
   typedef enum int {
     KIND_READ,
@@ -79,8 +83,20 @@ module tb_tracker;
   logic                              job_done_valid;
   logic                              job_fail_valid;
   rmw_tag_t                          job_tag;
-  logic       [            1:0]      close_valid;
-  logic       [            1:0]      close_epoch;
+  logic       [            2:0]      close_valid;
+  logic       [            2:0]      close_epoch;
+  logic                              fwd_enable;
+  logic                              key_epoch;
+  logic                              shadow_live;
+  kid_t                              shadow_kid;
+  logic                              key_switch;
+  logic                              kg_valid;
+  wr_tag_t                           kg_tag;
+  logic                              wdbf_req;
+  wr_tag_t                           wdbf_wtag;
+  rd_tag_t                           wdbf_rtag;
+  logic       [  NUM_PORTS-1:0]      rd_fwd;
+  logic       [  NUM_PORTS-1:0]      rd_rel;
   logic       [            1:0]      trk_err_valid;
   err_entry_t [            1:0]      trk_err;
   logic                              w_valid;
@@ -136,6 +152,17 @@ module tb_tracker;
       .i_wr_adm_port(wr_adm_port),
       .i_wr_adm_line(wr_adm_line),
       .o_wr_adm_tag(wr_adm_tag),
+      .i_fwd_enable(fwd_enable),
+      .i_key_epoch(key_epoch),
+      .i_shadow_live(shadow_live),
+      .i_shadow_kid(shadow_kid),
+      .i_switch(key_switch),
+      .i_kg_valid(kg_valid),
+      .i_kg_tag(kg_tag),
+      .o_wdbf_req(wdbf_req),
+      .o_wdbf_wtag(wdbf_wtag),
+      .o_wdbf_rtag(wdbf_rtag),
+      .o_rd_fwd(rd_fwd),
       .i_rt_start(rt_start),
       .i_rt_start_tag(rt_start_tag),
       .i_rt_valid(rt_valid),
@@ -179,6 +206,7 @@ module tb_tracker;
       .o_job_tag(job_tag),
       .i_rd_free_valid(rd_free_valid),
       .i_rd_free_tag(rd_free_tag),
+      .o_rd_rel(rd_rel),
       .o_wr_rel_cnt(wr_rel_cnt),
       .o_rmw_rel_cnt(rmw_rel_cnt),
       .o_job_rel_cnt(job_rel_cnt),
@@ -278,6 +306,10 @@ module tb_tracker;
   bit admit_on;
   bit trace;
   bit sequential_lines;
+  int num_kids;  // key IDs 1 to num_kids, 0 for any key ID
+  bit fwd_on;
+  int shadow_kid_set;  // key ID whose epoch-1 ops use the retiring key, -1 for none
+  bit draining;  // no more strays, so that the last one is logged before the end
 
   // ---------------------------------------------------------------------------
   // OPS
@@ -315,7 +347,17 @@ module tb_tracker;
   kid_t op_src_kid[MAX_OPS];
   bit op_pass_ue[MAX_OPS][2];
   int op_passes[MAX_OPS];
+  bit op_hold_b[MAX_OPS];  // controller holds the op's B until the test clears this
+  int op_fwd_w[MAX_OPS];  // youngest write-type op of a read's line at its lookup, -1 for none
+  bit op_fwd[MAX_OPS];  // read forwarded
+  int op_fwd_at[MAX_OPS];
+  int op_kg_at[MAX_OPS];  // keys-good event of a host write
+  int op_cpl_at[MAX_OPS];  // controller B seen by the tracker
+  int op_done_seen[MAX_OPS];
+  int op_log_seen[MAX_OPS];
+  int op_rel_due[MAX_OPS];  // cycle its write tag is due back at the regulator
   int num_ops_made;
+  int last_wtype[MAX_LINES];  // last write-type op admitted on each line
 
   int rd_tag_op[RD_TAGS];  // op holding each tag, -1 when free
   int wt_tag_op[WT_TAGS];
@@ -357,6 +399,12 @@ module tb_tracker;
   int cov_job_fail;
   int cov_job_k2_both;  // both tweak passes of one line carried a bad k2
   int cov_job_log_dst;  // entries of re-key lines that name DST
+  int cov_fwd;  // reads forwarded
+  int cov_fwd_k2_ue;  // forwarded reads with a bad k2 word
+  int cov_fwd_either;  // reads whose lookup met a keys-good event or a B in its window
+  int cov_fwd_shadow;  // reads kept from forwarding by the retiring key only
+  int cov_rd_held;  // read tag releases held for a tweak in the pipe
+  int cov_rel_owed;  // regulator read releases owed to a later cycle
   int jobs_made;
   int job_ends;
   int jobs_released;
@@ -370,10 +418,17 @@ module tb_tracker;
     bit rmw;
     bit fetch_err;
     bit refill;
+    int line;  // -1 for plan_line
+    int kid;  // -1 for the op number plus one
+    bit hold_b;
   } plan_t;
   plan_t plan[$];
   int plan_line;
   int plan_ops[$];
+  int dir_rd_at = -1;  // directed read admission
+  int dir_rd_line;
+  int dir_rd_kid;
+  int dir_rd_op;
   int failed_rmw = -1;
   int refill_rmw = -1;  // RMW that can only take the failed RMW's tag
   bit check_rmw_free;  // needs one log entry value per op
@@ -444,7 +499,9 @@ module tb_tracker;
         errors_logged++;
         if (op >= 0) begin
           op_logged[op] = 1'b1;
+          op_log_seen[op] = cycle;
           rmw_free_check(op);
+          write_release_check(op);
         end
         return;
       end
@@ -554,6 +611,9 @@ module tb_tracker;
     endcase
   endfunction
 
+  int force_line = -1;  // line and key ID of a directed read
+  int force_kid;
+
   function automatic int new_op(kind_e kind);
     int op;
     op = num_ops_made++;
@@ -586,9 +646,23 @@ module tb_tracker;
     op_src_kid[op] = op_kid[op];
     op_pass_ue[op] = '{1'b0, 1'b0};
     op_passes[op] = 0;
-    if (plan.size() != 0) begin
-      op_line[op] = plan_line;
-      op_kid[op]  = kid_t'(op + 1);
+    op_hold_b[op] = 1'b0;
+    op_fwd_w[op] = -1;
+    op_fwd[op] = 1'b0;
+    op_fwd_at[op] = -1;
+    op_kg_at[op] = -1;
+    op_cpl_at[op] = -1;
+    op_done_seen[op] = -1;
+    op_log_seen[op] = -1;
+    op_rel_due[op] = -1;
+    if (num_kids > 0) op_kid[op] = kid_t'(1 + $urandom % num_kids);
+    if (force_line >= 0) begin
+      op_line[op] = force_line;
+      op_kid[op]  = kid_t'(force_kid);
+    end else if (plan.size() != 0) begin
+      op_line[op] = plan[0].line >= 0 ? plan[0].line : plan_line;
+      op_kid[op]  = kid_t'(plan[0].kid >= 0 ? plan[0].kid : op + 1);
+      op_hold_b[op] = plan[0].hold_b;
       if (plan[0].rmw) op_port[op] = 1;
       op_fetch_slverr[op] = plan[0].fetch_err;
     end
@@ -630,6 +704,7 @@ module tb_tracker;
     held_rmw++;
     if (rmw_reopen) cov_rmw_refill++;
     line_ops[op_line[op]].push_back(op);
+    last_wtype[op_line[op]] = op;
     for (int pass = 0; pass < 2; pass++) begin
       int at;
       op_pass_ue[op][pass] = ($urandom % 100) < pct_k2_ue;
@@ -702,6 +777,7 @@ module tb_tracker;
       if (op_rmw[op] && rmw_reopen) cov_rmw_refill++;
       if (!op_rmw[op] && wr_reopen) cov_wr_refill++;
       line_ops[op_line[op]].push_back(op);
+      last_wtype[op_line[op]] = op;
       op_k2_ue[op] = ($urandom % 100) < pct_k2_ue;
       op_k1_ue[op] = !op_rmw[op] && !op_k2_ue[op] && (($urandom % 100) < pct_k1_ue);
       xts256 = 1'($urandom);
@@ -729,6 +805,8 @@ module tb_tracker;
       expect_log(op, op_adm_err[op]);
     end else begin
       line_ops[op_line[op]].push_back(op);
+      op_fwd_w[op] = last_wtype[op_line[op]];
+      fwd_resolve_at[cycle+FWD_OUTCOME] = op;
       op_k2_ue[op] = ($urandom % 100) < pct_k2_ue;
       xts256 = 1'($urandom);
       tweak_rd_at[tweak_exit(1'b0, xts256)] = op;
@@ -798,6 +876,7 @@ module tb_tracker;
       if ((t < WR_TAGS ? wl_go[t] && wl_tweak_ok[t] : rmw_merged[t]) && !wl_entered[t]) begin
         wl_entered[t] = 1'b1;
         wl_exit_at[cycle+LANE_WRITE] = t;
+        if (t < WR_TAGS && !op_k1_ue[wt_tag_op[t]]) kg_due[cycle+KG_DELAY] = t;
         break;
       end
     end
@@ -853,10 +932,14 @@ module tb_tracker;
     op_done[op] = 1'b1;
     reads_done++;
     if (by_tracker) begin
-      if (op_adm_err[op] == ERR_NONE && !op_k2_ue[op]) begin
-        fail_test($sformatf("tracker completed read op %0d, which did not fail", op));
+      if (op_fwd[op] && !op_k2_ue[op]) begin
+        if (err) fail_test($sformatf("forwarded read op %0d completed with an error", op));
+      end else begin
+        if (op_adm_err[op] == ERR_NONE && !op_k2_ue[op]) begin
+          fail_test($sformatf("tracker completed read op %0d, which did not fail", op));
+        end
+        if (!err) fail_test("tracker read completion without error");
       end
-      if (!err) fail_test("tracker read completion without error");
       finish(op);
     end
     free_at[tag] = cycle + 1 + ($urandom % (free_delay + 1));
@@ -884,9 +967,11 @@ module tb_tracker;
     end
     op_done[op] = 1'b1;
     op_done_at[op] = cycle;
+    op_done_seen[op] = cycle;
     writes_done++;
     finish(op);
     rmw_free_check(op);
+    write_release_check(op);
     bslot_op[port][bslot] = -1;
     bslot_free[port].push_back(bslot);
     if (op_tag[op] >= 0) wt_tag_op[op_tag[op]] = -1;
@@ -921,6 +1006,140 @@ module tb_tracker;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // FORWARDING MODEL
+  // ---------------------------------------------------------------------------
+
+  // A read is forwarded when the youngest write-type op of its line is a host write that the
+  // CAM still holds, whose keys-good event came before the lookup, under the read's key ID, with
+  // neither op on the retiring key and forwarding on. A keys-good event or a controller B within
+  // FWD_WINDOW cycles of the lookup may count either way, because where the CAM puts the cut is
+  // its own pipeline's business. Everything after the outcome is exact.
+  int fwd_resolve_at[int];  // cycle -> read whose outcome is due
+  int notice_due[int];  // cycle -> forwarded read whose OKAY notice is due
+  int close2_due[int];  // cycle -> epoch of a forwarded read's close
+  int kg_due[int];  // cycle -> write tag of a keys-good event
+  int wr_rel_due[NUM_PORTS][int];  // cycle -> write tags due back at the regulator
+  bit rd_in_pipe[RD_TAGS];  // tweak of the tag's read not yet out
+  int rd_held_port[RD_TAGS];  // intake release held for the tweak, -1 for none
+  int rd_rel_new[NUM_PORTS];
+  int rd_rel_owed[NUM_PORTS];
+
+  function automatic bit uses_shadow(int op);
+    return shadow_kid_set >= 0 && int'(op_kid[op]) == shadow_kid_set && op_epoch[op];
+  endfunction
+
+  function automatic void resolve_forward();
+    int r;
+    int w;
+    int at;
+    bit static_ok;
+    bit must_not;
+    bit must;
+    bit seen;
+    if (wdbf_req && !fwd_resolve_at.exists(cycle)) fail_test("WDB-F request without a lookup due");
+    if (!fwd_resolve_at.exists(cycle)) return;
+    r = fwd_resolve_at[cycle];
+    fwd_resolve_at.delete(cycle);
+    w = op_fwd_w[r];
+    at = op_admit[r];
+    static_ok = fwd_on && w >= 0 && !op_rmw[w] && !op_job[w] && op_kid[w] == op_kid[r];
+    if (static_ok && (uses_shadow(w) || uses_shadow(r))) begin
+      static_ok = 1'b0;
+      if (op_kg_at[w] >= 0 && op_kg_at[w] <= at - FWD_WINDOW && op_cpl_at[w] < 0) cov_fwd_shadow++;
+    end
+    must_not = !static_ok || op_kg_at[w] < 0 || op_kg_at[w] >= at + FWD_OUTCOME ||
+        (op_cpl_at[w] >= 0 && op_cpl_at[w] <= at - FWD_WINDOW);
+    must = !must_not && op_kg_at[w] <= at - FWD_WINDOW &&
+        (op_cpl_at[w] < 0 || op_cpl_at[w] >= at + FWD_OUTCOME);
+    if (!must && !must_not) cov_fwd_either++;
+    seen = wdbf_req && int'(wdbf_rtag) == op_tag[r];
+    if (wdbf_req && !seen) fail_test($sformatf("WDB-F request for read tag %0d, read %0d due", wdbf_rtag, r));
+    if (must && !seen) begin
+      fail_test($sformatf("read op %0d not forwarded from write op %0d (keys good %0d, B %0d)", r,
+                          w, op_kg_at[w], op_cpl_at[w]));
+    end
+    if (must_not && seen) fail_test($sformatf("read op %0d forwarded against the rules", r));
+    if (!seen) return;
+    if (int'(wdbf_wtag) != op_tag[w]) begin
+      fail_test($sformatf("read op %0d forwarded from write tag %0d, not %0d of op %0d", r, wdbf_wtag,
+                          op_tag[w], w));
+    end
+    if (trace) $display("%0d: read op %0d forwarded from write op %0d", cycle, r, w);
+    op_fwd[r] = 1'b1;
+    op_fwd_at[r] = cycle;
+    finish(r);
+    cov_fwd++;
+    if (op_k2_ue[r]) begin
+      cov_fwd_k2_ue++;
+    end else begin
+      notice_due[cycle+FWD_NOTICE] = r;
+      close2_due[cycle+1] = int'(op_epoch[r]);
+      close_expect[op_epoch[r]]++;
+    end
+  endfunction
+
+  // The ready notice, its counter pulse and the third close come in exactly their cycles
+  function automatic void check_forward_outputs();
+    logic [NUM_PORTS-1:0] want_fwd;
+    want_fwd = '0;
+    if (notice_due.exists(cycle)) begin
+      int r;
+      r = notice_due[cycle];
+      if (!rd_done_valid || int'(rd_done_tag) != op_tag[r] || rd_done_err) begin
+        fail_test($sformatf("OKAY notice of forwarded read op %0d missing", r));
+      end
+      want_fwd[op_port[r]] = 1'b1;
+      notice_due.delete(cycle);
+    end
+    if (rd_fwd != want_fwd) fail_test($sformatf("PORTn_RD_FWD pulses %b, expected %b", rd_fwd, want_fwd));
+    if (close_valid[2] != close2_due.exists(cycle)) fail_test("third close in the wrong cycle");
+    if (close2_due.exists(cycle)) begin
+      if (int'(close_epoch[2]) != close2_due[cycle]) fail_test("third close with the wrong epoch");
+      close2_due.delete(cycle);
+    end
+  endfunction
+
+  // A write tag is due back at the regulator WR_TAG_HOLD cycles after both its completion and its
+  // log entry are out
+  function automatic void write_release_check(int op);
+    int due;
+    if (op_kind[op] != KIND_WRITE || op_tag[op] < 0 || op_rmw[op] || op_rel_due[op] >= 0) return;
+    if (!op_done[op]) return;
+    if (op_log_owed[op] && !op_logged[op]) return;
+    due = (op_log_seen[op] > op_done_seen[op] ? op_log_seen[op] : op_done_seen[op]) + WR_TAG_HOLD;
+    op_rel_due[op] = due;
+    if (trace) $display("%0d: write op %0d tag %0d due back in %0d (done %0d, log %0d)", cycle, op, op_tag[op], due, op_done_seen[op], op_log_seen[op]);
+    if (!wr_rel_due[op_port[op]].exists(due)) wr_rel_due[op_port[op]][due] = 0;
+    wr_rel_due[op_port[op]][due]++;
+  endfunction
+
+  function automatic void check_write_releases();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int want;
+      want = wr_rel_due[p].exists(cycle) ? wr_rel_due[p][cycle] : 0;
+      if (int'(wr_rel_cnt[p]) != want) begin
+        fail_test($sformatf("%0d write tags of port %0d released, expected %0d", wr_rel_cnt[p], p,
+                            want));
+      end
+      wr_rel_due[p].delete(cycle);
+    end
+  endfunction
+
+  // A read tag goes back once its intake has released it and its tweak has left the pipe, and the
+  // regulator hears of one release per port and cycle
+  function automatic void check_read_releases();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int total;
+      total = rd_rel_owed[p] + rd_rel_new[p];
+      if (rd_rel[p] != (total != 0)) fail_test($sformatf("read release of port %0d is %0d with %0d due", p, rd_rel[p], total));
+      if (total > 1) cov_rel_owed++;
+      rd_rel_owed[p] = total - int'(rd_rel[p]);
+      held_rd -= int'(rd_rel[p]);
+      rd_rel_new[p] = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // CYCLE
   // ---------------------------------------------------------------------------
 
@@ -929,6 +1148,11 @@ module tb_tracker;
 
   function automatic void step();
     // Registered outputs of this cycle
+    if (b_valid && b_id[DS_ID_W-1-:DS_KIND_W] == DS_KIND_WRITE) begin
+      int op;
+      op = wt_tag_op[int'(b_id[DS_TAG_W-1:0])];
+      if (op >= 0) op_cpl_at[op] = cycle;
+    end
     lanes_write();
     if (rd_done_valid) read_completed(rd_done_tag, rd_done_err, 1'b1);
     for (int i = 0; i < 2; i++) begin
@@ -941,6 +1165,10 @@ module tb_tracker;
       end
       if (close_valid[i]) close_seen[close_epoch[i]]++;
     end
+    if (close_valid[2]) close_seen[close_epoch[2]]++;
+    resolve_forward();
+    check_forward_outputs();
+    check_write_releases();
     if (ds_err_valid) see_log(ds_err);
     if (job_done_valid || job_fail_valid) job_completed(int'(job_tag), job_done_valid);
     wr_reopen = held_wr >= WR_TAGS && wr_rel_late != 0;
@@ -1050,6 +1278,11 @@ module tb_tracker;
       rt_valid = 1'b1;
       rt_tag = rd_tag_t'(op_tag[op]);
       rt_ue = op_k2_ue[op];
+      rd_in_pipe[op_tag[op]] = 1'b0;
+      if (rd_held_port[op_tag[op]] >= 0) begin
+        rd_rel_new[rd_held_port[op_tag[op]]]++;
+        rd_held_port[op_tag[op]] = -1;
+      end
       if (op_k2_ue[op]) finish(op);
       tweak_rd_at.delete(cycle);
     end
@@ -1075,6 +1308,15 @@ module tb_tracker;
         if (op_k2_ue[op]) finish(op);
       end
       tweak_wr_at.delete(cycle);
+    end
+
+    // Keys-good events of host writes
+    kg_valid = 1'b0;
+    if (kg_due.exists(cycle)) begin
+      kg_valid = 1'b1;
+      kg_tag = wr_tag_t'(kg_due[cycle]);
+      op_kg_at[wt_tag_op[kg_due[cycle]]] = cycle;
+      kg_due.delete(cycle);
     end
 
     // RMW engine model: fetch candidate held until taken, failures one per cycle
@@ -1133,7 +1375,7 @@ module tb_tracker;
     m_awready = ($urandom % 100) < pct_ready;
     m_wready  = ($urandom % 100) < pct_ready;
     if (!m_rvalid) begin
-      if (($urandom % 1000) < pct_stray) begin
+      if (!draining && ($urandom % 1000) < pct_stray) begin
         m_rvalid = 1'b1;
         m_rid = {DS_KIND_WRITE, 7'($urandom)};
         m_rresp = AXI_RESP_OKAY;
@@ -1157,7 +1399,7 @@ module tb_tracker;
       end
     end
     if (!m_bvalid) begin
-      if (($urandom % 1000) < pct_stray) begin
+      if (!draining && ($urandom % 1000) < pct_stray) begin
         m_bvalid = 1'b1;
         m_bid = {DS_KIND_READ, 7'($urandom)};
         m_bresp = AXI_RESP_OKAY;
@@ -1166,7 +1408,7 @@ module tb_tracker;
         expect_stray(1'b1);
       end else begin
         foreach (ctl_b[i]) begin
-          if (cycle >= ctl_b[i].at && ($urandom % 100) >= pct_hold) begin
+          if (cycle >= ctl_b[i].at && !op_hold_b[ctl_b[i].op] && ($urandom % 100) >= pct_hold) begin
             m_bvalid = 1'b1;
             m_bid = ctl_b[i].id;
             m_bresp = ctl_b[i].resp;
@@ -1186,6 +1428,13 @@ module tb_tracker;
       if (($urandom % 100) < pct_read) admit_read();
     end
     if (plan.size() != 0) admit_planned();
+    if (dir_rd_at == cycle) begin
+      force_line = dir_rd_line;
+      force_kid  = dir_rd_kid;
+      admit_read();
+      force_line = -1;
+      dir_rd_op  = num_ops_made - 1;
+    end
 
     // Tag releases by the intakes, usable for admission from the next cycle
     rd_free_valid = '0;
@@ -1196,18 +1445,28 @@ module tb_tracker;
         rd_free_valid[p] = 1'b1;
         rd_free_tag[p] = rd_tag_t'(tag);
         rd_tag_op[tag] = -1;
-        held_rd--;
+        if (rd_in_pipe[tag]) begin
+          rd_held_port[tag] = p;
+          cov_rd_held++;
+        end else begin
+          rd_rel_new[p]++;
+        end
       end
     end
   endfunction
 
   // Handshakes at the end of this cycle, once the combinational readies have settled
   function automatic void handshake();
+    check_read_releases();
     if (rd_adm_valid) begin
       int op;
       op = num_ops_made - 1;
       if (rd_tag_op[rd_adm_tag] >= 0)
         fail_test($sformatf("read tag %0d handed out twice", rd_adm_tag));
+      if (rd_in_pipe[rd_adm_tag] || rd_held_port[rd_adm_tag] >= 0) begin
+        fail_test($sformatf("read tag %0d handed out with its tweak in the pipe", rd_adm_tag));
+      end
+      rd_in_pipe[rd_adm_tag] = (op_adm_err[op] == ERR_NONE);
       rd_tag_op[rd_adm_tag] = op;
       op_tag[op] = int'(rd_adm_tag);
     end
@@ -1247,6 +1506,7 @@ module tb_tracker;
       end else begin
         op = rd_tag_op[tag];
         if (m_arid[DS_ID_W-1-:DS_KIND_W] != DS_KIND_READ || op < 0) fail_test("AR for an idle tag");
+        if (op_fwd[op]) fail_test($sformatf("AR for forwarded read op %0d", op));
       end
       if (line_of_addr(m_araddr) != op_line[op]) fail_test("AR address is not the op's line");
       if (m_arlen != 0 || m_arsize != AXI_SIZE_LINE || m_arburst != AXI_BURST_INCR) begin
@@ -1402,7 +1662,8 @@ module tb_tracker;
 
   function automatic void add_planned(kind_e kind, bit rmw, bit fetch_err = 1'b0,
                                       bit refill = 1'b0);
-    plan.push_back('{kind: kind, rmw: rmw, fetch_err: fetch_err, refill: refill});
+    plan.push_back('{kind: kind, rmw: rmw, fetch_err: fetch_err, refill: refill, line: -1, kid: -1,
+                     hold_b: 1'b0});
   endfunction
 
   // The first RMW fails its fetch while it holds the line, and every other op waits behind it.
@@ -1513,12 +1774,127 @@ module tb_tracker;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // WRITE TAG REUSE UNDER A FORWARDED READ
+  // ---------------------------------------------------------------------------
+
+  // Write W of line A holds one write tag and 127 writes of other lines hold the rest, all with
+  // their B held at the controller, and write N waits for a tag. W's B is let go in cycle D and a
+  // read R of A is admitted near D, so that the CAM takes W's B around R's lookup. When R is
+  // forwarded from W, N takes W's tag, the only free one, in the first cycle its release allows,
+  // and that must come after R's WDB-F read. The offsets cover the last lookup that still sees W.
+  localparam int REUSE_FIRST = -6;
+  localparam int REUSE_LAST = 6;
+
+  task automatic wait_for(string what, int limit);
+    int start;
+    start = cycle;
+    while (1) begin
+      case (what)
+        "idle": if (reads_done + writes_done == num_ops_made && plan.size() == 0) return;
+        "plan": if (plan.size() == 0) return;
+        default: return;
+      endcase
+      if (cycle - start > limit) fail_test({"directed run stuck waiting for ", what});
+      @(cycle_done);
+    end
+  endtask
+
+  function automatic bit b_waiting(int op);
+    foreach (ctl_b[i]) begin
+      if (ctl_b[i].op == op) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic run_fwd_reuse();
+    int forwarded;
+    int plain;
+    int latest;
+    admit_on = 1'b0;
+    forwarded = 0;
+    plain = 0;
+    latest = REUSE_FIRST - 1;
+    for (int offset = REUSE_FIRST; offset <= REUSE_LAST; offset++) begin
+      int line_a;
+      int w;
+      int n;
+      int r;
+      int release_at;
+      int start;
+      line_a = 1 + (offset - REUSE_FIRST);
+      w = num_ops_made;
+      plan.push_back('{kind: KIND_WRITE, rmw: 1'b0, fetch_err: 1'b0, refill: 1'b0, line: line_a,
+                       kid: 5, hold_b: 1'b1});
+      wait_for("plan", 100);
+      start = cycle;
+      while (op_kg_at[w] < 0 || !b_waiting(w)) begin
+        if (cycle - start > 500) fail_test("write W never reached the controller");
+        @(cycle_done);
+      end
+      for (int j = 0; j < WR_TAGS - 1; j++) begin
+        plan.push_back('{kind: KIND_WRITE, rmw: 1'b0, fetch_err: 1'b0, refill: 1'b0,
+                         line: 32 + j, kid: 7, hold_b: 1'b1});
+      end
+      wait_for("plan", 1000);
+      if (held_wr != WR_TAGS) fail_test("write tags not all held");
+      n = num_ops_made;
+      plan.push_back('{kind: KIND_WRITE, rmw: 1'b0, fetch_err: 1'b0, refill: 1'b0, line: 200,
+                       kid: 9, hold_b: 1'b0});
+      repeat (20) @(cycle_done);
+      if (num_ops_made != n) fail_test("write N admitted without a free tag");
+
+      // W's B leaves the controller model in cycle D, R is admitted in D + offset
+      release_at = cycle + 10;
+      dir_rd_at = release_at + offset;
+      dir_rd_line = line_a;
+      dir_rd_kid = 5;
+      while (cycle < release_at - 1) @(cycle_done);
+      op_hold_b[w] = 1'b0;
+      start = cycle;
+      while (num_ops_made <= n + 1 || !op_done[dir_rd_op]) begin
+        if (cycle - start > 500) fail_test("write N or read R never completed");
+        @(cycle_done);
+      end
+      r = dir_rd_op;
+      dir_rd_at = -1;
+      if (op_kind[r] != KIND_READ || op_kind[n] != KIND_WRITE) fail_test("directed ops out of order");
+      if (op_tag[n] != op_tag[w]) fail_test("write N did not take W's tag");
+      if (op_admit[n] != op_rel_due[w] + 1) begin
+        fail_test($sformatf("write N admitted in cycle %0d, W's tag was back in cycle %0d",
+                            op_admit[n], op_rel_due[w]));
+      end
+      $display("offset %0d: W B at tracker %0d, R admitted %0d, forwarded %0d (outcome %0d), W tag back %0d, N admitted %0d",
+               offset, op_cpl_at[w], op_admit[r], op_fwd[r], op_fwd_at[r], op_rel_due[w],
+               op_admit[n]);
+      if (op_fwd[r]) begin
+        if (op_admit[n] < op_fwd_at[r] + WDBF_LATENCY) begin
+          fail_test($sformatf("W's tag admitted again in cycle %0d, before the WDB-F read for R",
+                              op_admit[n]));
+        end
+        forwarded++;
+        latest = offset;
+      end else begin
+        plain++;
+      end
+
+      // Let everything drain before the next offset
+      for (int o = 0; o < num_ops_made; o++) op_hold_b[o] = 1'b0;
+      wait_for("idle", 5000);
+    end
+    $display("reuse offsets forwarded %0d, not forwarded %0d, latest forwarded offset %0d", forwarded,
+             plain, latest);
+    if (forwarded == 0 || plain == 0) fail_test("the offsets did not cross the forwarding cut");
+    if (latest == REUSE_LAST) fail_test("the latest offset was still forwarded");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // RUN
   // ---------------------------------------------------------------------------
 
   task automatic drain();
     int quiet;
     admit_on = 1'b0;
+    draining = 1'b1;
     quiet = 0;
     while (quiet < 100) begin
       @(cycle_done);
@@ -1598,6 +1974,21 @@ module tb_tracker;
     ctl_aw_seen = 0;
     ctl_w_seen  = 0;
     read_done_at.delete();
+    fwd_resolve_at.delete();
+    notice_due.delete();
+    close2_due.delete();
+    kg_due.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wr_rel_due[p].delete();
+      rd_rel_new[p]  = 0;
+      rd_rel_owed[p] = 0;
+    end
+    for (int t = 0; t < RD_TAGS; t++) begin
+      rd_in_pipe[t]   = 1'b0;
+      rd_held_port[t] = -1;
+    end
+    for (int l = 0; l < MAX_LINES; l++) last_wtype[l] = -1;
+    kg_valid = 1'b0;
     log_expect.delete();
     log_expect_op.delete();
     rmw_free_owed = '{0, 0};
@@ -1697,6 +2088,9 @@ module tb_tracker;
     if (!$value$plusargs("CTL_MAX=%d", ctl_max)) ctl_max = 80;
     if (!$value$plusargs("FREE_DELAY=%d", free_delay)) free_delay = 6;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 500000;
+    if (!$value$plusargs("KIDS=%d", num_kids)) num_kids = 0;
+    if (!$value$plusargs("SHADOW_KID=%d", shadow_kid_set)) shadow_kid_set = -1;
+    fwd_on = !$test$plusargs("FWD_OFF");
     if (num_lines > MAX_LINES) num_lines = MAX_LINES;
     void'($urandom(seed));
 
@@ -1721,6 +2115,23 @@ module tb_tracker;
       num_lines = MAX_LINES;
       sequential_lines = 1'b1;
       num_ops = MAX_OPS;
+    end
+
+    if (test_name == "trk_fwd_reuse") begin
+      pct_adm_err = 0;
+      pct_noop = 0;
+      pct_rmw = 0;
+      pct_k2_ue = 0;
+      pct_k1_ue = 0;
+      pct_ds_err = 0;
+      pct_stray = 0;
+      pct_stall = 0;
+      pct_ready = 100;
+      pct_hold = 0;
+      ctl_min = 20;
+      ctl_max = 20;
+      free_delay = 0;
+      max_cycles = 200000;
     end
 
     if (test_name == "trk_rmw_fetch_error") begin
@@ -1749,7 +2160,16 @@ module tb_tracker;
     end
     for (int l = 0; l < MAX_LINES; l++) begin
       for (int p = 0; p < NUM_PORTS; p++) last_ar_op[l][p] = -1;
+      last_wtype[l] = -1;
     end
+    for (int t = 0; t < RD_TAGS; t++) rd_held_port[t] = -1;
+    fwd_enable = fwd_on;
+    key_epoch = 1'b0;
+    shadow_live = (shadow_kid_set >= 0);
+    shadow_kid = kid_t'(shadow_kid_set >= 0 ? shadow_kid_set : 0);
+    key_switch = 1'b0;
+    kg_valid = 1'b0;
+    kg_tag = '0;
     rd_adm_valid = 1'b0;
     wr_adm_valid = 1'b0;
     rt_start = 1'b0;
@@ -1791,6 +2211,7 @@ module tb_tracker;
       "trk_write_throughput": run_throughput(1'b0);
       "trk_reset": run_reset();
       "trk_rmw_fetch_error": run_rmw_fetch_error();
+      "trk_fwd_reuse": run_fwd_reuse();
       default: begin
         if (test_name.substr(0, 3) != "trk_") fail_test({"unknown test ", test_name});
         while (num_ops_made < num_ops) @(cycle_done);
@@ -1827,6 +2248,15 @@ module tb_tracker;
     if (test_name == "trk_mixed" && (cov_reads_together == 0 || cov_r_held == 0 ||
                                  errors_logged == 0)) begin
       fail_test("mixed run missed a case it exists for");
+    end
+    $display("coverage forwarded %0d k2_ue %0d either %0d shadow %0d rd_held %0d rel_owed %0d",
+             cov_fwd, cov_fwd_k2_ue, cov_fwd_either, cov_fwd_shadow, cov_rd_held, cov_rel_owed);
+    if (test_name == "trk_fwd" && (cov_fwd == 0 || cov_fwd_k2_ue == 0 || cov_rd_held == 0 ||
+                                   cov_fwd_either == 0)) begin
+      fail_test("forwarding run missed a case it exists for");
+    end
+    if (test_name == "trk_fwd_shadow" && (cov_fwd == 0 || cov_fwd_shadow == 0)) begin
+      fail_test("retiring-key run missed a case it exists for");
     end
     $display("TEST PASSED");
     $finish;
