@@ -150,8 +150,10 @@ module ime_top
   logic [NUM_BANKS-1:0]              lk_valid;
   key_t [NUM_BANKS-1:0]              lk_key;
   logic [NUM_BANKS-1:0]              lk_ue;
-  logic [1:0]                        close_valid;
-  logic [1:0]                        close_epoch;
+  logic [2:0]                        close_valid;
+  logic [2:0]                        close_epoch;
+  logic                              shadow_live;
+  kid_t                              shadow_kid;
   logic [NUM_BANKS-1:0]              ecc_ce;
   logic [NUM_BANKS-1:0]              ecc_ue;
 
@@ -319,6 +321,7 @@ module ime_top
   line_data_t                        rdb_data;
   logic [NUM_PORTS-1:0]              rd_free_valid;
   rd_tag_t [NUM_PORTS-1:0]           rd_free_tag;
+  logic [NUM_PORTS-1:0]              rd_rel;
   logic [1:0]                        wr_done_valid;
   logic [1:0]                        wr_done_port;
   bslot_t [1:0]                      wr_done_bslot;
@@ -326,6 +329,18 @@ module ime_top
   logic [NUM_PORTS-1:0][1:0]         wr_rel_cnt;
   logic [NUM_PORTS-1:0][1:0]         rmw_rel_cnt;
   logic [1:0]                        job_rel_cnt;
+
+  // READ-AFTER-WRITE FORWARDING
+  logic                              fwd_enable;
+  logic [NUM_PORTS-1:0]              rd_fwd;
+  logic                              wdbf_req;
+  wr_tag_t                           wdbf_wtag;
+  rd_tag_t                           wdbf_rtag;
+  logic                              fwd_line_valid;
+  rd_tag_t                           fwd_line_tag;
+  line_data_t                        fwd_line_data;
+  logic                              kg_valid;
+  wr_tag_t                           kg_tag;
 
   // RE-KEY JOB
   rekey_cfg_t                        rekey_cfg;
@@ -597,7 +612,7 @@ module ime_top
     .i_src_integrity(rekey_src_integrity),
     .i_dst_cipher(rekey_dst_cipher),
     .i_dst_integrity(rekey_dst_integrity),
-    .i_rd_rel(rd_free_valid),
+    .i_rd_rel(rd_rel),
     .i_wr_rel_cnt(wr_rel_cnt),
     .i_rmw_rel_cnt(rmw_rel_cnt),
     .i_job_rel_cnt(job_rel_cnt)
@@ -663,6 +678,17 @@ module ime_top
     .i_wr_adm_port(wr_adm_port),
     .i_wr_adm_line(wr_adm_line),
     .o_wr_adm_tag(wr_adm_tag),
+    .i_fwd_enable(fwd_enable),
+    .i_key_epoch(epoch),
+    .i_shadow_live(shadow_live),
+    .i_shadow_kid(shadow_kid),
+    .i_switch(sw_ack),
+    .i_kg_valid(kg_valid),
+    .i_kg_tag(kg_tag),
+    .o_wdbf_req(wdbf_req),
+    .o_wdbf_wtag(wdbf_wtag),
+    .o_wdbf_rtag(wdbf_rtag),
+    .o_rd_fwd(rd_fwd),
     .i_rt_start(rt_start),
     .i_rt_start_tag(rt_start_tag),
     .i_rt_valid(rt_valid),
@@ -706,6 +732,7 @@ module ime_top
     .o_job_tag(job_tag),
     .i_rd_free_valid(rd_free_valid),
     .i_rd_free_tag(rd_free_tag),
+    .o_rd_rel(rd_rel),
     .o_wr_rel_cnt(wr_rel_cnt),
     .o_rmw_rel_cnt(rmw_rel_cnt),
     .o_job_rel_cnt(job_rel_cnt),
@@ -775,6 +802,12 @@ module ime_top
     .i_adm_integrity(wr_adm_line.integrity),
     .i_adm_line(wr_adm_line.line),
     .i_adm_data(wr_adm_data),
+    .i_wdbf_req(wdbf_req),
+    .i_wdbf_wtag(wdbf_wtag),
+    .i_wdbf_rtag(wdbf_rtag),
+    .o_fwd_valid(fwd_line_valid),
+    .o_fwd_tag(fwd_line_tag),
+    .o_fwd_data(fwd_line_data),
     .i_wt_soon(wt_soon),
     .i_wt_soon_tag(wt_soon_tag),
     .i_wt_valid(wt_valid),
@@ -797,6 +830,8 @@ module ime_top
     .i_wk1_ue(lk_ue[BANK_WK1]),
     .o_ue_valid(wk1_ue_valid),
     .o_ue_tag(wk1_ue_tag),
+    .o_kg_valid(kg_valid),
+    .o_kg_tag(kg_tag),
     .o_wmac_req(lk_req[BANK_WMAC]),
     .i_wmac_valid(lk_valid[BANK_WMAC]),
     .i_wmac_ue(lk_ue[BANK_WMAC]),
@@ -858,6 +893,9 @@ module ime_top
     .i_rt_valid(rt_valid),
     .i_rt_tag(rt_tag),
     .i_rt_t0(rt_t0),
+    .i_fwd_valid(fwd_line_valid),
+    .i_fwd_tag(fwd_line_tag),
+    .i_fwd_data(fwd_line_data),
     .i_rmw_adm_valid(rmw_adm_live),
     .i_rmw_adm_tag(rmw_adm_tag),
     .i_rmw_adm_job(wr_adm_line.job),
@@ -1077,6 +1115,8 @@ module ime_top
     .i_sw_k1d(sw_k1d),
     .i_sw_mac(sw_mac),
     .o_sw_ack(sw_ack),
+    .o_shadow_live(shadow_live),
+    .o_shadow_kid(shadow_kid),
     .o_drain_done(drain_done),
     .o_ecc_ce(ecc_ce),
     .o_ecc_ue(ecc_ue)
@@ -1155,6 +1195,8 @@ module ime_top
     .i_rd_line(rd_grant),
     .i_wr_line(wr_grant),
     .i_mac_fail(mac_fail),
+    .o_fwd_enable(fwd_enable),
+    .i_rd_fwd(rd_fwd),
     .o_rekey_cfg(rekey_cfg),
     .o_rekey_share(rekey_share),
     .o_rekey_ctrl_valid(rekey_ctrl_valid),
