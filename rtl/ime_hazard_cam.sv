@@ -730,8 +730,11 @@ module ime_hazard_cam
          yw_kg[up_rd_idx] && yw_kid[up_rd_idx] == up_rd_kid_r);
   end
 
+  entry_busy :
   assert property (@(posedge i_clk) !i_rst_n || &entry_ok_busy);
+  entry_youngest :
   assert property (@(posedge i_clk) !i_rst_n || &entry_ok_youngest);
+  fwd_entry_source :
   assert property (@(posedge i_clk) !i_rst_n || fwd_ok_source);
 
 `ifndef SYNTHESIS

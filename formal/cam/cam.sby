@@ -16,7 +16,7 @@ bound: abc bmc3
 
 [script]
 # The invariants are shared by every check, so one induction proves them all together
-all: read_slang -D FORMAL -D SYNTHESIS -D CHECK_GRANT -D CHECK_DROP -D CHECK_ORDER -D CHECK_HELD --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam_fwd.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
+all: read_slang -D FORMAL -D SYNTHESIS -D CHECK_GRANT -D CHECK_DROP -D CHECK_ORDER -D CHECK_HELD -D CHECK_FWD --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam_fwd.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D CHECK_BOUND --top ime_hazard_cam_proof ime_pkg.sv ime_pick_first.sv ime_hazard_cam_array.sv ime_hazard_cam_spare.sv ime_hazard_cam_tags.sv ime_hazard_cam_wake.sv ime_hazard_cam_fwd.sv ime_hazard_cam.sv ime_hazard_cam_check.sv hazard_cam_bind.sv ime_hazard_cam_inv.sv ime_hazard_cam_proof.sv
 prep -top ime_hazard_cam_proof
 bound: chformal -assert -remove c:* c:*wait_bound %d

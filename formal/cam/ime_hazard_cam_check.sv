@@ -100,7 +100,10 @@ module ime_hazard_cam_check #(
   logic [NUM_TAGS-1:0] kg_r;
   logic [NUM_TAGS-1:0] newest_r;  // last write-type op admitted on its line
   logic [NUM_TAGS-1:0] fwd_exp_r;  // read that must be forwarded
-  logic [NUM_TAGS-1:0][TAG_W-1:0] fwd_src_r;
+  logic [NUM_TAGS-1:0][TAG_W-1:0] fwd_src_r;  // youngest write-type op at the read's lookup
+  logic [NUM_TAGS-1:0] fwd_young_r;  // that op is held and has not failed
+  logic [NUM_TAGS-1:0] fwd_key_r;  // host write of the read's key ID, no shadow, enabled
+  logic [NUM_TAGS-1:0] fwd_good_r;  // flag and keys-good bit set
 
   // EVENTS OF THIS CYCLE
   logic [NUM_TAGS-1:0] admit_wr;
@@ -117,6 +120,9 @@ module ime_hazard_cam_check #(
   logic rd_shadow;
   logic rd_fwd_exp;
   logic [TAG_W-1:0] rd_fwd_src;
+  logic rd_young;
+  logic rd_key;
+  logic rd_good;
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -150,19 +156,27 @@ module ime_hazard_cam_check #(
   assign rd_shadow = i_shadow_live && i_rd_lk_kid == i_shadow_kid && i_rd_lk_epoch != i_key_epoch;
 
   always_comb begin
-    rd_fwd_exp = 1'b0;
     rd_fwd_src = '0;
-    for (int a = 0; a < NUM_TAGS; a++) begin
+    rd_young = 1'b0;
+    rd_key = 1'b0;
+    rd_good = 1'b0;
+    for (int a = NUM_READ_TAGS; a < NUM_TAGS; a++) begin
       if (live_r[a] && newest_r[a] && line_r[a] == i_rd_lk_line && !complete[a] && !drop[a]) begin
         rd_fwd_src = TAG_W'(a);
-        rd_fwd_exp = !failed_r[a] && !fail[a] && host_r[a] && (kg_r[a] || kg[a]) &&
-            flag_r[a] && !(i_switch && kid_r[a] == i_shadow_kid) && kid_r[a] == i_rd_lk_kid;
+        rd_young = !failed_r[a] && !fail[a];
+        rd_key = host_r[a] && kid_r[a] == i_rd_lk_kid;
+        rd_good = (kg_r[a] || kg[a]) && flag_r[a] && !(i_switch && kid_r[a] == i_shadow_kid);
       end
     end
-    if (!i_rd_lk_valid || !i_fwd_enable || rd_shadow ||
-        (i_wr_lk_valid && i_wr_lk_line == i_rd_lk_line)) begin
-      rd_fwd_exp = 1'b0;
+    if (i_wr_lk_valid && i_wr_lk_line == i_rd_lk_line) begin
+      rd_fwd_src = i_wr_lk_tag;
+      rd_young = 1'b1;
+      rd_key = i_wr_lk_host && i_wr_lk_kid == i_rd_lk_kid;
+      rd_good = 1'b0;
     end
+    rd_key = rd_young && rd_key && i_fwd_enable && !rd_shadow;
+    rd_good = rd_young && rd_good;
+    rd_fwd_exp = i_rd_lk_valid && rd_key && rd_good;
   end
 
   // Ops ahead of a new one, the write of the same cycle included for the read
@@ -211,6 +225,9 @@ module ime_hazard_cam_check #(
       kg_r <= '0;
       flag_r <= '0;
       fwd_exp_r <= '0;
+      fwd_young_r <= '0;
+      fwd_key_r <= '0;
+      fwd_good_r <= '0;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (admit_wr[t]) begin
@@ -218,11 +235,17 @@ module ime_hazard_cam_check #(
           kg_r[t] <= 1'b0;
           flag_r[t] <= !wr_shadow;
           fwd_exp_r[t] <= 1'b0;
+          fwd_young_r[t] <= 1'b0;
+          fwd_key_r[t] <= 1'b0;
+          fwd_good_r[t] <= 1'b0;
         end else if (admit_rd[t]) begin
           newest_r[t] <= 1'b0;
           kg_r[t] <= 1'b0;
           flag_r[t] <= 1'b0;
           fwd_exp_r[t] <= rd_fwd_exp;
+          fwd_young_r[t] <= rd_young;
+          fwd_key_r[t] <= rd_key;
+          fwd_good_r[t] <= rd_good;
         end else begin
           if (i_wr_lk_valid && line_r[t] == i_wr_lk_line) newest_r[t] <= 1'b0;
           if (kg[t]) kg_r[t] <= 1'b1;
@@ -306,7 +329,10 @@ module ime_hazard_cam_check #(
   logic [  NUM_TAGS-1:0] held_ok;
   logic [  NUM_TAGS-1:0] bound_ok;
   logic [  NUM_TAGS-1:0] fail_drop_ok;
-  logic                  fwd_source_ok;
+  logic                  fwd_youngest_ok;
+  logic                  fwd_key_ok;
+  logic                  fwd_good_ok;
+  logic                  fwd_no_entry_ok;
   logic [  NUM_TAGS-1:0] fwd_taken_ok;
 
   always_comb begin
@@ -350,11 +376,16 @@ module ime_hazard_cam_check #(
           (!grant[t] && (since_r[t] != 2'd2 || fwd[t]));
     end
 
-    // A forward names a read that meets the rule, the write the rule names, and no CAM place
-    fwd_source_ok = !i_fwd_valid ||
-        (is_read(i_fwd_rd_tag) && live_r[i_fwd_rd_tag] && !granted_r[i_fwd_rd_tag] &&
-         since_r[i_fwd_rd_tag] == 2'd2 && fwd_exp_r[i_fwd_rd_tag] && fwd_src_r[i_fwd_rd_tag] ==
-         i_fwd_wr_tag && !i_tag_wait[i_fwd_rd_tag] && !i_tag_live[i_fwd_rd_tag]);
+    // A forward names a read at its update stage and the youngest write-type op of its line,
+    // which is a host write of its key ID with its flag and keys-good bit set, and the read holds
+    // no place in the CAM
+    fwd_youngest_ok = !i_fwd_valid ||
+        (is_read(i_fwd_rd_tag) && live_r[i_fwd_rd_tag] && since_r[i_fwd_rd_tag] == 2'd2 &&
+         fwd_young_r[i_fwd_rd_tag] && fwd_src_r[i_fwd_rd_tag] == i_fwd_wr_tag);
+    fwd_key_ok = !i_fwd_valid || fwd_key_r[i_fwd_rd_tag];
+    fwd_good_ok = !i_fwd_valid || fwd_good_r[i_fwd_rd_tag];
+    fwd_no_entry_ok = !i_fwd_valid ||
+        (!granted_r[i_fwd_rd_tag] && !i_tag_wait[i_fwd_rd_tag] && !i_tag_live[i_fwd_rd_tag]);
   end
 
   // Formal form, one expression each, selected by the proof task
@@ -376,8 +407,14 @@ module ime_hazard_cam_check #(
   assert property (@(posedge i_clk) !i_rst_n || &held_ok);
 `endif
 `ifdef CHECK_FWD
-  fwd_source :
-  assert property (@(posedge i_clk) !i_rst_n || fwd_source_ok);
+  fwd_youngest :
+  assert property (@(posedge i_clk) !i_rst_n || fwd_youngest_ok);
+  fwd_key :
+  assert property (@(posedge i_clk) !i_rst_n || fwd_key_ok);
+  fwd_flag :
+  assert property (@(posedge i_clk) !i_rst_n || fwd_good_ok);
+  fwd_no_entry :
+  assert property (@(posedge i_clk) !i_rst_n || fwd_no_entry_ok);
   fwd_taken :
   assert property (@(posedge i_clk) !i_rst_n || &fwd_taken_ok);
 `endif
@@ -441,20 +478,26 @@ module ime_hazard_cam_check #(
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_valid |-> is_read(
         i_fwd_rd_tag
-    ) && live_r[i_fwd_rd_tag] && !granted_r[i_fwd_rd_tag] && since_r[i_fwd_rd_tag] == 2'd2 &&
-        fwd_exp_r[i_fwd_rd_tag])
-    else $error("read %0d forwarded against the rule", i_fwd_rd_tag);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fwd_valid |-> fwd_src_r[i_fwd_rd_tag] == i_fwd_wr_tag)
+    ) && live_r[i_fwd_rd_tag] && since_r[i_fwd_rd_tag] == 2'd2 && fwd_young_r[i_fwd_rd_tag] &&
+        fwd_src_r[i_fwd_rd_tag] == i_fwd_wr_tag)
     else
       $error(
-          "read %0d forwarded from tag %0d, not from tag %0d",
+          "read %0d forwarded from tag %0d, not the youngest write of its line",
           i_fwd_rd_tag,
-          i_fwd_wr_tag,
-          fwd_src_r[i_fwd_rd_tag]
+          i_fwd_wr_tag
       );
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fwd_valid |-> !i_tag_wait[i_fwd_rd_tag] && !i_tag_live[i_fwd_rd_tag])
+      i_fwd_valid |-> fwd_key_r[i_fwd_rd_tag])
+    else
+      $error(
+          "read %0d forwarded from a write that is not a host write of its key ID", i_fwd_rd_tag
+      );
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_valid |-> fwd_good_r[i_fwd_rd_tag])
+    else $error("read %0d forwarded without the flag and keys-good bit of its write", i_fwd_rd_tag);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_valid |-> !granted_r[i_fwd_rd_tag] && !i_tag_wait[i_fwd_rd_tag] &&
+          !i_tag_live[i_fwd_rd_tag])
     else $error("forwarded read %0d holds a place in the CAM", i_fwd_rd_tag);
 
     for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag

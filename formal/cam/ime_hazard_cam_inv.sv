@@ -4,6 +4,7 @@ module ime_hazard_cam_inv #(
     parameter int NUM_READ_TAGS = 4,
     parameter int TAG_W = 4,
     parameter int LINE_BITS = 2,
+    parameter int KID_BITS = 2,
     parameter int NUM_CPL = 4,
     parameter int NUM_FAIL = 2,
     parameter int NUM_ENTRIES = NUM_TAGS + 2,
@@ -71,6 +72,39 @@ module ime_hazard_cam_inv #(
     input logic [NUM_GRANTS-1:0][TAG_W-1:0] i_grant_tag,
     input logic [ NUM_DROPS-1:0]            i_drop_valid,
     input logic [ NUM_DROPS-1:0][TAG_W-1:0] i_drop_tag,
+    input logic                             i_fwd_valid,
+    input logic [     TAG_W-1:0]            i_fwd_rd_tag,
+    input logic [     TAG_W-1:0]            i_fwd_wr_tag,
+
+    // FORWARDING STATE
+    input logic                                 i_lk_wr_host,
+    input logic [   KID_BITS-1:0]               i_lk_wr_kid,
+    input logic [   KID_BITS-1:0]               i_lk_rd_kid,
+    input logic                                 i_cmp_wr_flag,
+    input logic                                 i_cmp_rd_fwd,
+    input logic [      TAG_W-1:0]               i_cmp_rd_fwd_tag,
+    input logic                                 i_up_wr_host,
+    input logic [   KID_BITS-1:0]               i_up_wr_kid,
+    input logic                                 i_up_wr_flag,
+    input logic                                 i_up_rd_fwd,
+    input logic [      TAG_W-1:0]               i_up_rd_fwd_tag,
+    input logic [NUM_ENTRIES-1:0]               i_yw_valid,
+    input logic [NUM_ENTRIES-1:0][   TAG_W-1:0] i_yw_tag,
+    input logic [NUM_ENTRIES-1:0]               i_yw_host,
+    input logic [NUM_ENTRIES-1:0][KID_BITS-1:0] i_yw_kid,
+    input logic [NUM_ENTRIES-1:0]               i_yw_flag,
+    input logic [NUM_ENTRIES-1:0]               i_yw_gone,
+    input logic [NUM_ENTRIES-1:0]               i_yw_kg_now,
+    input logic [   NUM_TAGS-1:0]               i_host,
+    input logic [   NUM_TAGS-1:0][KID_BITS-1:0] i_kid,
+    input logic [   NUM_TAGS-1:0]               i_flag,
+    input logic [   NUM_TAGS-1:0]               i_kg,
+    input logic [   NUM_TAGS-1:0]               i_newest,
+    input logic [   NUM_TAGS-1:0]               i_fwd_exp,
+    input logic [   NUM_TAGS-1:0]               i_fwd_young,
+    input logic [   NUM_TAGS-1:0]               i_fwd_key,
+    input logic [   NUM_TAGS-1:0]               i_fwd_good,
+    input logic [   NUM_TAGS-1:0][   TAG_W-1:0] i_fwd_src,
 
     // SHADOW STATE OF THE CHECKER
     input logic [NUM_TAGS-1:0]                i_live,
@@ -198,7 +232,8 @@ module ime_hazard_cam_inv #(
       tag_ok_place[t][0] = !busy[t] || (32'(entry) < NUM_ENTRIES && i_valid[entry] &&
                                         (i_live[t] || cpl_done[t]));
       tag_ok_place[t][1] = !busy[t] || !i_live[t] || i_line[entry] == i_tag_line[t];
-      tag_ok_place[t][2] = !settled || busy[t] || drop_out[t];
+      tag_ok_place[t][2] = !settled || busy[t] || drop_out[t] ||
+          (i_fwd_valid && i_fwd_rd_tag == TAG_W'(t));
       tag_ok_place[t][3] = !cpl_done[t] || (i_tag_live[t] && !i_live[t]);
       tag_ok_place[t][4] = !drop_out[t] || (!busy[t] && settled && i_failed[t]);
 
@@ -407,6 +442,84 @@ module ime_hazard_cam_inv #(
       end
     end
   end
+
+  // FORWARDING
+  // Every stage holds the key ID, host bit and flag of its write as the shadow has them, and the
+  // read's forward decision as the checker made it at the lookup. An entry's youngest op is the
+  // newest write-type op of its line in the shadow, unless a newer one is still in the stages.
+  logic fwd_pipe_ok;
+  logic [NUM_ENTRIES-1:0] fwd_entry_ok;
+  logic [NUM_TAGS-1:0] fwd_tag_ok;
+
+  always_comb begin
+    fwd_pipe_ok = 1'b1;
+    if (i_lk_wr_valid && !(i_lk_wr_host == i_host[i_lk_wr_tag] &&
+                           i_lk_wr_kid == i_kid[i_lk_wr_tag] &&
+                           i_cmp_wr_flag == i_flag[i_lk_wr_tag] && !i_kg[i_lk_wr_tag] &&
+                           i_newest[i_lk_wr_tag]))
+      fwd_pipe_ok = 1'b0;
+    if (i_up_wr_valid && !(i_up_wr_host == i_host[i_up_wr_tag] &&
+                           i_up_wr_kid == i_kid[i_up_wr_tag] &&
+                           i_up_wr_flag == i_flag[i_up_wr_tag] && !i_kg[i_up_wr_tag] &&
+                           (i_newest[i_up_wr_tag] ||
+                            (i_lk_wr_valid && i_lk_wr_line == i_up_wr_line))))
+      fwd_pipe_ok = 1'b0;
+    if (i_lk_rd_valid && !(i_lk_rd_kid == i_kid[i_lk_rd_tag] &&
+                           i_cmp_rd_fwd == i_fwd_exp[i_lk_rd_tag] &&
+                           (!i_cmp_rd_fwd || i_cmp_rd_fwd_tag == i_fwd_src[i_lk_rd_tag])))
+      fwd_pipe_ok = 1'b0;
+    if (i_up_rd_valid && !(i_up_rd_fwd == i_fwd_exp[i_up_rd_tag] &&
+                           (!i_up_rd_fwd || i_up_rd_fwd_tag == i_fwd_src[i_up_rd_tag])))
+      fwd_pipe_ok = 1'b0;
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic [TAG_W-1:0] tag;
+      logic newer;
+      tag = i_yw_tag[e];
+      newer = (i_lk_wr_valid && i_lk_wr_line == i_line[e]) ||
+          (i_up_wr_valid && i_up_wr_line == i_line[e]);
+      fwd_entry_ok[e] = !i_yw_valid[e] || i_yw_gone[e] ||
+          (in_range(tag) && !is_read(tag) && i_live[tag] && i_since[tag] >= 2'd2 &&
+           i_tag_line[tag] == i_line[e] && !i_failed[tag] && i_host[tag] == i_yw_host[e] &&
+           i_kid[tag] == i_yw_kid[e] && i_flag[tag] == i_yw_flag[e] &&
+           i_kg[tag] == i_yw_kg_now[e] && (newer || i_newest[tag]));
+    end
+
+    for (int a = 0; a < NUM_TAGS; a++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = i_tag_entry[a];
+      fwd_tag_ok[a] = is_read(TAG_W'(a)) || !i_live[a] || !i_newest[a] || i_failed[a] || i_since[
+          a] < 2'd2 || (i_yw_valid[entry] && i_yw_tag[entry] == TAG_W'(a) && !i_yw_gone[entry]);
+      for (int b = 0; b < NUM_TAGS; b++) begin
+        if (a != b && !is_read(
+                TAG_W'(a)
+            ) && !is_read(
+                TAG_W'(b)
+            ) && i_live[a] && i_live[b] && i_tag_line[a] == i_tag_line[b] && i_older[a][b] &&
+                i_newest[a])
+          fwd_tag_ok[a] = 1'b0;
+      end
+      // A read that meets the rule never enters the CAM and leaves with its outcome
+      if (is_read(
+              TAG_W'(a)
+          ) && i_live[a] && (i_fwd_exp[a] != (i_fwd_key[a] && i_fwd_good[a]) ||
+                             ((i_fwd_key[a] || i_fwd_good[a]) && !i_fwd_young[a])))
+        fwd_tag_ok[a] = 1'b0;
+      if (is_read(
+              TAG_W'(a)
+          ) && i_live[a] && i_fwd_exp[a] &&
+              (busy[a] || i_since[a] == 2'd3 ||
+               (i_since[a] == 2'd2 && !(i_fwd_valid && i_fwd_rd_tag == TAG_W'(a)))))
+        fwd_tag_ok[a] = 1'b0;
+    end
+  end
+
+  inv_fwd_pipe :
+  assert property (@(posedge i_clk) !i_rst_n || fwd_pipe_ok);
+  inv_fwd_entry :
+  assert property (@(posedge i_clk) !i_rst_n || &fwd_entry_ok);
+  inv_fwd_tag :
+  assert property (@(posedge i_clk) !i_rst_n || &fwd_tag_ok);
 
   inv_pipe :
   assert property (@(posedge i_clk) !i_rst_n || (pipe_ok && &since_ok));

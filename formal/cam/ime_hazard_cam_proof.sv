@@ -4,6 +4,7 @@ module ime_hazard_cam_proof #(
     parameter int NUM_WRITE_TAGS = 3,
     parameter int NUM_RMW_TAGS = 2,
     parameter int LINE_BITS = 2,
+    parameter int KID_BITS = 2,
     parameter int NUM_CPL = 4,
     parameter int NUM_FAIL = 2,
     localparam int NUM_TAGS = NUM_READ_TAGS + NUM_WRITE_TAGS + NUM_RMW_TAGS,
@@ -24,7 +25,19 @@ module ime_hazard_cam_proof #(
     input logic [  NUM_CPL-1:0]            i_cpl_valid,
     input logic [  NUM_CPL-1:0][TAG_W-1:0] i_cpl_tag,
     input logic [ NUM_FAIL-1:0]            i_fail_valid,
-    input logic [ NUM_FAIL-1:0][TAG_W-1:0] i_fail_tag
+    input logic [ NUM_FAIL-1:0][TAG_W-1:0] i_fail_tag,
+    input logic                            i_fwd_enable,
+    input logic                            i_wr_lk_host,
+    input logic [ KID_BITS-1:0]            i_wr_lk_kid,
+    input logic                            i_wr_lk_epoch,
+    input logic [ KID_BITS-1:0]            i_rd_lk_kid,
+    input logic                            i_rd_lk_epoch,
+    input logic                            i_key_epoch,
+    input logic                            i_shadow_live,
+    input logic [ KID_BITS-1:0]            i_shadow_kid,
+    input logic                            i_switch,
+    input logic                            i_kg_valid,
+    input logic [    TAG_W-1:0]            i_kg_tag
 );
 
   logic first_r = 1'b1;
@@ -34,6 +47,9 @@ module ime_hazard_cam_proof #(
   logic [NUM_GRANTS-1:0][TAG_W-1:0] grant_tag;
   logic [NUM_DROPS-1:0] drop_valid;
   logic [NUM_DROPS-1:0][TAG_W-1:0] drop_tag;
+  logic fwd_valid;
+  logic [TAG_W-1:0] fwd_rd_tag;
+  logic [TAG_W-1:0] fwd_wr_tag;
 
   logic [NUM_TAGS-1:0] live;
   logic [NUM_TAGS-1:0] granted;
@@ -50,6 +66,7 @@ module ime_hazard_cam_proof #(
       .NUM_READ_TAGS(NUM_READ_TAGS),
       .TAG_W(TAG_W),
       .LINE_BITS(LINE_BITS),
+      .KID_BITS(KID_BITS),
       .NUM_CPL(NUM_CPL),
       .NUM_FAIL(NUM_FAIL)
   ) u_cam (
@@ -61,6 +78,18 @@ module ime_hazard_cam_proof #(
       .i_rd_lk_valid(i_rd_lk_valid),
       .i_rd_lk_tag(i_rd_lk_tag),
       .i_rd_lk_line(i_rd_lk_line),
+      .i_fwd_enable(i_fwd_enable),
+      .i_wr_lk_host(i_wr_lk_host),
+      .i_wr_lk_kid(i_wr_lk_kid),
+      .i_wr_lk_epoch(i_wr_lk_epoch),
+      .i_rd_lk_kid(i_rd_lk_kid),
+      .i_rd_lk_epoch(i_rd_lk_epoch),
+      .i_key_epoch(i_key_epoch),
+      .i_shadow_live(i_shadow_live),
+      .i_shadow_kid(i_shadow_kid),
+      .i_switch(i_switch),
+      .i_kg_valid(i_kg_valid),
+      .i_kg_tag(i_kg_tag),
       .i_cpl_valid(i_cpl_valid),
       .i_cpl_tag(i_cpl_tag),
       .i_fail_valid(i_fail_valid),
@@ -68,7 +97,10 @@ module ime_hazard_cam_proof #(
       .o_grant_valid(grant_valid),
       .o_grant_tag(grant_tag),
       .o_drop_valid(drop_valid),
-      .o_drop_tag(drop_tag)
+      .o_drop_tag(drop_tag),
+      .o_fwd_valid(fwd_valid),
+      .o_fwd_rd_tag(fwd_rd_tag),
+      .o_fwd_wr_tag(fwd_wr_tag)
   );
 
   // The line-order checker is bound into the CAM, as in the testbench
@@ -85,6 +117,7 @@ module ime_hazard_cam_proof #(
       .LINE_BITS(LINE_BITS),
       .NUM_CPL(NUM_CPL),
       .NUM_FAIL(NUM_FAIL),
+      .KID_BITS(KID_BITS),
       .NUM_ENTRIES(NUM_ENTRIES)
   ) u_inv (
       .i_clk(i_clk),
@@ -134,6 +167,37 @@ module ime_hazard_cam_proof #(
       .i_grant_tag(grant_tag),
       .i_drop_valid(drop_valid),
       .i_drop_tag(drop_tag),
+      .i_fwd_valid(fwd_valid),
+      .i_fwd_rd_tag(fwd_rd_tag),
+      .i_fwd_wr_tag(fwd_wr_tag),
+      .i_lk_wr_host(u_cam.lk_wr_host_r),
+      .i_lk_wr_kid(u_cam.lk_wr_kid_r),
+      .i_lk_rd_kid(u_cam.lk_rd_kid_r),
+      .i_cmp_wr_flag(u_cam.cmp_wr_flag),
+      .i_cmp_rd_fwd(u_cam.cmp_rd_fwd),
+      .i_cmp_rd_fwd_tag(u_cam.entry_fwd_tag),
+      .i_up_wr_host(u_cam.up_wr_host_r),
+      .i_up_wr_kid(u_cam.up_wr_kid_r),
+      .i_up_wr_flag(u_cam.up_wr_flag_r),
+      .i_up_rd_fwd(u_cam.up_rd_fwd_r),
+      .i_up_rd_fwd_tag(u_cam.up_rd_fwd_tag_r),
+      .i_yw_valid(u_cam.yw_valid),
+      .i_yw_tag(u_cam.yw_tag),
+      .i_yw_host(u_cam.yw_host),
+      .i_yw_kid(u_cam.yw_kid),
+      .i_yw_flag(u_cam.yw_flag),
+      .i_yw_gone(u_cam.u_fwd.gone),
+      .i_yw_kg_now(u_cam.u_fwd.kg_now),
+      .i_host(u_cam.u_check.host_r),
+      .i_kid(u_cam.u_check.kid_r),
+      .i_flag(u_cam.u_check.flag_r),
+      .i_kg(u_cam.u_check.kg_r),
+      .i_newest(u_cam.u_check.newest_r),
+      .i_fwd_exp(u_cam.u_check.fwd_exp_r),
+      .i_fwd_src(u_cam.u_check.fwd_src_r),
+      .i_fwd_young(u_cam.u_check.fwd_young_r),
+      .i_fwd_key(u_cam.u_check.fwd_key_r),
+      .i_fwd_good(u_cam.u_check.fwd_good_r),
       .i_live(live),
       .i_granted(granted),
       .i_failed(failed),
@@ -172,7 +236,8 @@ module ime_hazard_cam_proof #(
     end
     for (int j = 0; j < NUM_FAIL; j++) begin
       fail_ok[j] = !i_fail_valid[j] || (32'(i_fail_tag[j]) < NUM_TAGS &&
-                                        settled[i_fail_tag[j]] && !failed[i_fail_tag[j]]);
+                                        settled[i_fail_tag[j]] && !failed[i_fail_tag[j]] &&
+                                        !(fwd_valid && fwd_rd_tag == i_fail_tag[j]));
       for (int m = j + 1; m < NUM_FAIL; m++) begin
         if (i_fail_valid[j] && i_fail_valid[m] && i_fail_tag[j] == i_fail_tag[m]) fail_ok[j] = 1'b0;
       end
@@ -190,7 +255,36 @@ module ime_hazard_cam_proof #(
     end
   end
 
+  // Forwarding inputs
+  // Only write tags are full-line host writes, and a keys-good event names a granted host write
+  // that has not failed. The key store changes its state only in the switch cycles, which stall
+  // lookups, so the key state holds from a lookup's cycle into the next.
+  logic looked_up_r;
+  logic key_epoch_r;
+  logic shadow_live_r;
+  logic [KID_BITS-1:0] shadow_kid_r;
+  logic fwd_input_ok;
+  logic key_ok;
+
+  always_ff @(posedge i_clk) begin
+    looked_up_r   <= i_wr_lk_valid || i_rd_lk_valid;
+    key_epoch_r   <= i_key_epoch;
+    shadow_live_r <= i_shadow_live;
+    shadow_kid_r  <= i_shadow_kid;
+  end
+
+  assign fwd_input_ok =
+      (!i_wr_lk_valid || i_wr_lk_host == (32'(i_wr_lk_tag) < NUM_READ_TAGS + NUM_WRITE_TAGS)) &&
+      (!i_kg_valid || (32'(i_kg_tag) >= NUM_READ_TAGS && 32'(i_kg_tag) < NUM_TAGS &&
+                       live[i_kg_tag] && granted[i_kg_tag] && !failed[i_kg_tag] &&
+                       u_cam.u_check.host_r[i_kg_tag]));
+  assign key_ok = !(looked_up_r || i_wr_lk_valid || i_rd_lk_valid) ||
+      (!i_switch && i_key_epoch == key_epoch_r && i_shadow_live == shadow_live_r &&
+       i_shadow_kid == shadow_kid_r);
+
   assume property (@(posedge i_clk) first_r || lookup_ok);
+  assume property (@(posedge i_clk) first_r || fwd_input_ok);
+  assume property (@(posedge i_clk) first_r || key_ok);
   assume property (@(posedge i_clk) first_r || &cpl_ok);
   assume property (@(posedge i_clk) first_r || &fail_ok);
 `ifdef CHECK_BOUND
