@@ -177,6 +177,42 @@ An op that fails after admission (an uncorrectable k2 word found by the tweak pi
 
 The CAM has 274 entries, one per tag and two spares that are picked a cycle ahead, so allocation never searches. A lookup against all entries followed by the entry update does not fit in one 2.35 ns cycle. The CAM therefore has a lookup register, a compare stage and an update stage, and each new lookup is also compared against the two ops in the update stage. An entry that is emptying is kept when a lookup in the compare stage matches it, because that lookup inserts into it in the next cycle. A grant leaves three cycles after the lookup. Completions and failures arrive through their own registered stage, indexed by tag. Two wake slots pick ready entries a cycle ahead, and a slot follows a chain of waiting reads at one per cycle. The CAM result is needed only at AR issue or lane entry, several cycles later, so no latency budget moves.
 
+Read forwarding in the CAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every entry also keeps its youngest write-type op, which is the last write, RMW or job line looked up on the line. We keep its tag, whether it is a full-line host write, its served key ID, a forward flag and a keys-good bit. A newer write-side lookup replaces it, a read leaves it alone, and its completion, failure or failure mark clears it. The write lanes send a keys-good event by write tag once W-K1 (and W-MAC with integrity) came back correctable, and the CAM takes it through a registered stage indexed by the tag's entry, as it takes completions.
+
+The flag is set at the write's lookup unless the write uses the retiring-key shadow, that is, when the shadow is live for its key ID and its epoch bit is not the current one. A switch (``i_switch``, cycle S+1) clears it for every write of the switched key ID in the entries and in the lookup and update stages, and leaves the writes of other key IDs alone.
+
+A read lookup is forwarded when its entry's youngest op is a held host write of the read's key ID with its flag and keys-good bit set, the read does not use the shadow, and ``i_fwd_enable`` was set in the read's lookup cycle. The key ID compare, the shadow test and the flag and keys-good tests run per entry in the compare stage beside the line compare, so the update stage only gains the forward outcome. A write one cycle ahead of the read (in the update stage) or beside it in the same cycle becomes the youngest op of the line and cannot have good keys yet, so either one stops the forward.
+
+The forward outcome (``o_fwd_valid``, read tag, write tag) leaves from the update stage, three cycles after the lookup, in place of a grant. A forwarded read takes no entry, no wait list place and no grant, and the tracker sends the CAM no completion or failure for it. The timing rules that the testbench and the checker follow are these:
+
+- A lookup sees the completions, failures and keys-good events of its own cycle. A completion of W in the read's lookup cycle stops the forward, and a keys-good event in that cycle allows it.
+- Events one cycle after the lookup come too late. A read whose W completes in the next cycle is forwarded, and W's entry is then freed as usual because the forwarded read does not insert.
+- The shadow inputs and the epoch bit are sampled in the compare stage, one cycle after the lookup. The key store changes them only in the switch cycles, which stall lookups, so no lookup sees them change.
+
+The keep rule for an emptying entry still holds only for a compare-stage match. A read can only be forwarded while its write is held, so its entry is never emptying in its compare cycle, and no valid entry is left without an op.
+
+======================= ===========================================================================
+Port                    Meaning
+======================= ===========================================================================
+``i_fwd_enable``        FWD_CTRL.ENABLE, sampled with the read lookup
+``i_wr_lk_host``        the write lookup is a full-line host write (a write tag)
+``i_wr_lk_kid``         served key ID of the write lookup, after the re-key remap
+``i_wr_lk_epoch``       epoch bit of the write lookup
+``i_rd_lk_kid``         served key ID of the read lookup
+``i_rd_lk_epoch``       epoch bit of the read lookup
+``i_key_epoch``         current epoch bit of the key store
+``i_shadow_live``       the retiring-key shadow holds ``i_shadow_kid``
+``i_shadow_kid``        key ID in the shadow
+``i_switch``            cycle S+1 of a switch of ``i_shadow_kid``
+``i_kg_valid``          keys-good event of the write with CAM tag ``i_kg_tag``
+``o_fwd_valid``         the read lookup with tag ``o_fwd_rd_tag`` is forwarded from ``o_fwd_wr_tag``
+======================= ===========================================================================
+
+The youngest ops live in ``ime_hazard_cam_fwd``. At full size the CAM alone synthesizes to 295,267 cells and 38,649 um2 against 232,952 cells and 30,342 um2 without forwarding, and its worst setup slack at the slow corner is +485.0 ps against +490.7 ps. The worst path is unchanged (wake slot to round-robin pointer), and the forward decision has +581.2 ps.
+
 Key updates
 -----------
 
@@ -558,16 +594,19 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 Formal checks
 -------------
 
-The line-hazard CAM is checked with SymbiYosys at reduced sizes. ``make formal`` runs every task of ``formal/*/*.sby`` and then every planted fault of ``formal/*/faults.tsv``. Grant, drop, order, held and the CAM's own invariants are proved together by 1-induction in one task (``all``). The wait bound is still a bounded check, which covers every input sequence of up to its depth in cycles from reset.
+The line-hazard CAM is checked with SymbiYosys at reduced sizes. ``make formal`` runs every task of ``formal/*/*.sby`` and then every planted fault of ``formal/*/faults.tsv``. Grant, drop, order, held, the forward properties and the CAM's own invariants are proved together by 1-induction in one task (``all``). The wait bound is still a bounded check, which covers every input sequence of up to its depth in cycles from reset.
 
 The harness ``ime_hazard_cam_proof`` drives the CAM's inputs freely under the tracker's protocol:
 
 - a write or RMW lookup takes a free write-side tag and a read lookup a free read tag, and a tag is free from the cycle after its completion or its drop,
 - a completion names a granted op that has not failed, and a failure names an op whose insert is done (three cycles after its lookup) and that has not failed before,
 - no tag appears twice among the completions and failures of one cycle,
+- a write lookup is a full-line host write exactly when its tag is a write tag, and a keys-good event names a granted host write that has not failed,
+- the epoch bit and the shadow hold from a cycle with a lookup into the next, and a switch comes only when neither its cycle nor the one before has a lookup, because the key store's switch cycles stall lookups,
+- a forwarded read gets no completion and no failure,
 - for the wait bound only, every granted op completes or fails within 2 cycles of its grant.
 
-The checker ``ime_hazard_cam_check`` keeps shadow state per tag (admitted, granted, failed, line, admission order against every other tag) and asserts the properties below. Every property has a one-expression form for Yosys and concurrent twins. The checker is bound into every CAM by one bind file, which both the CAM testbench and the harness read, so all hazard_cam tests check the twins at full size. Under ``FORMAL`` the bind gives the checker the harness's completion and wait bounds.
+The checker ``ime_hazard_cam_check`` keeps shadow state per tag (admitted, granted, failed, line, admission order against every other tag, and for forwarding the key ID, host bit, flag, keys-good bit and whether it is the newest write-type op of its line) and asserts the properties below. At each read lookup it applies the forward rule to its own shadow and keeps the outcome and the source tag with the read. Every property has a one-expression form for Yosys and concurrent twins. The checker is bound into every CAM by one bind file, which both the CAM testbench and the harness read, so all hazard_cam tests check the twins at full size. Under ``FORMAL`` the bind gives the checker the harness's completion and wait bounds.
 
 =========== ==========================================================================================
 Property    Statement
@@ -577,10 +616,13 @@ drop        A drop names an admitted op that failed. No tag is dropped twice in 
 order       A read is never granted while an older write or RMW of its line has not left, and a write or RMW is never granted while any older op of its line has not left. A failed op that was never granted is dropped under the same rule.
 held        From its insert until it leaves, an op is waiting or live in the CAM on a valid entry, and a granted op that has not failed is counted in its entry's read count or write flag. So no completion or failure releases the place of another op.
 bound       An op admitted behind K ops of its line is granted or dropped at most 5 + 6K cycles after its lookup. A failed op that was granted is dropped at most 3 cycles after its failure.
+fwd source  A forward names a read three cycles after its lookup and the youngest write-type op of its line at that lookup, which was held and had not failed (``fwd_youngest``). That op is a host write of the read's key ID, the read does not use the shadow and forwarding was on (``fwd_key``), and the op's flag and keys-good bit were set (``fwd_flag``). The read is never granted and holds no place in the CAM (``fwd_no_entry``).
+fwd taken   A read that meets the forward rule is never granted and is forwarded three cycles after its lookup.
+entry       No valid entry is left without an op unless an insert in the update stage targets it (``entry_busy``), and an entry's youngest op is a write-side tag that waits or is live on it and has not failed (``entry_youngest``). Both are asserts of the CAM itself.
 internal    The CAM's own invariants (entry counts, free and candidate entries, wait list heads and links, grant conditions) and the inductive invariants below.
 =========== ==========================================================================================
 
-The sizes are 4 read, 3 write and 2 RMW tags, a 2-bit line index, 11 entries (one per tag and two spares), 4 completion ports and 2 failure ports. The planted faults are deliberate test bugs applied to a copy of the RTL.
+The sizes are 4 read, 3 write and 2 RMW tags, a 2-bit line index, 2-bit key IDs, 11 entries (one per tag and two spares), 4 completion ports and 2 failure ports. The planted faults are deliberate test bugs applied to a copy of the RTL.
 
 Inductive invariants
 ~~~~~~~~~~~~~~~~~~~~
@@ -595,8 +637,11 @@ The harness also instantiates ``ime_hazard_cam_inv``, which reads the CAM's inte
 - Valid entries hold distinct lines. Every entry is exactly one of valid, free or a candidate, and both candidates are held from the first cycle after reset.
 - The shadow admission order is a strict total order on the admitted ops. An op further down the pipeline is older, and of two ops in one stage the write is older. A wait list's head is its oldest waiting tag and its tail the youngest, and the next link of every other waiting tag names the following waiting tag of the entry in admission order.
 - A wake slot holds the head of a listed valid entry that has no write live and, for a write head, no read live. The two slots hold different entries, and the results of one cycle name distinct tags in range.
+- A write in the compare or update stage carries the shadow's key ID, host bit and flag, has no keys-good event and is the newest write-type op of its line, unless a newer one follows it in the compare stage. A read in either stage carries the forward decision and source that the checker took at its lookup.
+- An entry's youngest op, unless an event of this cycle removes it, is a live write-side tag at least two cycles old on the entry's line that has not failed, with the shadow's key ID, host bit, flag and keys-good bit, and it is the newest write-type op of the line unless a newer one is still in the stages. Conversely the newest write-type op of a line that is settled and has not failed is its entry's youngest op. Of two live write-side ops of one line only the younger can be the newest.
+- A read that meets the forward rule is never waiting or live in the CAM, and its outcome is on the outputs when it is two cycles past its lookup register.
 
-Task ``all`` asserts the four properties, the whole set and the RTL's own formal asserts at once. Every property needs the whole set as induction helpers, and when each property had its own task, five inductions proved the same set again (1,413 CPU seconds in their last run, against 179 for the one task). ``chformal -early`` checks each assert in the cycle of its expression, which makes depth 1 plain 1-induction. We map the tag states, which Yosys keeps as a memory, to flip-flops with ``memory_map``. On the memory form bitwuzla did not finish two of the per-invariant checks that we used to find the hard steps within 5 minutes, and after the mapping it took 18 and 30 seconds on them. yices did not finish the step of an earlier version of the set within 14 minutes on the memory form and was not tried after the mapping.
+Task ``all`` asserts the properties, the whole set and the RTL's own formal asserts at once. Every property needs the whole set as induction helpers, and when each property had its own task, five inductions proved the same set again (1,413 CPU seconds in their last run, against 179 for the one task). ``chformal -early`` checks each assert in the cycle of its expression, which makes depth 1 plain 1-induction. We map the tag states, which Yosys keeps as a memory, to flip-flops with ``memory_map``. On the memory form bitwuzla did not finish two of the per-invariant checks that we used to find the hard steps within 5 minutes, and after the mapping it took 18 and 30 seconds on them. yices did not finish the step of an earlier version of the set within 14 minutes on the memory form and was not tried after the mapping.
 
 The read count is decremented by event, while the invariant counts by tag. The invariant module therefore also states that both counts of the completions of one cycle agree, and that the count splits into the reads that leave and the reads that stay, so that neither the count nor the release of an entry needs the whole counting argument in the step.
 
@@ -609,13 +654,22 @@ order       all      proved, 1-induction, bitwuzla   ``read_passes_write``      
 \                                                    ``write_passes_read``        killed at frame 6
 held        all      proved, 1-induction, bitwuzla   ``release_busy_entry``       killed at frame 6
 \                                                    ``release_stale_event_tag``  killed at frame 7
+fwd source  all      proved, 1-induction, bitwuzla   ``fwd_past_newer_write``     killed at frame 9
+\                                                    ``fwd_any_key``              killed at frame 9
+\                                                    ``fwd_flag_kept``            killed at frame 9
+\                                                    ``fwd_read_inserts``         killed at frame 9
+fwd taken   all      proved, 1-induction, bitwuzla   ``fwd_late_keys_good``       killed at frame 9
+entry       all      proved, 1-induction, bitwuzla   ``fwd_past_completion``      killed at frame 8
+\                                                    ``fwd_failed_youngest``      killed at frame 8
 internal    all      proved, 1-induction, bitwuzla   none
 bound       bound    bounded, depth 10, abc bmc3     ``keep_failed_granted``      killed at frame 9
 =========== ======== =============================== ============================ ========================
 
-A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``make formal`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held and 10 for the rest, and counts the fault as caught only when that property fails.
+The forward faults drop, in turn, the update-stage write from the forward test, the key ID compare, the flag clear of a switch, the read's exemption from the insert, the completion bypass of the compare (a read forwarded past a completion in its lookup cycle, which leaves its kept entry without an op), the keys-good bypass of the compare, and the clear of the youngest op at a failure mark.
 
-Task ``all`` took 178.8 CPU seconds (``/usr/bin/time``, user and system), ``bound`` 8.1 and the seven CAM faults 8 to 10 each, 246.9 in all. The whole target, with the regulator's proofs and all 17 planted faults, took 397.6 CPU seconds and under 6 minutes of wall time with ``FORMAL_JOBS=3`` on a shared machine. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``make formal`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held, 12 for the forward faults and 10 for the rest, and counts the fault as caught only when that property fails.
+
+Task ``all`` took 248.8 CPU seconds (``/usr/bin/time``, user and system), ``bound`` 12.4 and the fourteen CAM faults 9.1 to 13.4 each. ``formal/run.sh`` on a copy of the tree that holds only the CAM's proofs took 417.1 CPU seconds and 8.5 minutes of wall time with ``FORMAL_JOBS=2`` on a shared machine. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
 

@@ -96,6 +96,8 @@ module ime_hazard_cam_array #(
     end
   end
 
+  assign o_cmp_rd_match = match_rd;
+
   always_comb begin
     o_cmp_wr_idx = '0;
     o_cmp_rd_idx = '0;
@@ -105,9 +107,8 @@ module ime_hazard_cam_array #(
     end
   end
 
-  assign o_cmp_wr_hit   = |match_wr;
-  assign o_cmp_rd_hit   = |match_rd;
-  assign o_cmp_rd_match = match_rd;
+  assign o_cmp_wr_hit = |match_wr;
+  assign o_cmp_rd_hit = |match_rd;
 
   // ---------------------------------------------------------------------------
   // NEXT STATE
