@@ -37,7 +37,7 @@ module ime_hazard_cam
     input logic                i_key_epoch,
     input logic                i_shadow_live,
     input logic [KID_BITS-1:0] i_shadow_kid,
-    input logic                i_switch,       // cycle after a switch of i_shadow_kid
+    input logic                i_switch,       // second switch cycle of i_shadow_kid
     input logic                i_kg_valid,     // keys of a host write came back good
     input logic [   TAG_W-1:0] i_kg_tag,
 
