@@ -190,7 +190,7 @@ The forward outcome (``o_fwd_valid``, read tag, write tag) leaves from the updat
 
 - A lookup sees the completions, failures and keys-good events of its own cycle. A completion of W in the read's lookup cycle stops the forward, and a keys-good event in that cycle allows it.
 - Events one cycle after the lookup come too late. A read whose W completes in the next cycle is forwarded, and W's entry is then freed as usual because the forwarded read does not insert.
-- The shadow inputs and the epoch bit are sampled in the compare stage, one cycle after the lookup. The key store changes them only in the switch cycles, which stall lookups, so no lookup sees them change.
+- The shadow inputs and the epoch bit are sampled in the compare stage, one cycle after the lookup. They change in the switch cycles, which stall lookups, and when the shadow is cleared, which cannot happen while an op that uses it is still in the CAM's stages. The offset therefore never changes a result.
 
 The keep rule for an emptying entry still holds only for a compare-stage match. A read can only be forwarded while its write is held, so its entry is never emptying in its compare cycle, and no valid entry is left without an op.
 
