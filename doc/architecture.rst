@@ -669,7 +669,7 @@ The forward faults drop, in turn, the update-stage write from the forward test, 
 
 A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``make formal`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held, 12 for the forward faults and 10 for the rest, and counts the fault as caught only when that property fails.
 
-Task ``all`` took 248.8 CPU seconds (``/usr/bin/time``, user and system), ``bound`` 12.4 and the fourteen CAM faults 9.1 to 13.4 each. ``formal/run.sh`` on a copy of the tree that holds only the CAM's proofs took 417.1 CPU seconds and 8.5 minutes of wall time with ``FORMAL_JOBS=2`` on a shared machine. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+Task ``all`` took 256.3 CPU seconds (``/usr/bin/time``, user and system), ``bound`` 12.8 and the fourteen CAM faults 10.1 to 12.3 each. ``formal/run.sh`` on a copy of the tree that holds only the CAM's proofs took 426.8 CPU seconds and 6.1 minutes of wall time with ``FORMAL_JOBS=2`` on a shared machine. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
 

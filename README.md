@@ -218,10 +218,10 @@ Rows `m01` and `m35` were moved with the AES round bodies into `ime_aes_enc_roun
 | Unit | Sizes | Properties | Result | Planted faults |
 |---|---|---|---|---|
 | `ime_regulator` | 16-cycle window, bucket of 4, tag pools at full size, the two ports and the re-key job | no grant without a token, bucket depth, sliding-window cap, credit range, grant within 16 cycles, read and write quotas, read reserve, pool sizes, and for the job no grant without a token, its sliding-window cap, two write slots per grant, a free RMW tag per grant and a grant when it requests alone | proved (k-induction and abc pdr), 218 s CPU | 15, all fail their property |
-| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 2-bit key IDs, 11 entries | grant once, drop once, line order, held place, forward source (youngest write-type op, host write of the read's key ID, flag and keys-good bit, no CAM place), no missed forward, no valid entry without an op, internal and inductive invariants | proved in one task (1-induction, bitwuzla), 249 s CPU | 13, all fail their property |
+| `ime_hazard_cam` | 4 read, 3 write and 2 RMW tags, 2-bit line index, 2-bit key IDs, 11 entries | grant once, drop once, line order, held place, forward source (youngest write-type op, host write of the read's key ID, flag and keys-good bit, no CAM place), no missed forward, no valid entry without an op, internal and inductive invariants | proved in one task (1-induction, bitwuzla), 256 s CPU | 13, all fail their property |
 | `ime_hazard_cam` | same | wait bound | bounded at depth 10, not proved | 1, fails its property |
 
-The CAM's two tasks and 14 planted faults took 417 CPU seconds with two runs in parallel (`formal/run.sh` with `FORMAL_JOBS=2` on a copy of the tree that holds only the CAM's proofs) on a shared machine, and CI runs the whole target beside the tests. The microarchitecture notes give each property, its bound and its depth (Formal checks).
+The CAM's two tasks and 14 planted faults took 427 CPU seconds with two runs in parallel (`formal/run.sh` with `FORMAL_JOBS=2` on a copy of the tree that holds only the CAM's proofs) on a shared machine, and CI runs the whole target beside the tests. The microarchitecture notes give each property, its bound and its depth (Formal checks).
 
 ### Coverage
 
