@@ -12,7 +12,7 @@ module ime_intake_rresp
     input logic i_grant_last,  // last line of the burst
     input logic [AXI_LEN_W-1:0] i_grant_beats,  // R beats of the line minus one
 
-    // COMPLETIONS (0 read lanes, 1 tracker)
+    // COMPLETIONS (0 read lanes, 1 tracker: failures and forwarded lines in the FDB)
     input logic       [1:0] i_done_valid,
     input rd_tag_t    [1:0] i_done_tag,
     input logic       [1:0] i_done_err,
@@ -224,7 +224,7 @@ module ime_intake_rresp
       beats_r[i_grant_tag]  <= i_grant_beats;
     end
     if (done_mine[0] && i_done_err[0]) failed_r[lane_tag] <= 1'b1;
-    if (done_mine[1]) failed_r[i_done_tag[1]] <= 1'b1;
+    if (done_mine[1]) failed_r[i_done_tag[1]] <= i_done_err[1];
 
     if (issue) begin
       fetch_beat_r <= fetch_beat_nxt;
@@ -270,9 +270,6 @@ module ime_intake_rresp
 
   a_gnt_needs_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rdb_gnt |-> o_rdb_req);
-
-  a_tracker_done_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_mine[1] |-> i_done_err[1]);
 `endif
 
 endmodule

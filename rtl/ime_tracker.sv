@@ -831,9 +831,10 @@ module ime_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fwd_valid |-> rd_in_cam_r[fwd_rd_tag] && !rd_granted_r[fwd_rd_tag] && !rd_sent_r[fwd_rd_tag])
   else $error("forward outcome for read tag %0d, which the CAM does not hold", fwd_rd_tag);
+  // The CAM may have taken the write's B in the read's lookup window, but its tag is still held
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fwd_valid |-> wt_busy_r[cam_wt(cam_fwd_wr_tag)] && wt_in_cam_r[cam_wt(cam_fwd_wr_tag)])
-  else $error("read forwarded from an idle write tag");
+    fwd_valid |-> wt_busy_r[cam_wt(cam_fwd_wr_tag)])
+  else $error("read forwarded from a free write tag");
   generate
     for (genvar i = 0; i < NUM_GRANTS; i++) begin : g_fwd_grant_checks
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

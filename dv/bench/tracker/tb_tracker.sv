@@ -1810,7 +1810,9 @@ module tb_tracker;
     int forwarded;
     int plain;
     int latest;
+    int tightest;  // least cycles from R's admission to W's B at the tracker among forwarded reads
     admit_on = 1'b0;
+    tightest = 1000;
     forwarded = 0;
     plain = 0;
     latest = REUSE_FIRST - 1;
@@ -1837,25 +1839,26 @@ module tb_tracker;
       end
       wait_for("plan", 1000);
       if (held_wr != WR_TAGS) fail_test("write tags not all held");
-      n = num_ops_made;
       plan.push_back('{kind: KIND_WRITE, rmw: 1'b0, fetch_err: 1'b0, refill: 1'b0, line: 200,
                        kid: 9, hold_b: 1'b0});
       repeat (20) @(cycle_done);
-      if (num_ops_made != n) fail_test("write N admitted without a free tag");
+      if (plan.size() == 0) fail_test("write N admitted without a free tag");
 
       // W's B leaves the controller model in cycle D, R is admitted in D + offset
       release_at = cycle + 10;
       dir_rd_at = release_at + offset;
       dir_rd_line = line_a;
       dir_rd_kid = 5;
+      dir_rd_op = -1;
       while (cycle < release_at - 1) @(cycle_done);
       op_hold_b[w] = 1'b0;
       start = cycle;
-      while (num_ops_made <= n + 1 || !op_done[dir_rd_op]) begin
+      while (plan.size() != 0 || dir_rd_op < 0 || !op_done[dir_rd_op]) begin
         if (cycle - start > 500) fail_test("write N or read R never completed");
         @(cycle_done);
       end
       r = dir_rd_op;
+      n = plan_ops[plan_ops.size()-1];
       dir_rd_at = -1;
       if (op_kind[r] != KIND_READ || op_kind[n] != KIND_WRITE) fail_test("directed ops out of order");
       if (op_tag[n] != op_tag[w]) fail_test("write N did not take W's tag");
@@ -1873,6 +1876,7 @@ module tb_tracker;
         end
         forwarded++;
         latest = offset;
+        if (op_cpl_at[w] - op_admit[r] < tightest) tightest = op_cpl_at[w] - op_admit[r];
       end else begin
         plain++;
       end
@@ -1881,9 +1885,12 @@ module tb_tracker;
       for (int o = 0; o < num_ops_made; o++) op_hold_b[o] = 1'b0;
       wait_for("idle", 5000);
     end
-    $display("reuse offsets forwarded %0d, not forwarded %0d, latest forwarded offset %0d", forwarded,
-             plain, latest);
+    $display("reuse offsets forwarded %0d, not forwarded %0d, latest forwarded offset %0d, B %0d cycles after R",
+             forwarded, plain, latest, tightest);
     if (forwarded == 0 || plain == 0) fail_test("the offsets did not cross the forwarding cut");
+
+    // The race of the review: the CAM takes W's B in the update cycle of R's lookup
+    if (tightest > 1) fail_test("no forwarded read met W's B in its lookup");
     if (latest == REUSE_LAST) fail_test("the latest offset was still forwarded");
   endtask
 
