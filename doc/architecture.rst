@@ -73,7 +73,9 @@ Tags
 
 A line op holds a tag from admission until the engine is done with it. There are 128 read tags, 128 write tags and 16 RMW tags. The downstream ID is ``{kind, tag}`` (kind 0 read, 1 write, 2 RMW), so the controller sees at most one request per ID and can return R and B in any order. The CAM links its wait lists through one 9-bit tag space of 272 tags in which read tag t is t, write tag t is 128 + t and RMW tag t is 256 + t. A CAM tag is a read tag exactly when it is below 128.
 
-Write and RMW tags are freed by the tracker's completion pick. The freed tag is registered first, which keeps the free decode and the pool's refill out of the pick's cycle. In the next cycle the pool takes the tag and can hand it out from the second cycle after the pick. The release counts to the regulator are formed from the same register, and the regulator registers its tag flags, so it never grants a tag sooner than the pool has it. Read tags are freed by the intakes and can be handed out in the next cycle.
+Write and RMW tags are freed by the tracker's completion pick. The freed tag is registered first, which keeps the free decode and the pool's refill out of the pick's cycle. An RMW tag goes to its pool in the next cycle and can be handed out from the second cycle after the pick. A write tag waits WR_TAG_HOLD (3) more cycles, because a read looked up while the CAM takes the write's B can still be forwarded from it, and WDB-F is read at the write's tag after the forward outcome. Without the wait, a new write could take the tag and overwrite WDB-F before that read. The release counts to the regulator are formed at the same point as the pool's frees, and the regulator registers its tag flags, so it never grants a tag sooner than the pool has it.
+
+Read tags are freed by the intakes and can be handed out in the next cycle. A forwarded read can send its R beat while its tweak is still in the pipe, and the pipe exit writes the RTB at the tag, so the tracker holds such a release until the tweak has left. The regulator counts read releases from the tracker (``o_rd_rel``), one per port and cycle, and never ahead of the pool.
 
 The completion pick sends up to two write completions per cycle. Slot 0 is a round-robin pick over the tags that owe a completion, and slot 1 takes the highest owed tag that slot 0 left. A write that takes no tag completes on slot 1 instead. We find the two highest owed tags and their records (port, B slot and error flag) from the owed flags in parallel with the round-robin pick, which then only chooses between them. This keeps a second prefix chain and the record mux off the end of the round-robin pick.
 

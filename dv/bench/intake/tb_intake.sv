@@ -78,6 +78,8 @@ module tb_intake;
   int issue_pct;
   int done_min;
   int done_max;
+  int fwd_pct;  // good reads completed by the tracker, as forwarded lines
+  int fwd_reads;
   int switch_permille;
   bit idle;
   bit throughput;
@@ -979,6 +981,10 @@ module tb_intake;
           if (rd_line[p].err != ERR_NONE) begin
             trk_pending.push_back('{due: cycle + $urandom_range(done_max, 1), tag: rd_tag,
                                   err: 1'b1, data: '0});
+          end else if (fwd_pct > 0 && $urandom_range(99, 0) < fwd_pct) begin
+            trk_pending.push_back('{due: cycle + $urandom_range(done_max, 1), tag: rd_tag,
+                                  err: rd_fault(rd_line[p].line, rd_line[p].kid), data: '0});
+            fwd_reads++;
           end else begin
             lane_pending.push_back('{due: cycle + $urandom_range(done_max, done_min), tag: rd_tag,
                                    err: rd_fault(rd_line[p].line, rd_line[p].kid), data: '0});
@@ -1082,10 +1088,14 @@ module tb_intake;
             break;
           end
         end
+        // A forwarded line is in the read data buffer by the time of its notice
         if (pick >= 0) begin
+          rd_tag_t tag;
+          tag = trk_pending[pick].tag;
+          if (!trk_pending[pick].err) rdb[tag] = pattern(tag_op[tag].line, tag_op[tag].kid);
           rd_done_valid[1] <= 1'b1;
-          rd_done_tag[1]   <= trk_pending[pick].tag;
-          rd_done_err[1]   <= 1'b1;
+          rd_done_tag[1]   <= tag;
+          rd_done_err[1]   <= trk_pending[pick].err;
           trk_pending.delete(pick);
         end
         wr_done_valid <= '0;
@@ -1206,6 +1216,8 @@ module tb_intake;
     narrow = 1'b0;
     limit_pct = 10;
     coverage_goal = 0;
+    fwd_pct = 0;
+    fwd_reads = 0;
     port_mask = '1;
     reset_cycle = 0;
     kid_lo = {kid_t'(5), kid_t'(0)};
@@ -1224,6 +1236,15 @@ module tb_intake;
         grant_pct = 70;
         issue_pct = 70;
         switch_permille = 10;
+      end
+      "intake_forwarded": begin
+        n_reqs = 1500;
+        bad_pct = 15;
+        ds_errors = 1'b1;
+        ready_pct = 70;
+        grant_pct = 70;
+        issue_pct = 70;
+        fwd_pct = 40;
       end
       "intake_same_id": begin
         n_reqs = 1500;
@@ -1361,6 +1382,7 @@ module tb_intake;
     check_coverage();
     $display("%0d cycles, %0d AR, %0d AW, %0d R beats, %0d B checked", cycle, ar_count, aw_count,
              r_count, b_count);
+    if (test_name == "intake_forwarded" && fwd_reads == 0) fail("no read was completed as forwarded");
     $display("TEST PASSED");
     $finish;
   end

@@ -1889,7 +1889,7 @@ module tb_tracker;
              forwarded, plain, latest, tightest);
     if (forwarded == 0 || plain == 0) fail_test("the offsets did not cross the forwarding cut");
 
-    // The race of the review: the CAM takes W's B in the update cycle of R's lookup
+    // The tightest race, in which the CAM takes W's B in the update cycle of R's lookup
     if (tightest > 1) fail_test("no forwarded read met W's B in its lookup");
     if (latest == REUSE_LAST) fail_test("the latest offset was still forwarded");
   endtask
