@@ -734,6 +734,18 @@ module ime_tracker_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_job_done_valid && o_job_fail_valid))
   else $error("two re-key line ends in a cycle");
+
+  // Forwarded reads: an OKAY notice or one failure, never both
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_notice_valid |-> !rd_done_r[i_notice_tag] &&
+        !(i_fwd_fail_valid && i_fwd_fail_tag == i_notice_tag))
+  else $error("notice for read tag %0d, which owes a failure", i_notice_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fwd_fail_valid |-> !rd_done_r[i_fwd_fail_tag])
+  else $error("second failure of forwarded read tag %0d", i_fwd_fail_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fwd_close_valid |-> !(i_rt_ue_valid && i_rt_tag == i_fwd_close_tag))
+  else $error("forwarded read tag %0d closed on both close paths", i_fwd_close_tag);
 `endif
 
 endmodule
