@@ -65,9 +65,15 @@ module ime_tracker_fwd
 
   // RELEASES
   logic    [   NUM_PORTS-1:0]            direct;
-  logic                                  held_out;
+  logic    [   NUM_PORTS-1:0]            at_exit;  // released in the cycle its tweak leaves
+  logic                                  late_nxt;
+  logic                                  late_port_nxt;
+  logic                                  late_r;  // held release, one cycle after the tweak exit
+  rd_tag_t                               late_tag_r;
+  logic                                  late_port_r;
   logic    [   NUM_PORTS-1:0][REL_W-1:0] rel_owed_r;
   logic    [   NUM_PORTS-1:0][REL_W-1:0] rel_total;
+  logic    [   NUM_PORTS-1:0]            rel_r;
 
   // ---------------------------------------------------------------------------
   // WDB-F READ
@@ -102,7 +108,7 @@ module ime_tracker_fwd
         held_r[i_rt_tag]    <= 1'b0;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (i_rd_free_valid[p] && !direct[p]) begin
+        if (i_rd_free_valid[p] && !direct[p] && !at_exit[p]) begin
           held_r[i_rd_free_tag[p]]      <= 1'b1;
           held_port_r[i_rd_free_tag[p]] <= 1'(p);
         end
@@ -151,37 +157,57 @@ module ime_tracker_fwd
   // ---------------------------------------------------------------------------
 
   // A forwarded read can send its R beat while its tweak is still in the pipe, whose exit writes
-  // the RTB at the tag. Its intake's release is held until that exit, so that the tag is not
-  // handed out under it. The regulator counts a release only once the pool has the tag, one per
-  // port and cycle, and owed releases follow in later cycles.
+  // the RTB at the tag. Its intake's release is held and goes to the pool in the cycle after that
+  // exit, so that the tag is not handed out under it. The exit is registered first, which keeps
+  // the tweak tag off the pool's refill. The regulator counts a release in the cycle after the
+  // pool has the tag, one per port and cycle, and owed releases follow in later cycles.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      direct[p] = i_rd_free_valid[p] && (!in_pipe_r[i_rd_free_tag[p]] ||
-                                         (i_rt_valid && i_rt_tag == i_rd_free_tag[p]));
+      direct[p] = i_rd_free_valid[p] && !in_pipe_r[i_rd_free_tag[p]];
+      at_exit[p] = i_rd_free_valid[p] && in_pipe_r[i_rd_free_tag[p]] && i_rt_valid &&
+          i_rt_tag == i_rd_free_tag[p];
       o_pool_free_valid[p] = direct[p];
       o_pool_free_tag[p] = i_rd_free_tag[p];
     end
+    late_nxt = i_rt_valid && (held_r[i_rt_tag] || (|at_exit));
+    late_port_nxt = held_r[i_rt_tag] ? held_port_r[i_rt_tag] : at_exit[1];
   end
 
-  assign held_out = i_rt_valid && held_r[i_rt_tag];
-  assign o_pool_free_valid[NUM_PORTS] = held_out;
-  assign o_pool_free_tag[NUM_PORTS] = i_rt_tag;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= 1'b0;
+    end else begin
+      late_r <= late_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_tag_r  <= i_rt_tag;
+    late_port_r <= late_port_nxt;
+  end
+
+  assign o_pool_free_valid[NUM_PORTS] = late_r;
+  assign o_pool_free_tag[NUM_PORTS] = late_tag_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_total[p] = rel_owed_r[p] + REL_W'(direct[p]) +
-          REL_W'(held_out && held_port_r[i_rt_tag] == 1'(p));
-      o_rd_rel[p] = (rel_total[p] != '0);
+      rel_total[p] = rel_owed_r[p] + REL_W'(direct[p]) + REL_W'(late_r && late_port_r == 1'(p));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rel_owed_r <= '0;
+      rel_r      <= '0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) rel_owed_r[p] <= rel_total[p] - REL_W'(o_rd_rel[p]);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rel_r[p]      <= (rel_total[p] != '0);
+        rel_owed_r[p] <= rel_total[p] - REL_W'(rel_total[p] != '0);
+      end
     end
   end
+
+  assign o_rd_rel = rel_r;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -224,6 +250,9 @@ module ime_tracker_fwd
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rd_free_valid[p] && !direct[p] |-> fwd_r[i_rd_free_tag[p]])
       else $error("release held for read tag %0d, which is not forwarded", i_rd_free_tag[p]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(direct[p] && late_r && late_tag_r == i_rd_free_tag[p]))
+      else $error("read tag %0d released twice into the pool", i_rd_free_tag[p]);
       assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_total[p] < REL_W'(RD_TAGS / 8))
       else $error("regulator releases of port %0d pile up", p);
     end

@@ -1021,8 +1021,12 @@ module tb_tracker;
   int wr_rel_due[NUM_PORTS][int];  // cycle -> write tags due back at the regulator
   bit rd_in_pipe[RD_TAGS];  // tweak of the tag's read not yet out
   int rd_held_port[RD_TAGS];  // intake release held for the tweak, -1 for none
-  int rd_rel_new[NUM_PORTS];
+  int rd_rel_new[NUM_PORTS];  // pool releases of this cycle
+  int rd_rel_late[NUM_PORTS];  // held releases, in the pool a cycle after the tweak exit
+  int rd_rel_late_prev[NUM_PORTS];
   int rd_rel_owed[NUM_PORTS];
+  int rd_rel_out[NUM_PORTS];  // regulator release due next cycle
+  int rt_now_tag = -1;  // read tag whose tweak leaves in this cycle
 
   function automatic bit uses_shadow(int op);
     return shadow_kid_set >= 0 && int'(op_kid[op]) == shadow_kid_set && op_epoch[op];
@@ -1125,16 +1129,23 @@ module tb_tracker;
     end
   endfunction
 
-  // A read tag goes back once its intake has released it and its tweak has left the pipe, and the
-  // regulator hears of one release per port and cycle
+  // A read tag goes back once its intake has released it and its tweak has left the pipe, a held
+  // one in the cycle after the exit. The regulator hears of it in the cycle after the pool, one
+  // release per port and cycle.
   function automatic void check_read_releases();
     for (int p = 0; p < NUM_PORTS; p++) begin
       int total;
-      total = rd_rel_owed[p] + rd_rel_new[p];
-      if (rd_rel[p] != (total != 0)) fail_test($sformatf("read release of port %0d is %0d with %0d due", p, rd_rel[p], total));
-      if (total > 1) cov_rel_owed++;
-      rd_rel_owed[p] = total - int'(rd_rel[p]);
+      if (int'(rd_rel[p]) != rd_rel_out[p]) begin
+        fail_test($sformatf("read release of port %0d is %0d, expected %0d", p, rd_rel[p],
+                            rd_rel_out[p]));
+      end
       held_rd -= int'(rd_rel[p]);
+      total = rd_rel_owed[p] + rd_rel_new[p] + rd_rel_late_prev[p];
+      if (total > 1) cov_rel_owed++;
+      rd_rel_out[p] = (total != 0);
+      rd_rel_owed[p] = total - rd_rel_out[p];
+      rd_rel_late_prev[p] = rd_rel_late[p];
+      rd_rel_late[p] = 0;
       rd_rel_new[p] = 0;
     end
   endfunction
@@ -1263,6 +1274,7 @@ module tb_tracker;
     // Tweak events
     rt_start = 1'b0;
     rt_valid = 1'b0;
+    rt_now_tag = -1;
     rt_ue = 1'b0;
     wt_valid = 1'b0;
     wt_ue = 1'b0;
@@ -1279,8 +1291,9 @@ module tb_tracker;
       rt_tag = rd_tag_t'(op_tag[op]);
       rt_ue = op_k2_ue[op];
       rd_in_pipe[op_tag[op]] = 1'b0;
+      rt_now_tag = op_tag[op];
       if (rd_held_port[op_tag[op]] >= 0) begin
-        rd_rel_new[rd_held_port[op_tag[op]]]++;
+        rd_rel_late[rd_held_port[op_tag[op]]]++;
         rd_held_port[op_tag[op]] = -1;
       end
       if (op_k2_ue[op]) finish(op);
@@ -1448,6 +1461,8 @@ module tb_tracker;
         if (rd_in_pipe[tag]) begin
           rd_held_port[tag] = p;
           cov_rd_held++;
+        end else if (tag == rt_now_tag) begin
+          rd_rel_late[p]++;
         end else begin
           rd_rel_new[p]++;
         end
@@ -1988,6 +2003,9 @@ module tb_tracker;
     for (int p = 0; p < NUM_PORTS; p++) begin
       wr_rel_due[p].delete();
       rd_rel_new[p]  = 0;
+      rd_rel_late[p] = 0;
+      rd_rel_late_prev[p] = 0;
+      rd_rel_out[p] = 0;
       rd_rel_owed[p] = 0;
     end
     for (int t = 0; t < RD_TAGS; t++) begin
