@@ -1021,8 +1021,12 @@ module tb_tracker;
   int wr_rel_due[NUM_PORTS][int];  // cycle -> write tags due back at the regulator
   bit rd_in_pipe[RD_TAGS];  // tweak of the tag's read not yet out
   int rd_held_port[RD_TAGS];  // intake release held for the tweak, -1 for none
-  int rd_rel_new[NUM_PORTS];
+  int rd_rel_new[NUM_PORTS];  // pool releases of this cycle
+  int rd_rel_late[NUM_PORTS];  // held releases, in the pool a cycle after the tweak exit
+  int rd_rel_late_prev[NUM_PORTS];
   int rd_rel_owed[NUM_PORTS];
+  int rd_rel_out[NUM_PORTS];  // regulator release due next cycle
+  int rt_now_tag = -1;  // read tag whose tweak leaves in this cycle
 
   function automatic bit uses_shadow(int op);
     return shadow_kid_set >= 0 && int'(op_kid[op]) == shadow_kid_set && op_epoch[op];
@@ -1125,16 +1129,23 @@ module tb_tracker;
     end
   endfunction
 
-  // A read tag goes back once its intake has released it and its tweak has left the pipe, and the
-  // regulator hears of one release per port and cycle
+  // A read tag goes back once its intake has released it and its tweak has left the pipe, a held
+  // one in the cycle after the exit. The regulator hears of it in the cycle after the pool, one
+  // release per port and cycle.
   function automatic void check_read_releases();
     for (int p = 0; p < NUM_PORTS; p++) begin
       int total;
-      total = rd_rel_owed[p] + rd_rel_new[p];
-      if (rd_rel[p] != (total != 0)) fail_test($sformatf("read release of port %0d is %0d with %0d due", p, rd_rel[p], total));
-      if (total > 1) cov_rel_owed++;
-      rd_rel_owed[p] = total - int'(rd_rel[p]);
+      if (int'(rd_rel[p]) != rd_rel_out[p]) begin
+        fail_test($sformatf("read release of port %0d is %0d, expected %0d", p, rd_rel[p],
+                            rd_rel_out[p]));
+      end
       held_rd -= int'(rd_rel[p]);
+      total = rd_rel_owed[p] + rd_rel_new[p] + rd_rel_late_prev[p];
+      if (total > 1) cov_rel_owed++;
+      rd_rel_out[p] = (total != 0);
+      rd_rel_owed[p] = total - rd_rel_out[p];
+      rd_rel_late_prev[p] = rd_rel_late[p];
+      rd_rel_late[p] = 0;
       rd_rel_new[p] = 0;
     end
   endfunction
@@ -1263,6 +1274,7 @@ module tb_tracker;
     // Tweak events
     rt_start = 1'b0;
     rt_valid = 1'b0;
+    rt_now_tag = -1;
     rt_ue = 1'b0;
     wt_valid = 1'b0;
     wt_ue = 1'b0;
@@ -1279,8 +1291,9 @@ module tb_tracker;
       rt_tag = rd_tag_t'(op_tag[op]);
       rt_ue = op_k2_ue[op];
       rd_in_pipe[op_tag[op]] = 1'b0;
+      rt_now_tag = op_tag[op];
       if (rd_held_port[op_tag[op]] >= 0) begin
-        rd_rel_new[rd_held_port[op_tag[op]]]++;
+        rd_rel_late[rd_held_port[op_tag[op]]]++;
         rd_held_port[op_tag[op]] = -1;
       end
       if (op_k2_ue[op]) finish(op);
@@ -1448,6 +1461,8 @@ module tb_tracker;
         if (rd_in_pipe[tag]) begin
           rd_held_port[tag] = p;
           cov_rd_held++;
+        end else if (tag == rt_now_tag) begin
+          rd_rel_late[p]++;
         end else begin
           rd_rel_new[p]++;
         end
@@ -1810,7 +1825,9 @@ module tb_tracker;
     int forwarded;
     int plain;
     int latest;
+    int tightest;  // least cycles from R's admission to W's B at the tracker among forwarded reads
     admit_on = 1'b0;
+    tightest = 1000;
     forwarded = 0;
     plain = 0;
     latest = REUSE_FIRST - 1;
@@ -1837,25 +1854,26 @@ module tb_tracker;
       end
       wait_for("plan", 1000);
       if (held_wr != WR_TAGS) fail_test("write tags not all held");
-      n = num_ops_made;
       plan.push_back('{kind: KIND_WRITE, rmw: 1'b0, fetch_err: 1'b0, refill: 1'b0, line: 200,
                        kid: 9, hold_b: 1'b0});
       repeat (20) @(cycle_done);
-      if (num_ops_made != n) fail_test("write N admitted without a free tag");
+      if (plan.size() == 0) fail_test("write N admitted without a free tag");
 
       // W's B leaves the controller model in cycle D, R is admitted in D + offset
       release_at = cycle + 10;
       dir_rd_at = release_at + offset;
       dir_rd_line = line_a;
       dir_rd_kid = 5;
+      dir_rd_op = -1;
       while (cycle < release_at - 1) @(cycle_done);
       op_hold_b[w] = 1'b0;
       start = cycle;
-      while (num_ops_made <= n + 1 || !op_done[dir_rd_op]) begin
+      while (plan.size() != 0 || dir_rd_op < 0 || !op_done[dir_rd_op]) begin
         if (cycle - start > 500) fail_test("write N or read R never completed");
         @(cycle_done);
       end
       r = dir_rd_op;
+      n = plan_ops[plan_ops.size()-1];
       dir_rd_at = -1;
       if (op_kind[r] != KIND_READ || op_kind[n] != KIND_WRITE) fail_test("directed ops out of order");
       if (op_tag[n] != op_tag[w]) fail_test("write N did not take W's tag");
@@ -1873,6 +1891,7 @@ module tb_tracker;
         end
         forwarded++;
         latest = offset;
+        if (op_cpl_at[w] - op_admit[r] < tightest) tightest = op_cpl_at[w] - op_admit[r];
       end else begin
         plain++;
       end
@@ -1881,9 +1900,12 @@ module tb_tracker;
       for (int o = 0; o < num_ops_made; o++) op_hold_b[o] = 1'b0;
       wait_for("idle", 5000);
     end
-    $display("reuse offsets forwarded %0d, not forwarded %0d, latest forwarded offset %0d", forwarded,
-             plain, latest);
+    $display("reuse offsets forwarded %0d, not forwarded %0d, latest forwarded offset %0d, B %0d cycles after R",
+             forwarded, plain, latest, tightest);
     if (forwarded == 0 || plain == 0) fail_test("the offsets did not cross the forwarding cut");
+
+    // The tightest race, in which the CAM takes W's B in the update cycle of R's lookup
+    if (tightest > 1) fail_test("no forwarded read met W's B in its lookup");
     if (latest == REUSE_LAST) fail_test("the latest offset was still forwarded");
   endtask
 
@@ -1981,6 +2003,9 @@ module tb_tracker;
     for (int p = 0; p < NUM_PORTS; p++) begin
       wr_rel_due[p].delete();
       rd_rel_new[p]  = 0;
+      rd_rel_late[p] = 0;
+      rd_rel_late_prev[p] = 0;
+      rd_rel_out[p] = 0;
       rd_rel_owed[p] = 0;
     end
     for (int t = 0; t < RD_TAGS; t++) begin
