@@ -214,8 +214,8 @@ module ime_regulator
 
   // The job needs a token and a free RMW tag. Its CONTEXTS bound is kept by
   // the re-key unit, which drops i_job_valid at the bound.
-  assign job_eligible = i_job_valid && rmw_tag_ok_r && (no_cap[JOB] || token_ge1_r[JOB])
-                        && !i_bank_stall && !job_block_r;
+  assign job_room = rmw_tag_ok_r && (no_cap[JOB] || token_ge1_r[JOB]) && !job_block_r;
+  assign job_eligible = i_job_valid && job_room && !i_bank_stall;
   assign job_units = unit_t'(job_weight) + unit_t'(job_unit_r);
   assign job_afford = (job_units >= unit_t'(2));
 
@@ -237,7 +237,6 @@ module ime_regulator
   // after its last grant would leave the head waiting with no bound. The
   // term is taken from flags registered in the last cycle, which keeps the
   // grant logic out of it. A head that goes ahead is served with SRC.
-  assign job_room = rmw_tag_ok_r && (no_cap[JOB] || token_ge1_r[JOB]) && !job_block_r;
   assign remap_wait = i_remap_wait | (i_remap_ptr_wait & {2 * NUM_PORTS{job_room}});
 
   // The waits leave the remap compare late in the cycle, so the picks use
@@ -381,33 +380,46 @@ module ime_regulator
     end
   end
 
+  // Key of a remapped head as served. A head that carries no error takes SRC
+  // or DST with its flags, and fails KID_RANGE where its port's ALLOW range
+  // does not hold that key ID.
+  typedef struct packed {
+    kid_t       kid;
+    cipher_e    cipher;
+    logic       integrity;
+    err_cause_e err;
+  } line_key_t;
+
+  function automatic line_key_t served_key(input line_key_t key, input logic dst, input logic port);
+    line_key_t served;
+    served = key;
+    if (key.err == ERR_NONE) begin
+      served.kid = dst ? i_rekey_dst : i_rekey_src;
+      served.cipher = dst ? i_dst_cipher : i_src_cipher;
+      served.integrity = dst ? i_dst_integrity : i_src_integrity;
+      if (!(dst ? dst_allowed[port] : src_allowed[port])) served.err = ERR_KID_RANGE;
+    end
+    return served;
+  endfunction
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       rd_line_t rd;
       wr_line_t wr;
-      logic     rd_dst;
-      logic     wr_dst;
 
       rd = i_rd_line[p];
-      rd_dst = i_remap_dst[RD_CAND+p];
-      if (i_remap[RD_CAND+p] && rd.err == ERR_NONE) begin
-        rd.kid = rd_dst ? i_rekey_dst : i_rekey_src;
-        rd.cipher = rd_dst ? i_dst_cipher : i_src_cipher;
-        rd.integrity = rd_dst ? i_dst_integrity : i_src_integrity;
-        if (!(rd_dst ? dst_allowed[p] : src_allowed[p])) rd.err = ERR_KID_RANGE;
+      if (i_remap[RD_CAND+p]) begin
+        {rd.kid, rd.cipher, rd.integrity, rd.err} =
+            served_key({rd.kid, rd.cipher, rd.integrity, rd.err}, i_remap_dst[RD_CAND+p], 1'(p));
       end
       rd_served[p] = rd;
 
       wr = i_wr_line[p];
-      wr_dst = i_remap_dst[WR_CAND+p];
-      wr_range_fail[p] = 1'b0;
-      if (i_remap[WR_CAND+p] && wr.err == ERR_NONE) begin
-        wr.kid = wr_dst ? i_rekey_dst : i_rekey_src;
-        wr.cipher = wr_dst ? i_dst_cipher : i_src_cipher;
-        wr.integrity = wr_dst ? i_dst_integrity : i_src_integrity;
-        wr_range_fail[p] = !(wr_dst ? dst_allowed[p] : src_allowed[p]);
-        if (wr_range_fail[p]) wr.err = ERR_KID_RANGE;
+      if (i_remap[WR_CAND+p]) begin
+        {wr.kid, wr.cipher, wr.integrity, wr.err} =
+            served_key({wr.kid, wr.cipher, wr.integrity, wr.err}, i_remap_dst[WR_CAND+p], 1'(p));
       end
+      wr_range_fail[p] = (i_wr_line[p].err == ERR_NONE) && (wr.err == ERR_KID_RANGE);
 
       // A host line fetches and writes under the same key
       wr.job = 1'b0;

@@ -357,30 +357,20 @@ module tb_regulator;
 
   function automatic rd_line_t expected_rd(input int port);
     rd_line_t line;
-    served_t key;
-    key = expected_key(port);
     line = rd_line[port];
-    line.kid = key.kid;
-    line.cipher = key.cipher;
-    line.integrity = key.integrity;
-    line.err = key.err;
+    {line.kid, line.cipher, line.integrity, line.err} = expected_key(port);
     return line;
   endfunction
 
   // A host line fetches and writes under its served key, in the epoch of its handshake
   function automatic wr_line_t expected_wr(input int port);
     wr_line_t line;
-    served_t key;
-    key = expected_key(NUM_PORTS + port);
     line = wr_line[port];
-    line.kid = key.kid;
-    line.cipher = key.cipher;
-    line.integrity = key.integrity;
-    line.err = key.err;
+    {line.kid, line.cipher, line.integrity, line.err} = expected_key(NUM_PORTS + port);
     line.job = 1'b0;
-    line.src_kid = key.kid;
-    line.src_cipher = key.cipher;
-    line.src_integrity = key.integrity;
+    line.src_kid = line.kid;
+    line.src_cipher = line.cipher;
+    line.src_integrity = line.integrity;
     line.src_epoch = line.epoch;
     return line;
   endfunction
