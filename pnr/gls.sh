@@ -47,7 +47,7 @@ result() {
   fi
 }
 
-declare -a rows
+declare -a rows=()
 declare -A replay
 
 # GENERATED CAPTURE AND REPLAY
@@ -68,6 +68,7 @@ declare -A payload=(
     o_r_mac=o_r_valid o_r_err=o_r_valid o_b_id=o_b_valid o_b_err=o_b_valid o_err=o_err_valid"
   [ime_key_unit]="o_sw_kid=o_sw_req o_sw_valid=o_sw_req o_sw_xts256=o_sw_req
     o_sw_integrity=o_sw_req o_sw_k1=o_sw_req o_sw_k2=o_sw_req o_sw_k1d=o_sw_req o_sw_mac=o_sw_req"
+  [ime_rekey]="o_req_line=o_req_valid o_hole_line=o_hole_valid"
 )
 
 # Port list of a unit netlist, one "direction width name" a line
@@ -289,10 +290,10 @@ fi
 # TOP WITH UNIT GATES
 # The top bench runs with the gates of the small units in place of their RTL and the rest of the
 # top as RTL. Each test must pass and print the same lines as the all-RTL run, once with the flops
-# of the RTL run's random start and once with another. The RTL run also records the ports of the
-# four units, and Icarus replays them on the gates from X.
-top_units="ime_regulator ime_csr ime_ds_port ime_key_unit"
-top_tests=${GLS_TOP_TESTS:-err_log key_reprogram_traffic thru_read rmw_storm mac_mixed}
+# of the RTL run's random start and once with another. The RTL run also records the ports of these
+# units, and Icarus replays them on the gates from X.
+top_units=${GLS_TOP_UNITS:-ime_regulator ime_csr ime_ds_port ime_key_unit}
+top_tests=${GLS_TOP_TESTS:-err_log key_reprogram_traffic thru_read rmw_storm mac_mixed rekey_basic}
 
 # Verilator build of the top bench, as make test builds it
 top_build() {

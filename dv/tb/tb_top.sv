@@ -143,9 +143,11 @@ module tb_top;
   );
 
   // RE-KEY JOB PROBES
+  // The line is read from the top's net, because the gate-level run puts the unit's netlist
+  // here, whose ports are plain vectors.
   assign job.grant = dut.u_rekey.i_grant;
   assign job.grant_tag = dut.u_rekey.i_grant_tag;
-  assign job.line = dut.u_rekey.o_req_line.line;
+  assign job.line = dut.job_line.line;
   assign job.done_valid = dut.u_rekey.i_done_valid;
   assign job.done_tag = dut.u_rekey.i_done_tag;
   assign job.fail_valid = dut.u_rekey.i_fail_valid;
