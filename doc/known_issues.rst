@@ -13,15 +13,15 @@ Missed targets
 - The encrypt and inverse AES rounds are laid out only as leaves, round 2 of each between two flops of its pipe, timed by the leaf SDC. The whole pipes are not laid out. The first run of the inverse round in release 1.1 and the first run of the CAM at 16 tags were killed for memory by the kernel in detailed route while the machine was shared with CI and mutant runs, and their second runs finished.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
-- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.1 five top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm`` and ``mac_mixed``) pass on the synthesized netlists of the four units, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The CSR block and the downstream port ran only as synthesized netlists, because no routed netlist of release 1.1 was at hand, and the top part used the synthesized regulator, whose routed netlist was run on the regulator bench alone. The re-key engine changed the regulator, the CSR block and the key unit, and ``make gls`` was not run again on this release's RTL. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
+- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.2 six top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm``, ``mac_mixed`` and ``rekey_basic``) pass on the synthesized netlists of the four units with both flop starts, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The six tests also pass with the re-key engine's gates as a fifth unit, which replays them in the same way, but the engine is left out of the default units, because a top test then takes 2.9 to 3.3 times the CPU time of its RTL run against 2.2 to 2.8 times without it (3.5 times in one ``rmw_storm`` run). Every unit ran as a synthesized netlist, because the units that the re-key engine changed were not laid out again, and the routed regulator and key unit of release 1.1 were not run on this release. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
 - The two mutant rows on the write lanes bench (``m62`` and ``m63``) take about 10 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
-- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,239 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (404 lines) is the largest that is left.
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,244 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (405 lines) is the largest that is left.
 
 Not built or not run
 --------------------
 
 - The items that the requirements leave to later work, other than the integrity MAC and the background re-key engine, are not built: read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
-- ``ime_rekey`` (15,385 cells) is not laid out, and ``make gls`` does not run it or the re-key tests on gates. Its timing rests on ``make synth``.
+- ``ime_rekey`` (15,385 cells) is not laid out, and its timing rests on ``make synth``. ``make gls`` puts its gates into the top only when ``GLS_TOP_UNITS`` names it, and the re-key unit bench is not run on gates.
 - The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.

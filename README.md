@@ -102,7 +102,7 @@ This is release 1.2 of Guiro-IME. It adds the background re-key engine to releas
 | Every figure above with no job | unchanged | the 158 figure lines of the other tests are the same as without the re-key engine | `make coverage` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +80.4 ps, `ime_rekey`) and by the linked top (+102.8 ps) | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply of release 1.1 are routed at full size and meet all of it, and so do the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out. The re-key engine changed the key unit, the CSR block and the regulator, and they were not laid out again | `make pnr` |
-| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part, on release 1.1's RTL. Five top tests, `mac_mixed` among them, passed with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. They were not run again on this release, and the whole synthesized top is not simulated | `make gls` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part, on this release's RTL. Six top tests, `mac_mixed` and `rekey_basic` among them, passed with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The same six passed with the re-key engine's gates added as a fifth unit. The regulator and the key unit also passed their own bench tests on gates. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units and `ime_rekey` at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 65 rows, 33 in control: 60 killed, 3 proved equivalent, 2 waived | `make mutants` |
@@ -114,7 +114,7 @@ Not met, or met only in part:
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
 - Layout is finished for the key unit, the CSR block, the regulator, the downstream port and one GHASH multiply at full size on release 1.1's RTL, not on this release's, which changed the key unit, the CSR block and the regulator for the re-key engine, and `ime_rekey` is not laid out. It is also finished and for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
-- The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.1's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and they were not run again on this release, and the rest of the top stays RTL. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
+- The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The re-key engine passed as a fifth unit but is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `5eb3c3d`, where all 65 rows passed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
@@ -332,20 +332,31 @@ Verilator has no X, so the known-value check on these four units is done in Icar
 - a payload output (address, ID, data, strobes, key words, read data) is known whenever its valid or read access is asserted,
 - every known output bit equals the RTL.
 
-As a deliberate test fault, the reset was taken out of the `o_irq` flop in a copy of the synthesized `ime_csr` netlist of release 1.1, and the replay of `err_log` reported `o_irq` unknown in the cycle after the first reset edge, where the unchanged netlist passed. `GLS_TOP_TESTS` sets the top tests and `GLS_PARTS` the parts that run (`regulator`, `key_unit`, `top`). The default top tests are `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm` and `mac_mixed`, which programs six key IDs with integrity and drives integrity reads, full-line writes and merges through the downstream port with the MAC on WUSER and RUSER.
+As a deliberate test fault, the reset was taken out of the `o_irq` flop in a copy of the synthesized `ime_csr` netlist of release 1.1, and the replay of `err_log` reported `o_irq` unknown in the cycle after the first reset edge, where the unchanged netlist passed. `GLS_TOP_TESTS` sets the top tests, `GLS_TOP_UNITS` the units whose gates go into the top, and `GLS_PARTS` the parts that run (`regulator`, `key_unit`, `top`). The default top tests are `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, `mac_mixed` and `rekey_basic`. `mac_mixed` programs six key IDs with integrity and drives integrity reads, full-line writes and merges through the downstream port with the MAC on WUSER and RUSER. `rekey_basic` runs three re-key jobs over a region of 64 to 96 lines with the host idle, from an XTS-128 key ID to a second key ID, from there to bypass, and from bypass to a third key ID.
 
-Every row below is from release 1.1's RTL. The four unit netlists were built by `make synth` for these runs, and the routed regulator is from release 1.1's layout of that unit.
+`ime_rekey` (15,385 cells) goes into the top as a fifth unit when `GLS_TOP_UNITS` names it. Its job line is a payload output qualified by `o_req_valid` and its hole line one qualified by `o_hole_valid`, and every other output is a control output. The top bench reads the job line from the top's `job_line` net rather than from the unit's port, because a netlist port is a plain vector without the fields. We leave the unit out of the default set, because with its gates a top test takes 2.9 to 3.3 times the CPU time of the RTL run, against 2.2 to 2.8 times with the four units alone (3.5 times in one `rmw_storm` run).
+
+Every row below is from release 1.2's RTL, on unit netlists built by `make synth` for these runs. The units that the re-key engine changed were not laid out again, so there is no routed netlist of this release, and the routed regulator and key unit of release 1.1 were not run on it.
 
 | Unit | Netlist | Runs | Result |
 |---|---|---|---|
-| `ime_regulator` | synthesized | 11 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
-| `ime_regulator` | routed | 11 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
-| `ime_key_unit` | synthesized | 7 tests, 14 runs | no mismatch, every control known after reset |
-| `ime_key_unit` | routed | 7 tests, 14 runs | no mismatch, every control known after reset |
-| `ime_top` with four unit netlists | all four synthesized | `err_log`, `key_reprogram_traffic`, `thru_read`, `rmw_storm`, `mac_mixed`, seed 1, two flop starts each | all pass, same output as the RTL |
-| the four units in the top, replayed | all four synthesized | 152,639 cycles per unit | every control known after the first reset edge, no mismatch |
+| `ime_regulator` | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
+| `ime_key_unit` | synthesized | 8 tests, 17 runs | no mismatch, every control known after reset |
+| `ime_top` with four unit netlists | all four synthesized | the six default tests, seed 1, two flop starts each | all pass, same output as the RTL |
+| the four units in the top, replayed | all four synthesized | 160,265 cycles per unit | every control known after the first reset edge, no mismatch |
+| `ime_top` with five unit netlists | all five synthesized, `ime_rekey` added | the six default tests, seed 1, two flop starts each | all pass, same output as the RTL |
+| the five units in the top, replayed | all five synthesized | 160,265 cycles per unit | every control known after the first reset edge, no mismatch |
 
-`GLS_PARTS="regulator top" make gls` ran the synthesized regulator in 11 min 35 s and then the top part in 84 min, of which 37 min went to the two Verilator builds and 47 min to the five tests. The routed regulator (`GLS_PARTS=regulator`, 28 min) and the synthesized key unit (`GLS_PARTS=key_unit`, 24 min) ran beside the top part on the shared machine, so their times are longer than they would be alone. The top part uses the synthesized regulator, because the routed one was not ready when it started. The routed key unit row is from an earlier run of release 1.1 on the netlist of the key unit layout above, in 7 min 49 s. That netlist is no longer on the machine, so the run was not repeated. With the unit gates, a top test takes 1.8 to 2.7 times the CPU time of the RTL run in Verilator, and the Icarus replays of the four units take about half of each test's time. The cap window test takes its caps in list order in this build, because Icarus has no `shuffle()`.
+`GLS_PARTS=top make gls` ran the four-unit top in 37 min 20 s, of which 13 min went to the two Verilator builds and 24 min to the six tests. `GLS_PARTS="regulator key_unit"` ran beside it with `JOBS=1` in 31 min 18 s, 24 min of it for the regulator. The five-unit top (`GLS_TOP_UNITS` with `ime_rekey` added) ran with `JOBS=1` in 63 min, of which 39 min went to the two builds and 24 min to the tests. The machine was shared with a layout and other builds throughout, so these times are longer than they would be alone. The table gives the CPU time of each top test in Verilator, with the two flop starts of each gate-level run. The Icarus replays took 43% of the six tests' time with four units and 53% with five. The regulator's cap window test takes its caps in list order on Icarus, because Icarus has no `shuffle()`.
+
+| Test | RTL, four-unit run | four units' gates | RTL, five-unit run | five units' gates |
+|---|---|---|---|---|
+| `err_log` | 0.7 s | 1.8 s, 1.8 s | 0.7 s | 2.2 s, 2.2 s |
+| `key_reprogram_traffic` | 11.8 s | 30.9 s, 31.2 s | 13.8 s | 45.5 s, 42.5 s |
+| `thru_read` | 17.4 s | 40.1 s, 39.9 s | 16.9 s | 52.5 s, 49.1 s |
+| `rmw_storm` | 42.6 s | 119.5 s, 148.6 s | 45.7 s | 141.9 s, 146.6 s |
+| `mac_mixed` | 11.8 s | 25.8 s, 25.8 s | 11.4 s | 38.0 s, 33.1 s |
+| `rekey_basic` | 4.5 s | 10.0 s, 10.6 s | 4.0 s | 11.8 s, 11.9 s |
 
 ## Known issues
 
