@@ -179,7 +179,6 @@ IRQ_ENABLE        0x00C  RW     0
 KEY_CMD           0x010  WO     reads 0
 KEY_STS           0x014  RO     0x0000_0001 until the scrub ends, then 0
 KEY_INFO          0x018  RW     KID 0, VALID 1 (key ID 0)
-FWD_CTRL          0x01C  RW     ENABLE 1
 KEY_DATA0..15     0x040  WO     reads 0, word i at 0x040 + 4i
 PORT0_ALLOW       0x080  RW     KID_LO 0, KID_HI 511
 PORT0_SHARE       0x084  RW     WEIGHT 1, CAP 4096
@@ -200,8 +199,6 @@ PORT1_RD_LINES    0x150  RW     0, any write clears
 PORT1_WR_LINES    0x154  RW     0, any write clears
 PORT1_ERR_LINES   0x158  RW     0, any write clears
 PORT1_MAC_FAIL    0x15C  RW     0, any write clears
-PORT0_RD_FWD      0x160  RW     0, any write clears
-PORT1_RD_FWD      0x164  RW     0, any write clears
 ================= ====== ====== ==========================================================
 
 Fields:
@@ -234,7 +231,6 @@ KEY_INFO        0       VALID            read only, the key ID in KID has a vali
 KEY_INFO        4       MODE             read only, mode of the key ID in KID, 0 XTS-128, 1 XTS-256 (0 when not valid)
 KEY_INFO        5       INTEGRITY        read only, the key ID in KID has integrity on (0 when not valid)
 KEY_INFO        24:16   KID              key ID to report, written by software
-FWD_CTRL        0       ENABLE           read-after-write forwarding is on
 KEY_DATAi       31:0    WORD             key bytes 4i to 4i+3 of the staged key, byte 4i on bits [7:0]
 PORTn_ALLOW     8:0     KID_LO           lowest key ID the port may use
 PORTn_ALLOW     24:16   KID_HI           highest key ID the port may use
@@ -257,7 +253,6 @@ PORTn_RD_LINES  31:0    COUNT            read lines admitted from the port, wrap
 PORTn_WR_LINES  31:0    COUNT            write lines admitted from the port, wrapping
 PORTn_ERR_LINES 31:0    COUNT            error log entries of the port, lost ones included, STRAY and REKEY entries excluded, wrapping
 PORTn_MAC_FAIL  31:0    COUNT            lines of the port that failed their MAC check, reads and read-modify-write fetches, wrapping
-PORTn_RD_FWD    31:0    COUNT            read lines of the port that were forwarded and returned OKAY, wrapping
 =============== ======= ================ ============================================================
 
 The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, a read-modify-write reads W-K2, R-K1D and W-K1, and a re-key job line reads W-K2 twice (SRC's k2, then DST's, the second even when the first is uncorrectable), R-K1D of SRC and W-K1 of DST. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. Banks R-MAC and W-MAC are read only by lines of key IDs with integrity on, R-MAC together with R-K1D and W-MAC together with W-K1, and each such read counts as one more bank read. The switch of a key command reads the six bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
@@ -398,42 +393,6 @@ Key switch window:
 - a request handshaken in between may use either, and uses one key for all its lines and all its key accesses.
 
 A line read with key k returns what was last written to it with key k. A line written with one key and read with another returns the decryption of the stored ciphertext under the reading key, which is not the plaintext.
-
-Read-after-write forwarding
----------------------------
-
-A read of a line whose full-line write is still in the engine can take that write's plaintext from the engine instead of from the controller. Such a read is forwarded. It issues no AR, and its first R beat can leave about a dozen cycles after its AR handshake instead of after the write's B and a controller read. A forwarded read returns exactly the data that it would read from the controller once the write's B has arrived, so forwarding changes no ordering rule above and is seen only in latency, in the controller's traffic and in PORTn_RD_FWD.
-
-A read line is forwarded when, at the point where the engine orders it among the operations on its line, all of these hold:
-
-- forwarding is enabled (FWD_CTRL.ENABLE),
-- the newest write-type operation on the line that is ordered before the read (a write, a read-modify-write or a re-key job line) is a full-line host write W that has not yet been completed by its controller B or by a failure,
-- W has passed its last key reads (W-K1, and W-MAC for a key ID with integrity) and found them correctable,
-- the read is served with the same key ID as W (after the re-key remap) and with the same key, that is, neither the read nor W is served from a retiring key of a key command that switched W's key ID after W was ordered.
-
-Otherwise the read is ordered and sent to the controller as before. Reads behind a read-modify-write or a re-key job line, reads of another key ID than W, and reads ordered before W's key reads came back are never forwarded. A read and a write of one line ordered in the same cycle are ordered write first, so the read can be forwarded from that write once its key reads are good. Whether a particular read that meets a write in flight is forwarded depends on cycle timing that the ports do not show, so a test may count forwarded reads only where the rules above leave no choice (for example a read handshaken well after the write's W beat, with no key command on W's key ID in flight and no later write of the line).
-
-Outcomes of a forwarded read line:
-
-=========================================== ==================== ======================================================
-Case                                        RRESP, data          Error log cause, counters
-=========================================== ==================== ======================================================
-R-K2 word of the read uncorrectable         SLVERR, zero         KEY_UE, ECC_UE_COUNT + 1
-otherwise                                   OKAY, W's plaintext  PORTn_RD_FWD + 1
-=========================================== ==================== ======================================================
-
-A forwarded read of a key ID with integrity returns OKAY, since its data never left the engine and no MAC is checked. It still reads R-K2 at admission, as every read does, and reads neither R-K1D nor R-MAC. It counts in PORTn_RD_LINES like every read line, and in the key switch window like every request: a forwarded read counts as done for a key command when its R-K2 read and its forward decision are both done.
-
-A write that fails before it is issued (KEY_UE on its W-K2, W-K1 or W-MAC word) never gives its data to a read, because forwarding waits for those key reads. Only a controller error can fail a write after it has forwarded (DS_WR). A read ordered after a write that ends in DS_WR, and before any later write of the line, returns either that write's data or the line as the controller holds it, and never a mix of the two.
-
-FWD_CTRL.ENABLE is 1 after reset. A write that clears it stops forwarding for every read ordered after the cycle that follows its APB access phase. Reads that are already forwarded complete normally. Setting it again starts forwarding for reads ordered after the same point.
-
-Performance with forwarding:
-
-- A forwarded read of one line, with the engine otherwise idle, has its first R beat at most 16 cycles after its AR handshake, in every mode and with integrity on or off.
-- Both ports write lines and read each one back about 32 cycles after the write's handshake, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency: at least 0.95 write line and 0.95 read line per cycle over 20,000 cycles, every read forwarded and no AR issued for them.
-- A key command on a key ID outside such a stream leaves the stream's reads forwarded and moves their R latency by at most 4 cycles.
-- Every other performance target holds with forwarding on and off.
 
 Background re-key
 -----------------

@@ -68,7 +68,6 @@ package ime_pkg;
   localparam int RD_TAG_W = 7;
   localparam int WR_TAG_W = 8;  // wide enough for every write-side index
   localparam int RMW_TAG_W = 4;
-  localparam int WDBF_LATENCY = 2;  // forward read request to its line out of the WDB copy
   localparam int CAM_TAGS = RD_TAGS + WR_TAGS + RMW_TAGS;
   localparam int CAM_TAG_W = 9;
   localparam int CAM_WR_BASE = RD_TAGS;
@@ -276,7 +275,6 @@ package ime_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_CMD = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_STS = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_INFO = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_FWD_CTRL = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_DATA0 = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_ALLOW = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_SHARE = 12'h084;
@@ -297,8 +295,6 @@ package ime_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_WR_LINES = 12'h154;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_ERR_LINES = 12'h158;
   localparam logic [APB_ADDR_W-1:0] REG_PORT1_MAC_FAIL = 12'h15C;
-  localparam logic [APB_ADDR_W-1:0] REG_PORT0_RD_FWD = 12'h160;
-  localparam logic [APB_ADDR_W-1:0] REG_PORT1_RD_FWD = 12'h164;
   localparam logic [APB_ADDR_W-1:0] REG_REKEY_SRC = 12'h180;
   localparam logic [APB_ADDR_W-1:0] REG_REKEY_DST = 12'h184;
   localparam logic [APB_ADDR_W-1:0] REG_REKEY_BASE_LO = 12'h188;
