@@ -484,6 +484,12 @@ The line ordering, the read-modify-write and the key switch are model-checked in
 - the CAM counts and wait lists match the ops, and no stale tag is completed or woken,
 - every op completes exactly once, there is no deadlock, and from every state all ops can complete.
 
+The line-order model also has read-after-write forwarding. Each CAM entry keeps its youngest write-type op (tag, whether it is a full-line host write, served key ID, forward flag, keys-good bit). Every newer write replaces it, and its completion or its drop clears it. A write is issued only after its keys-good event, and before that event it can still fail with KEY_UE, after which it never gets one. A read that hits an entry takes two steps, a compare that decides the forward outcome and an update that inserts the read or, for a forwarded read, does nothing. Completions, drops, wake-ups and keys-good events can fall between the two. A read is forwarded when the youngest write-type op is a host write with its keys-good bit and flag set and the read's served key ID. The forwarded read takes no entry, sends no AR and reads WDB-F at the write's tag in a later step. Its R-K2 word can fail, which makes it SLVERR and sends nothing to the CAM. A write tag whose B is taken goes back to the pool only after the WDB-F read of every read forwarded from it. Besides the checks above, the model checks the following:
+
+- a forwarded read returns the line and the key ID of the youngest write admitted before it on its line, and never the data of a write that failed before it was issued,
+- no valid entry is left without an op, unless a lookup that inserts into it is between its two steps,
+- the youngest write of an entry names a write-type op that is still on that entry.
+
 ``rmw_order.m`` has the same rules with RMW tags added. An RMW enters the CAM as a write at admission, sends its fetch at its grant, merges the fetched line and sends the write of the merged line at lane entry, and the controller's B completes it. A fetch error or a bad R-K1D word at the fetch return, or a bad W-K1 word at lane entry, aborts it. The abort is its CAM completion, taken as a separate step, and the tag is freed after it. A bad W-K2 word is handled as for a write. Every write and RMW gets a fresh line value at admission, and for an RMW that value stands for its bytes merged into the line that the older ops left. Besides the checks above, the model checks the following:
 
 - every fetch returns exactly the line that the writes and RMWs admitted before it left, and an RMW never loses bytes of an older one,
@@ -498,27 +504,41 @@ The line ordering, the read-modify-write and the key switch are model-checked in
 - the two counters match the live lines, and no switch starts while the previous one drains,
 - from every state the running command can complete and every request can complete.
 
-================ ================================================================================= ========= ==========
-Model            Size                                                                              States    CPU time
-================ ================================================================================= ========= ==========
-``line_order.m`` 2 lines, 2 read and 2 write tags, 2 CAM entries, 4 line values                    953,757   about 2 min
-``rmw_order.m``  1 line, 2 read, 1 write and 2 RMW tags, 1 CAM entry, 4 line values                1,009,845 about 3 min
-``key_switch.m`` 2 key IDs, 3 requests of 1 or 2 lines, 2 key reads per line, 4 key values         2,299,336 about 2 min
-================ ================================================================================= ========= ==========
+The key-switch model also has forwarding. A request is a read or a write, and a write has one line. A write line sets its forward flag at its W-K2 read unless it uses the retiring-key shadow, closes its count at W-K1 and is then held until its B, so any number of commands, a zeroize among them, can switch its key ID while it is held. S+1 clears the flag of every write line of the switched key ID. A read line not yet admitted can be forwarded from any held write line of its key ID whose flag is set, provided the read does not use the shadow. The forwarded line then waits for its forward outcome and its R-K2 result in either order, and its R-K2 word can fail. The model also checks the following:
 
-No model found an error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. With a third read tag the line-order model had passed 6.4 million states after 12 CPU minutes without finishing, so it stays at two read tags. The RMW model is the smallest in which an RMW meets a read, a write and another RMW on one line. Larger sizes did not finish inside five minutes:
+- a forwarded read is served with the key that its write used,
+- a forward flag is set exactly when its write's key is still the current key of its key ID, so a switch of another key ID never clears it,
+- a forwarded read closes its count once, after both its outcome and its R-K2 result, and every count returns to zero without wrapping.
 
-- 2 lines with 2 read, 2 write and 1 RMW tag had passed 4.4 million states after 14 minutes on two threads,
-- 2 lines with 1 read, 1 write and 2 RMW tags had passed 1.8 million states after 8 minutes,
-- 1 line with 2 read, 2 write and 2 RMW tags had passed 1.8 million states after 4 minutes.
+================ ============================================================================================== ========= =============
+Model            Size                                                                                           States    CPU time
+================ ============================================================================================== ========= =============
+``line_order.m`` 1 line, 2 read and 2 write tags, 2 CAM entries, 4 line values, 2 key IDs                       151,680   about 17 s
+``rmw_order.m``  1 line, 2 read, 1 write and 2 RMW tags, 1 CAM entry, 4 line values                             1,009,845 about 3 min
+``key_switch.m`` 2 key IDs, 2 requests (reads of 1 or 2 lines, writes of 1), 2 key reads per line, 4 key values 3,026,748 about 2.6 min
+================ ============================================================================================== ========= =============
 
-With the RMW tags set to zero, the rules of ``rmw_order.m`` give the 953,757 states of ``line_order.m``.
+No model found an error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. The proof of the liveness properties runs on one thread after the search, so the key-switch model also takes about 2.4 minutes of wall time. The RMW model is the smallest in which an RMW meets a read, a write and another RMW on one line.
+
+Forwarding made the line-order and key-switch models smaller than before. The line-order model had 2 lines before forwarding (953,757 states in about 2 minutes), and the key-switch model had 3 requests of 1 or 2 lines (2,299,336 states). These sizes did not finish inside five minutes:
+
+- line order with forwarding, 2 lines, had passed 4.8 million states after 5 minutes on two threads, and 1.2 million after 3 minutes with the second line kept to key ID 0 and host writes,
+- line order with 1 line and 3 read tags had passed 1.2 million states after 3 minutes, and with 3 write tags 0.8 million after 2 minutes, each with its queue still growing,
+- key switch with 3 requests of one line each explored 3.5 million states in 3 minutes, in an earlier version that dropped the keys of held writes sooner, and was still proving liveness a minute later.
+
+With the RMW tags set to zero, the rules of ``rmw_order.m`` gave the 953,757 states of the two-line ``line_order.m`` before forwarding was added.
 
 The models leave out the following:
 
 - Port identity. The CAM sees only the two admission points, so the line-order models have one read and one write admission per step from either port.
-- The CAM's pipeline (lookup, compare and update stages, forwarding, the two wake slots). The CAM testbench covers it cycle by cycle.
-- A second line in the RMW model. The RMW does not change how entries are taken and freed, and ``line_order.m`` covers two lines. There the wait list check also rejects a tag that sits in two lists, because every listed op must name its own entry.
+- The CAM's pipeline (lookup, compare and update stages, forwarding, the two wake slots). The CAM testbench covers it cycle by cycle. The line-order model splits only a read's lookup into compare and update, and admits nothing while a read is between them, so a lookup never meets another lookup in the update stage.
+- Forwarding on two lines. Entries of two lines, and a tag reused by a write of another line, are left to the CAM proofs and the top tests. The model's WDB-F also holds the line of each word, so a forwarded read that takes another line's data would fail the check.
+- Writes of two key IDs in ``line_order.m``. Every write is served with key ID 0 and reads with key ID 0 or 1, which gives both results of the key ID compare.
+- Forward flags cleared by a switch in ``line_order.m``. There a write's flag is chosen at admission (a host write that uses the shadow has it clear), and the clear at S+1 is checked in ``key_switch.m``.
+- Line addresses in ``key_switch.m``. A read may be forwarded from any held write of its key ID, which covers every youngest write of its line.
+- The cycle count of the write tag's return delay. The model returns the tag after the WDB-F reads of its forwarded reads, and the RTL assertion checks that the fixed delay covers them.
+- The forwarding enable bit, PORTn_RD_FWD, the FDB and the read-data arbiter, and DS_WR after a write forwarded.
+- A second line in the RMW and line-order models. The RMW does not change how entries are taken and freed, and the two-line line-order model before forwarding covered two lines. The wait list check also rejects a tag that sits in two lists, because every listed op must name its own entry.
 - The byte mask. The merge is a fresh value, so the RMW model checks that the fetch sees the right line but not which bytes survive. The RMW engine tests check the merge itself.
 - The RMW engine's fetch pick, the AR stage alternation and the lane entry pointer, which decide only when an op moves.
 - B slots, the upstream B and the log entry of a failed RMW.
@@ -541,6 +561,13 @@ Writing the models forced a few decisions, and the design follows them:
 - The log push may delay the CAM completion of an aborted RMW, because nothing else on its line moves before that completion.
 - The write of an RMW is sent only after the R beat of its fetch has been taken, because both use the ID {2, t}.
 - An RMW and a read admitted in the same cycle are ordered RMW first, as for a write, because the RMW uses the write admission point.
+- The youngest write of an entry is cleared when its op leaves the CAM by any path, the drop of a failed write at its wake included. The keys-good event is matched by write tag alone, so a field that still named a dropped write would take the event of the tag's next holder on another line.
+- The entry keeps an emptying entry only for a lookup that will insert. The compare stage therefore passes its forward outcome to the release logic with the entry it matched.
+- A forwarded read's WDB-F read must come within a fixed number of cycles of its lookup, never held by the FDB, the read-data arbiter or RREADY, because the write tag's return delay is a fixed count from the CAM taking the B. The model lets that read come at any time and holds the tag until it is done.
+- A forwarded read makes its WDB-F read even when its R-K2 word failed, and then returns zero data, so the tag's return never depends on the k2 result.
+- A write's forward flag is set at its W-K2 read, the point where its shadow use is known, and S+1 clears it for every write of the switched key ID that is admitted, whether it waits for W-K1 or is held after it.
+- A write's count closes at W-K1 although the write stays held for forwarding until its B, so further commands on its key ID can run while it is held. The flag, not the epoch bit, keeps such a write from forwarding.
+- A forwarded read's R-K2 read uses the shadow selection of its epoch like any key read, so its count stays open until that read is back, even when the outcome came first.
 
 With a review fix undone, each model fails in a few steps. The cases below are the traces in short, with the tests that cover them.
 
@@ -554,6 +581,18 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 - Second command before done. A request is handshaken after one switch, two more switches follow before it reads its key, and the single epoch bit makes it look current. It reads the newest key. (Key store testbench ``ku_refuse`` and top-level test ``key_data_busy`` check that a command written while busy is refused.)
 - No cancel on ZEROIZE. A RANDOM command waits for entropy, the source stops, and no command can ever run again. (Top-level test ``key_data_busy``, key store testbench ``ku_cancel``.)
 - Done without draining. The command ends right after S+1 and clears the shadow. An op of kid K handshaken before the switch then makes a key read with no shadow to serve it. (Key store testbench ``ks_traffic``.)
+
+Each forwarding fix was undone in a scratch copy of its model, and each copy failed.
+
+- Write tag returned at its B (``line_order.m``, 9 steps). W is admitted and gets keys-good, R is forwarded from it, W is sent and its B taken, the tag goes straight back to the pool and a new write of the line takes it and writes WDB-F. R's WDB-F read then returns the new write's data. (Top test ``raw_tag_reuse``.)
+- Entry kept for a forwarded lookup (``line_order.m``, 6 steps). W is the only op of its line and has keys-good. R's compare forwards it, W's B empties the entry between R's compare and update, and the entry is kept for R although R will insert nothing, so a valid entry holds no op. (Top test ``raw_cam_empty``.)
+- Forward before keys-good (``line_order.m``, 4 steps). W and R are admitted in one cycle and R is forwarded at once. W's W-K1 word then fails, so W is never stored, and R returns W's data. (Top test ``raw_write_fail``.)
+- Forwarded read's k2 failure sent to the CAM (``line_order.m``, 5 steps). R is forwarded from W and keeps the entry index of its lookup. Its R-K2 word fails and the failure releases a read on W's entry, which holds none. (Top test ``raw_k2_ue``.)
+- Count closed at the forwarded read's k2 failure (``key_switch.m``, 11 steps). Key ID 1 is programmed, W and a two-line read of key ID 1 are handshaken, W passes W-K1, the read's first line is forwarded and its R-K2 word fails. The count drops at the failure although the outcome is still to come, so the counts no longer match the live lines. (Top test ``raw_k2_ue``.)
+- Every flag cleared at a switch (``key_switch.m``, 20 steps). A write of key ID 1 stays in the engine across a zeroize and a program of key ID 1, a second write of key ID 1 is admitted, and a program of key ID 0 clears that write's flag, although its key is still current. (Top test ``raw_isolation``.)
+- Epoch compare instead of the flag and the shadow test (``key_switch.m``, 18 steps). W of key ID 1 is held, key ID 1 is programmed twice, and a read handshaken after that has W's epoch bit again. It is forwarded and served with a key other than W's. (Top test ``raw_key_switch``.)
+- No flag clear at S+1 (``key_switch.m``, 11 steps). W of key ID 1 is held and key ID 1 is programmed. W's flag stays set with a retired key, which the flag check rejects before any read comes. (Top test ``raw_key_switch``.)
+- No shadow test on the read (``key_switch.m``, 12 steps). A read of key ID 1 is handshaken before a program of key ID 1 and a write after it, and the read is forwarded from the write. It is served with the old key and the write used the new one. (Top test ``raw_key_switch``.)
 
 Formal checks
 -------------

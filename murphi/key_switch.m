@@ -2,7 +2,7 @@
 
 const
   KIDS: 2;
-  OPS: 3;
+  OPS: 2;
   MAX_LINES: 2;
   KEYS: 4;          -- key values 1..KEYS, 0 is the zero key
 
@@ -15,8 +15,18 @@ type
   epoch_t: 0..1;
   count_t: 0..OPS*MAX_LINES;
 
-  -- Each line reads k2 at admission and k1 later (lane entry or controller R beat)
-  line_phase_t: enum { NEEDS_K2, NEEDS_K1, LINE_DONE };
+  -- Each line reads k2 at admission and k1 later (lane entry or controller R beat).
+  -- A write line past W-K1 is held for forwarding until its B. A forwarded read
+  -- line waits for its forward outcome and its R-K2 result.
+  line_phase_t: enum {
+    NEEDS_K2,
+    NEEDS_K1,
+    HELD,
+    FWD_BOTH,      -- outcome and R-K2 result still to come
+    FWD_OUTCOME,   -- R-K2 result in
+    FWD_K2,        -- outcome in
+    LINE_DONE
+  };
 
   cmd_state_t: enum {
     CMD_IDLE,
@@ -28,10 +38,12 @@ type
 
   op_t: record
     live: boolean;
+    write: boolean;
     kid: kid_t;
     epoch: epoch_t;
     key: key_t;                                -- the one key all its reads must see
     phase: array [line_idx_t] of line_phase_t; -- undefined past the last line
+    flag: array [line_idx_t] of boolean;       -- forward flag of an admitted write line
   end;
 
 var
@@ -72,7 +84,7 @@ begin
   if !isundefined(cmd_key) & cmd_key = v then
     return true;
   end;
-  return exists o: op_id_t do op[o].live & op[o].key = v end;
+  return exists o: op_id_t do op[o].live & !isundefined(op[o].key) & op[o].key = v end;
 end;
 
 function fresh_key(): key_t;
@@ -95,16 +107,82 @@ begin
   error "no free op slot";
 end;
 
-procedure retire_line(o: op_id_t; i: line_idx_t);
+-- The retiring-key shadow serves an op of the switched key ID from an older epoch.
+function uses_shadow(o: op_id_t): boolean;
 begin
-  assert in_flight[op[o].epoch] > 0 "in-flight count underflow";
-  in_flight[op[o].epoch] := in_flight[op[o].epoch] - 1;
-  op[o].phase[i] := LINE_DONE;
+  return shadow_live & op[o].kid = shadow_kid & op[o].epoch != epoch;
+end;
 
+function counted(p: line_phase_t): boolean;
+begin
+  return p != HELD & p != LINE_DONE;
+end;
+
+-- A held write reads no key again. Once its key is retired and held by
+-- nothing else, the key is dropped so the key values can be reused.
+procedure drop_stale_keys();
+var v: key_t;
+begin
+  for o: op_id_t do
+    if op[o].live & op[o].write & op[o].phase[0] = HELD & !isundefined(op[o].key) then
+      v := op[o].key;
+      if v != bank[op[o].kid] & !(shadow_live & shadow_key = v) &
+         !exists p: op_id_t do
+           p != o & op[p].live & !isundefined(op[p].key) & op[p].key = v
+         end then
+        undefine op[o].key;
+      end;
+    end;
+  end;
+end;
+
+procedure end_line(o: op_id_t; i: line_idx_t);
+begin
+  op[o].phase[i] := LINE_DONE;
+  undefine op[o].flag[i];
   if forall j: line_idx_t do isundefined(op[o].phase[j]) | op[o].phase[j] = LINE_DONE end then
     undefine op[o];
     op[o].live := false;
   end;
+  drop_stale_keys();
+end;
+
+-- Close the line's epoch count, then hold it or end it
+procedure close_line(o: op_id_t; i: line_idx_t; hold: boolean);
+begin
+  assert in_flight[op[o].epoch] > 0 "in-flight count underflow";
+  in_flight[op[o].epoch] := in_flight[op[o].epoch] - 1;
+  if hold then
+    op[o].phase[i] := HELD;
+    drop_stale_keys();
+  else
+    end_line(o, i);
+  end;
+end;
+
+-- Check a key read against the key latched at the handshake
+procedure read_key(o: op_id_t);
+var word: key_t;
+begin
+  if op[o].epoch != epoch then
+    assert shadow_live "old op reads after the shadow was cleared";
+  end;
+  if uses_shadow(o) then
+    word := shadow_key;
+  else
+    word := bank[op[o].kid];
+  end;
+  assert word = op[o].key "op sees two keys";
+end;
+
+-- A held write line of the read's key ID that a lookup may forward from
+function can_forward(o: op_id_t): boolean;
+begin
+  return !uses_shadow(o) &
+         exists w: op_id_t do exists j: line_idx_t do
+           op[w].live & op[w].write & op[w].kid = op[o].kid &
+           !isundefined(op[w].phase[j]) & op[w].phase[j] = HELD & op[w].flag[j]
+         end end;
 end;
 
 -- RULES
@@ -132,14 +210,16 @@ begin
 end;
 
 -- AR or AW handshake. Valid flag, epoch and key are latched once for every line.
-ruleset k: kid_t; lines: line_count_t do
+ruleset k: kid_t; lines: line_count_t; write: boolean do
   rule "handshake"
-    !switching() & valid[k] & exists o: op_id_t do !op[o].live end
+    !switching() & valid[k] & exists o: op_id_t do !op[o].live end &
+    (write -> lines = 1)
   ==>
   var o: op_id_t;
   begin
     o := free_op();
     op[o].live := true;
+    op[o].write := write;
     op[o].kid := k;
     op[o].epoch := epoch;
     op[o].key := bank[k];
@@ -156,37 +236,93 @@ end;
 ruleset o: op_id_t; i: line_idx_t do
   rule "key read"
     !switching() & op[o].live & !isundefined(op[o].phase[i]) &
-    op[o].phase[i] != LINE_DONE &
+    (op[o].phase[i] = NEEDS_K2 | op[o].phase[i] = NEEDS_K1) &
     (op[o].phase[i] = NEEDS_K2 & i > 0 -> op[o].phase[i-1] != NEEDS_K2)
   ==>
-  var word: key_t;
   begin
-    if op[o].epoch != epoch then
-      assert shadow_live "old op reads after the shadow was cleared";
-    end;
-
-    if shadow_live & op[o].kid = shadow_kid & op[o].epoch != epoch then
-      word := shadow_key;
-    else
-      word := bank[op[o].kid];
-    end;
-    assert word = op[o].key "op sees two keys";
-
+    read_key(o);
     if op[o].phase[i] = NEEDS_K2 then
       op[o].phase[i] := NEEDS_K1;
+
+      -- Forward flag of a write, set unless it uses the shadow
+      if op[o].write then
+        op[o].flag[i] := !uses_shadow(o);
+      end;
     else
-      retire_line(o, i);
+      close_line(o, i, op[o].write);
     end;
   end;
 
-  -- Uncorrectable k2 word: the line fails and never reads k1
-  rule "k2 read fails"
+  -- Uncorrectable k2 word, or k1 word: the line fails
+  rule "key read fails"
     !switching() & op[o].live & !isundefined(op[o].phase[i]) &
-    op[o].phase[i] = NEEDS_K2 &
-    (i > 0 -> op[o].phase[i-1] != NEEDS_K2)
+    (op[o].phase[i] = NEEDS_K2 | op[o].phase[i] = NEEDS_K1) &
+    (op[o].phase[i] = NEEDS_K2 & i > 0 -> op[o].phase[i-1] != NEEDS_K2)
   ==>
   begin
-    retire_line(o, i);
+    close_line(o, i, false);
+  end;
+
+  rule "B"
+    op[o].live & !isundefined(op[o].phase[i]) & op[o].phase[i] = HELD
+  ==>
+  begin
+    end_line(o, i);
+  end;
+
+  -- Read lookup that hits a forwardable write: the line takes that write's data
+  rule "forward lookup"
+    !switching() & op[o].live & !op[o].write & !isundefined(op[o].phase[i]) &
+    op[o].phase[i] = NEEDS_K2 &
+    (i > 0 -> op[o].phase[i-1] != NEEDS_K2) &
+    can_forward(o)
+  ==>
+  begin
+    for w: op_id_t do for j: line_idx_t do
+      if op[w].live & op[w].write & op[w].kid = op[o].kid &
+         !isundefined(op[w].phase[j]) & op[w].phase[j] = HELD & op[w].flag[j] then
+        assert !isundefined(op[w].key) & op[w].key = op[o].key "forwarded read served with another key than its write";
+      end;
+    end end;
+    op[o].phase[i] := FWD_BOTH;
+  end;
+
+  rule "forwarded R-K2 read"
+    !switching() & op[o].live & !isundefined(op[o].phase[i]) &
+    (op[o].phase[i] = FWD_BOTH | op[o].phase[i] = FWD_K2)
+  ==>
+  begin
+    read_key(o);
+    if op[o].phase[i] = FWD_BOTH then
+      op[o].phase[i] := FWD_OUTCOME;
+    else
+      close_line(o, i, false);
+    end;
+  end;
+
+  -- SLVERR with zero data, and the count still waits for the outcome
+  rule "forwarded R-K2 read fails"
+    !switching() & op[o].live & !isundefined(op[o].phase[i]) &
+    (op[o].phase[i] = FWD_BOTH | op[o].phase[i] = FWD_K2)
+  ==>
+  begin
+    if op[o].phase[i] = FWD_BOTH then
+      op[o].phase[i] := FWD_OUTCOME;
+    else
+      close_line(o, i, false);
+    end;
+  end;
+
+  rule "forward outcome"
+    op[o].live & !isundefined(op[o].phase[i]) &
+    (op[o].phase[i] = FWD_BOTH | op[o].phase[i] = FWD_OUTCOME)
+  ==>
+  begin
+    if op[o].phase[i] = FWD_BOTH then
+      op[o].phase[i] := FWD_K2;
+    else
+      close_line(o, i, false);
+    end;
   end;
 end;
 
@@ -253,6 +389,14 @@ rule "switch S+1"
 begin
   bank[cmd_kid] := cmd_key;
   valid[cmd_kid] := cmd_key != 0;
+
+  -- Forward flags of the switched key ID only
+  for o: op_id_t do for i: line_idx_t do
+    if op[o].live & op[o].write & op[o].kid = cmd_kid & !isundefined(op[o].flag[i]) then
+      op[o].flag[i] := false;
+    end;
+  end end;
+  drop_stale_keys();
   epoch := retiring();
   undefine cmd_key;
   cmd_state := CMD_DRAIN;
@@ -267,6 +411,7 @@ begin
   undefine shadow_key;
   undefine cmd_kid;
   cmd_state := CMD_IDLE;
+  drop_stale_keys();
 end;
 
 -- INVARIANTS
@@ -278,7 +423,7 @@ begin
   for o: op_id_t do
     if op[o].live & op[o].epoch = e then
       for i: line_idx_t do
-        if !isundefined(op[o].phase[i]) & op[o].phase[i] != LINE_DONE then
+        if !isundefined(op[o].phase[i]) & counted(op[o].phase[i]) then
           n := n + 1;
         end;
       end;
@@ -292,6 +437,13 @@ invariant "counts match the live lines"
 
 invariant "retiring ops only while a command drains"
   in_flight[retiring()] > 0 -> (shadow_live & cmd_state = CMD_DRAIN);
+
+invariant "forward flag lost only by a switch of its own key ID"
+  forall o: op_id_t do forall i: line_idx_t do
+    (op[o].live & op[o].write & !isundefined(op[o].flag[i])) ->
+      (isundefined(op[o].key) -> !op[o].flag[i]) &
+      (!isundefined(op[o].key) -> op[o].flag[i] = (op[o].key = bank[op[o].kid]))
+  end end;
 
 invariant "zero key never valid"
   forall k: kid_t do valid[k] = (bank[k] != 0) end;

@@ -1,12 +1,13 @@
 -- SIZES
 
 const
-  LINES: 2;
+  LINES: 1;
   READ_TAGS: 2;
   WRITE_TAGS: 2;
   TAGS: READ_TAGS + WRITE_TAGS;  -- read tag t is t, write tag t is READ_TAGS + t
   ENTRIES: 2;
   VALUES: 4;                     -- line contents, renamed when a line goes idle
+  KIDS: 2;                       -- served key IDs
 
 type
   line_t: 0..LINES-1;
@@ -15,16 +16,24 @@ type
   entry_find_t: 0..ENTRIES;      -- ENTRIES means no entry
   value_t: 0..VALUES-1;
   count_t: 0..READ_TAGS;
+  kid_t: 0..KIDS-1;
 
   op_state_t: enum {
     FREE,
     WAITING,   -- on its line's wait list
     GRANTED,   -- counted in its entry, request not yet sent
     SENT,      -- AR or AW with the controller
-    RESPOND    -- CAM done, read tag waits for its upstream R beat
+    RESPOND,   -- CAM done, read tag waits for its upstream R beat
+    LOOKUP,    -- read between its compare and its update stage
+    FORWARD,   -- forwarded read, WDB-F read still to come
+    RETURNING  -- write tag after its B, held back from the pool
   };
 
   admit_t: enum { NO_OP, GOOD_OP, BAD_OP };
+
+  -- HOST_SHADOW is a full-line host write that uses the retiring-key shadow,
+  -- OTHER an RMW or a job line
+  write_type_t: enum { HOST, HOST_SHADOW, OTHER };
 
   ds_state_t: enum { DS_IDLE, DS_AR, DS_AW, DS_R, DS_B };
 
@@ -37,6 +46,9 @@ type
     responded: boolean;   -- read whose upstream response has left
     value: value_t;       -- data a write stores or a read must return
     prev: value_t;        -- line contents before this write
+    kid: kid_t;           -- served key ID of a forwarded read
+    good: boolean;        -- write whose last key reads came back correctable
+    source: tag_t;        -- write a forwarded read takes its line from
   end;
 
   entry_rec_t: record
@@ -46,6 +58,17 @@ type
     writing: boolean;
     head: tag_t;
     tail: tag_t;
+    young: tag_t;         -- youngest write-type op, undefined when none
+    young_host: boolean;  -- a full-line host write
+    young_kid: kid_t;
+    young_flag: boolean;
+    young_good: boolean;
+  end;
+
+  wdbf_t: record
+    line: line_t;
+    value: value_t;
+    kid: kid_t;
   end;
 
   ds_rec_t: record
@@ -61,6 +84,7 @@ var
   ds: array [tag_t] of ds_rec_t;
   mem: array [line_t] of value_t;
   latest: array [line_t] of value_t;                  -- what a read admitted now must return
+  wdbf: array [tag_t] of wdbf_t;                      -- WDB-F, kept only while a read may take it
 
 -- HELPERS
 
@@ -77,6 +101,42 @@ end;
 function in_cam(t: tag_t): boolean;
 begin
   return op[t].state = WAITING | op[t].state = GRANTED | op[t].state = SENT;
+end;
+
+function forward_pending(w: tag_t): boolean;
+begin
+  return exists t: tag_t do
+    (op[t].state = LOOKUP | op[t].state = FORWARD) &
+    !isundefined(op[t].source) & op[t].source = w
+  end;
+end;
+
+function insert_pending(e: entry_t): boolean;
+begin
+  return exists t: tag_t do
+    op[t].state = LOOKUP & isundefined(op[t].source) & op[t].entry = e
+  end;
+end;
+
+function young_anywhere(w: tag_t): boolean;
+begin
+  return exists e: entry_t do
+    cam[e].valid & !isundefined(cam[e].young) & cam[e].young = w &
+    cam[e].young_host & cam[e].young_flag
+  end;
+end;
+
+-- WDB-F is a RAM. Its word is dropped from the state once no read can take it.
+procedure tidy_wdbf(w: tag_t);
+begin
+  if !young_anywhere(w) & !forward_pending(w) then
+    undefine wdbf[w];
+  end;
+end;
+
+function lookup_pending(): boolean;
+begin
+  return exists t: tag_t do op[t].state = LOOKUP end;
 end;
 
 function find_entry(l: line_t): entry_find_t;
@@ -165,7 +225,7 @@ end;
 
 procedure release_if_empty(e: entry_t);
 begin
-  if cam[e].reads = 0 & !cam[e].writing & isundefined(cam[e].head) then
+  if cam[e].reads = 0 & !cam[e].writing & isundefined(cam[e].head) & !insert_pending(e) then
     undefine cam[e];
     cam[e].valid := false;
   end;
@@ -197,6 +257,15 @@ begin
   op[t].state := GRANTED;
 end;
 
+procedure clear_young(e: entry_t);
+begin
+  undefine cam[e].young;
+  undefine cam[e].young_host;
+  undefine cam[e].young_kid;
+  undefine cam[e].young_flag;
+  undefine cam[e].young_good;
+end;
+
 procedure cam_complete(t: tag_t);
 var e: entry_t;
 begin
@@ -208,6 +277,10 @@ begin
   else
     assert cam[e].writing "write completion with no write in flight";
     cam[e].writing := false;
+    if !isundefined(cam[e].young) & cam[e].young = t then
+      clear_young(e);
+      tidy_wdbf(t);
+    end;
   end;
   undefine op[t].entry;
   release_if_empty(e);
@@ -245,6 +318,9 @@ begin
   leave_line(t);
   undefine op[t];
   op[t].state := FREE;
+  if !is_read(t) then
+    tidy_wdbf(t);
+  end;
 end;
 
 procedure respond_later(t: tag_t);
@@ -282,8 +358,27 @@ end;
 
 -- ADMISSION
 
-procedure admit(t: tag_t; l: line_t; bad: boolean);
+procedure insert(e: entry_t; t: tag_t);
+begin
+  op[t].entry := e;
+  if is_read(t) then
+    if !cam[e].writing & isundefined(cam[e].head) then
+      grant(t);
+    else
+      append(e, t);
+    end;
+  else
+    if cam[e].reads = 0 & !cam[e].writing & isundefined(cam[e].head) then
+      grant(t);
+    else
+      append(e, t);
+    end;
+  end;
+end;
+
+procedure admit(t: tag_t; l: line_t; bad: boolean; kid: kid_t; kind: write_type_t);
 var e: entry_find_t;
+var y: tag_t;
 begin
   assert op[t].state = FREE "admission to a busy tag";
   op[t].failed := false;
@@ -308,11 +403,30 @@ begin
   else
     op[t].prev := latest[l];
     op[t].value := fresh_value(l);
+    op[t].good := false;
     latest[l] := op[t].value;
+    if kind != OTHER then
+      wdbf[t].line := l;
+      wdbf[t].value := op[t].value;
+      wdbf[t].kid := kid;
+    end;
+  end;
+
+  e := find_entry(l);
+
+  -- Read hit: the compare stage decides, the update stage inserts later
+  if is_read(t) & e != ENTRIES then
+    op[t].entry := e;
+    if !isundefined(cam[e].young) & cam[e].young_host & cam[e].young_flag &
+       cam[e].young_good & cam[e].young_kid = kid then
+      op[t].source := cam[e].young;
+      op[t].kid := kid;
+    end;
+    op[t].state := LOOKUP;
+    return;
   end;
 
   -- CAM insert
-  e := find_entry(l);
   if e = ENTRIES then
     for f: entry_t do
       if e = ENTRIES & !cam[f].valid then
@@ -325,21 +439,32 @@ begin
     cam[e].reads := 0;
     cam[e].writing := false;
   end;
-  op[t].entry := e;
 
-  if is_read(t) then
-    if !cam[e].writing & isundefined(cam[e].head) then
-      grant(t);
-    else
-      append(e, t);
+  -- A write-type op becomes its line's youngest
+  if !is_read(t) then
+    if !isundefined(cam[e].young) then
+      y := cam[e].young;
+      cam[e].young := t;
+      tidy_wdbf(y);
     end;
-  else
-    if cam[e].reads = 0 & !cam[e].writing & isundefined(cam[e].head) then
-      grant(t);
+    cam[e].young := t;
+    if kind = OTHER then
+      cam[e].young_host := false;
+      undefine cam[e].young_kid;
+      undefine cam[e].young_flag;
+      undefine cam[e].young_good;
     else
-      append(e, t);
+      cam[e].young_host := true;
+      cam[e].young_kid := kid;
+      cam[e].young_flag := kind = HOST;
+      cam[e].young_good := false;
+    end;
+    if kind != HOST then
+      undefine wdbf[t];
     end;
   end;
+
+  insert(e, t);
 end;
 
 -- RULES
@@ -351,6 +476,7 @@ begin
     op[t].state := FREE;
     undefine ds[t];
     ds[t].state := DS_IDLE;
+    undefine wdbf[t];
     for u: tag_t do
       older[t][u] := false;
     end;
@@ -366,29 +492,99 @@ begin
 end;
 
 -- One admission cycle: at most one write line and one read line, write first.
-ruleset write_line: line_t; write_kind: admit_t; read_line: line_t; read_kind: admit_t do
+-- No admission while a read sits between its compare and update stages.
+-- Writes are served with key ID 0 and reads with either, which gives both
+-- outcomes of the key ID compare.
+ruleset write_line: line_t; write_kind: admit_t; write_type: write_type_t;
+        read_line: line_t; read_kind: admit_t; read_kid: kid_t do
   rule "admit"
     (write_kind != NO_OP | read_kind != NO_OP) &
     write_kind != BAD_OP &
-    (write_kind = NO_OP -> write_line = 0) &
+    (write_kind = NO_OP -> (write_line = 0 & write_type = HOST)) &
+    (read_kind != GOOD_OP -> read_kid = 0) &
     (read_kind = NO_OP -> read_line = 0) &
     (write_kind = NO_OP | has_free_write_tag()) &
-    (read_kind = NO_OP | has_free_read_tag())
+    (read_kind = NO_OP | has_free_read_tag()) &
+    !lookup_pending()
   ==>
   begin
     if write_kind = GOOD_OP then
-      admit(free_write_tag(), write_line, false);
+      admit(free_write_tag(), write_line, false, 0, write_type);
     end;
     if read_kind != NO_OP then
-      admit(free_read_tag(), read_line, read_kind = BAD_OP);
+      admit(free_read_tag(), read_line, read_kind = BAD_OP, read_kid, HOST);
     end;
+  end;
+end;
+
+ruleset t: tag_t do
+  rule "lookup update"
+    op[t].state = LOOKUP
+  ==>
+  var e: entry_t;
+  begin
+    e := op[t].entry;
+    if !isundefined(op[t].source) then
+      undefine op[t].entry;
+      op[t].state := FORWARD;
+    else
+      assert cam[e].valid & cam[e].line = op[t].line "entry freed under an inserting lookup";
+      insert(e, t);
+    end;
+  end;
+
+  -- W-K1 (and W-MAC) came back correctable
+  rule "keys good"
+    !is_read(t) & op[t].state = GRANTED & !op[t].failed & !op[t].good
+  ==>
+  var e: entry_t;
+  begin
+    op[t].good := true;
+    e := op[t].entry;
+    if !isundefined(cam[e].young) & cam[e].young = t & cam[e].young_host then
+      cam[e].young_good := true;
+    end;
+  end;
+
+  rule "WDB-F read"
+    op[t].state = FORWARD
+  ==>
+  var w: tag_t;
+  begin
+    w := op[t].source;
+    if !op[t].failed then
+      assert wdbf[w].line = op[t].line & wdbf[w].value = op[t].value
+        "forwarded read returns data other than its youngest write's";
+      assert wdbf[w].kid = op[t].kid "forwarded read returns data of another key ID";
+    end;
+    undefine op[t].source;
+    undefine op[t].kid;
+    respond_later(t);
+    tidy_wdbf(w);
+  end;
+
+  -- Uncorrectable R-K2 word of a forwarded read: SLVERR, no CAM event
+  rule "forwarded read fails"
+    op[t].state = FORWARD & !op[t].failed
+  ==>
+  begin
+    op[t].failed := true;
+  end;
+
+  rule "write tag returns"
+    op[t].state = RETURNING & !forward_pending(t)
+  ==>
+  begin
+    undefine wdbf[t];
+    op[t].state := FREE;
   end;
 end;
 
 -- Uncorrectable k2 word found behind admission, before any request is sent.
 ruleset t: tag_t do
   rule "fail after admission"
-    (op[t].state = WAITING | op[t].state = GRANTED) & !op[t].failed
+    (op[t].state = WAITING | op[t].state = GRANTED) & !op[t].failed &
+    (!is_read(t) -> !op[t].good)
   ==>
   begin
     op[t].failed := true;
@@ -442,6 +638,10 @@ ruleset e: entry_t do
 
     -- Failed ops complete here without a request
     if op[t].failed then
+      if !isundefined(cam[e].young) & cam[e].young = t then
+        clear_young(e);
+        tidy_wdbf(t);
+      end;
       undefine op[t].entry;
       if !is_read(t) | op[t].responded then
         free_tag(t);
@@ -457,7 +657,7 @@ end;
 
 ruleset t: tag_t do
   rule "send request"
-    op[t].state = GRANTED
+    op[t].state = GRANTED & (!is_read(t) -> op[t].good)
   ==>
   begin
     assert ds[t].state = DS_IDLE "tag reused while the controller holds it";
@@ -516,7 +716,15 @@ ruleset t: tag_t do
   begin
     assert !is_read(t) & op[t].state = SENT & op[t].line = ds[t].line "unexpected B";
     cam_complete(t);
-    free_tag(t);
+
+    -- The tag goes back to the pool only after the WDB-F reads of its forwarded reads
+    if forward_pending(t) then
+      leave_line(t);
+      undefine op[t];
+      op[t].state := RETURNING;
+    else
+      free_tag(t);
+    end;
     undefine ds[t];
     ds[t].state := DS_IDLE;
   end;
@@ -611,6 +819,18 @@ invariant "no op outside a valid entry"
 invariant "wait lists sound"
   forall e: entry_t do
     cam[e].valid -> list_sound(e)
+  end;
+
+invariant "no valid entry holds no op"
+  forall e: entry_t do
+    cam[e].valid ->
+      (cam[e].reads > 0 | cam[e].writing | !isundefined(cam[e].head) | insert_pending(e))
+  end;
+
+invariant "youngest write names a write-type op of its line"
+  forall e: entry_t do
+    (cam[e].valid & !isundefined(cam[e].young)) ->
+      (!is_read(cam[e].young) & in_cam(cam[e].young) & op[cam[e].young].entry = e)
   end;
 
 invariant "controller holds exactly the sent ops"
