@@ -545,7 +545,7 @@ The models leave out the following:
 - The three key reads of an RMW against key commands. ``key_switch.m`` has two key reads per line.
 - KEY_DATA staging, the k1 equal to k2 check and the WORDS_MISSING check. Directed tests cover them.
 - Key ID 0, the ALLOW range check and reset.
-- The real bank timing. In the model S and S+1 are atomic steps, and a variant without the handshake block and lookup pause also passed (2,299,336 states). The stall is there for the single-port banks and the registered flags, not for the protocol.
+- The real bank timing. In the model S and S+1 are atomic steps, and a variant without the handshake block and lookup pause also passed at the earlier size of three requests (2,299,336 states). It was not rerun with forwarding. The stall is there for the single-port banks and the registered flags, not for the protocol.
 
 Writing the models forced a few decisions, and the design follows them:
 
