@@ -46,12 +46,17 @@ pnr:
 gls:
 	BUILD_DIR=$(BUILD_DIR) pnr/gls.sh
 
-MODELS := line_order rmw_order key_switch
+MODELS := line_order line_order_two_lines rmw_order key_switch
 
+# Two lines fit the time only without forwarding
 model:
 	mkdir -p $(BUILD_DIR)/model
+	sed -e 's/^  LINES: 1;/  LINES: 2;/' -e 's/^  FORWARDING: true;/  FORWARDING: false;/' \
+	  murphi/line_order.m > $(BUILD_DIR)/model/line_order_two_lines.m
+	[ $$(grep -c -e '^  LINES: 2;' -e '^  FORWARDING: false;' $(BUILD_DIR)/model/line_order_two_lines.m) = 2 ]
 	for m in $(MODELS); do \
-	  rumur --output $(BUILD_DIR)/model/$$m.c murphi/$$m.m && \
+	  src=murphi/$$m.m; [ -f $$src ] || src=$(BUILD_DIR)/model/$$m.m; \
+	  rumur --output $(BUILD_DIR)/model/$$m.c $$src && \
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$m $(BUILD_DIR)/model/$$m.c -lpthread && \
 	  $(BUILD_DIR)/model/$$m || exit 1; \
 	done

@@ -473,7 +473,7 @@ There is one clock domain, and the controller and both upstream masters are rese
 Protocol models
 ---------------
 
-The line ordering, the read-modify-write and the key switch are model-checked in Murphi with rumur. ``make model`` runs all three models, outside CI. Each model is message-level and atomic per step. Steps interleave in every order, which covers every relative timing of the real pipeline but not its exact cycles.
+The line ordering, the read-modify-write and the key switch are model-checked in Murphi with rumur. ``make model`` runs all three models, and ``line_order.m`` twice, outside CI. Each model is message-level and atomic per step. Steps interleave in every order, which covers every relative timing of the real pipeline but not its exact cycles.
 
 ``line_order.m`` follows line ops from admission through the CAM, the controller and the upstream response. It checks the following:
 
@@ -489,6 +489,8 @@ The line-order model also has read-after-write forwarding. Each CAM entry keeps 
 - a forwarded read returns the line and the key ID of the youngest write admitted before it on its line, and never the data of a write that failed before it was issued,
 - no valid entry is left without an op, unless a lookup that inserts into it is between its two steps,
 - the youngest write of an entry names a write-type op that is still on that entry.
+
+With forwarding on, two lines do not fit the time, so ``make model`` runs ``line_order.m`` as committed, with 1 line and forwarding, and again with 2 lines and ``FORWARDING`` false. The second copy is made by sed in the build folder. Without forwarding a read that hits an entry is inserted at admission, a write is sent without a keys-good event, and the youngest-write fields and WDB-F stay undefined. That run has exactly the 953,757 states of the model before forwarding was added. A CAM lookup that ignores the line address fails it in one step, while the one-line run passes with that fault.
 
 ``rmw_order.m`` has the same rules with RMW tags added. An RMW enters the CAM as a write at admission, sends its fetch at its grant, merges the fetched line and sends the write of the merged line at lane entry, and the controller's B completes it. A fetch error or a bad R-K1D word at the fetch return, or a bad W-K1 word at lane entry, aborts it. The abort is its CAM completion, taken as a separate step, and the tag is freed after it. A bad W-K2 word is handled as for a write. Every write and RMW gets a fresh line value at admission, and for an RMW that value stands for its bytes merged into the line that the older ops left. Besides the checks above, the model checks the following:
 
@@ -513,20 +515,21 @@ The key-switch model also has forwarding. A request is a read or a write, and a 
 ================ ============================================================================================== ========= =============
 Model            Size                                                                                           States    CPU time
 ================ ============================================================================================== ========= =============
-``line_order.m`` 1 line, 2 read and 2 write tags, 2 CAM entries, 4 line values, 2 key IDs                       151,680   about 17 s
+``line_order.m`` 1 line, 2 read and 2 write tags, 2 CAM entries, 4 line values, 2 key IDs                       151,680   about 15 s
+``line_order.m`` 2 lines without forwarding, 2 read and 2 write tags, 2 CAM entries, 4 line values              953,757   about 2.6 min
 ``rmw_order.m``  1 line, 2 read, 1 write and 2 RMW tags, 1 CAM entry, 4 line values                             1,009,845 about 3 min
 ``key_switch.m`` 2 key IDs, 2 requests (reads of 1 or 2 lines, writes of 1), 2 key reads per line, 4 key values 3,026,748 about 2.6 min
 ================ ============================================================================================== ========= =============
 
 No model found an error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. The proof of the liveness properties runs on one thread after the search, so the key-switch model also takes about 2.4 minutes of wall time. The RMW model is the smallest in which an RMW meets a read, a write and another RMW on one line.
 
-Forwarding made the line-order and key-switch models smaller than before. The line-order model had 2 lines before forwarding (953,757 states in about 2 minutes), and the key-switch model had 3 requests of 1 or 2 lines (2,299,336 states). These sizes did not finish inside five minutes:
+Forwarding made the line-order and key-switch models smaller than before. The line-order model with forwarding has 1 line, and the key-switch model had 3 requests of 1 or 2 lines (2,299,336 states). These sizes did not finish inside five minutes:
 
 - line order with forwarding, 2 lines, had passed 4.8 million states after 5 minutes on two threads, and 1.2 million after 3 minutes with the second line kept to key ID 0 and host writes,
 - line order with 1 line and 3 read tags had passed 1.2 million states after 3 minutes, and with 3 write tags 0.8 million after 2 minutes, each with its queue still growing,
 - key switch with 3 requests of one line each explored 3.5 million states in 3 minutes, in an earlier version that dropped the keys of held writes sooner, and was still proving liveness a minute later.
 
-With the RMW tags set to zero, the rules of ``rmw_order.m`` gave the 953,757 states of the two-line ``line_order.m`` before forwarding was added.
+With the RMW tags set to zero, the rules of ``rmw_order.m`` gave the same 953,757 states as the two-line ``line_order.m`` before forwarding was added.
 
 The models leave out the following:
 
@@ -538,7 +541,7 @@ The models leave out the following:
 - Line addresses in ``key_switch.m``. A read may be forwarded from any held write of its key ID, which covers every youngest write of its line.
 - The cycle count of the write tag's return delay. The model returns the tag after the WDB-F reads of its forwarded reads, and the RTL assertion checks that the fixed delay covers them.
 - The forwarding enable bit, PORTn_RD_FWD, the FDB and the read-data arbiter, and DS_WR after a write forwarded.
-- A second line in the RMW and line-order models. The RMW does not change how entries are taken and freed, and the two-line line-order model before forwarding covered two lines. The wait list check also rejects a tag that sits in two lists, because every listed op must name its own entry.
+- A second line in the RMW model. The RMW does not change how entries are taken and freed, and ``line_order.m`` covers two lines without forwarding. There the wait list check also rejects a tag that sits in two lists, because every listed op must name its own entry.
 - The byte mask. The merge is a fresh value, so the RMW model checks that the fetch sees the right line but not which bytes survive. The RMW engine tests check the merge itself.
 - The RMW engine's fetch pick, the AR stage alternation and the lane entry pointer, which decide only when an op moves.
 - B slots, the upstream B and the log entry of a failed RMW.

@@ -8,6 +8,7 @@ const
   ENTRIES: 2;
   VALUES: 4;                     -- line contents, renamed when a line goes idle
   KIDS: 2;                       -- served key IDs
+  FORWARDING: true;              -- read-after-write forwarding
 
 type
   line_t: 0..LINES-1;
@@ -403,9 +404,11 @@ begin
   else
     op[t].prev := latest[l];
     op[t].value := fresh_value(l);
-    op[t].good := false;
     latest[l] := op[t].value;
-    if kind != OTHER then
+    if FORWARDING then
+      op[t].good := false;
+    end;
+    if FORWARDING & kind != OTHER then
       wdbf[t].line := l;
       wdbf[t].value := op[t].value;
       wdbf[t].kid := kid;
@@ -415,7 +418,7 @@ begin
   e := find_entry(l);
 
   -- Read hit: the compare stage decides, the update stage inserts later
-  if is_read(t) & e != ENTRIES then
+  if FORWARDING & is_read(t) & e != ENTRIES then
     op[t].entry := e;
     if !isundefined(cam[e].young) & cam[e].young_host & cam[e].young_flag &
        cam[e].young_good & cam[e].young_kid = kid then
@@ -441,7 +444,7 @@ begin
   end;
 
   -- A write-type op becomes its line's youngest
-  if !is_read(t) then
+  if FORWARDING & !is_read(t) then
     if !isundefined(cam[e].young) then
       y := cam[e].young;
       cam[e].young := t;
@@ -502,6 +505,7 @@ ruleset write_line: line_t; write_kind: admit_t; write_type: write_type_t;
     write_kind != BAD_OP &
     (write_kind = NO_OP -> (write_line = 0 & write_type = HOST)) &
     (read_kind != GOOD_OP -> read_kid = 0) &
+    (!FORWARDING -> (write_type = HOST & read_kid = 0)) &
     (read_kind = NO_OP -> read_line = 0) &
     (write_kind = NO_OP | has_free_write_tag()) &
     (read_kind = NO_OP | has_free_read_tag()) &
@@ -535,7 +539,7 @@ ruleset t: tag_t do
 
   -- W-K1 (and W-MAC) came back correctable
   rule "keys good"
-    !is_read(t) & op[t].state = GRANTED & !op[t].failed & !op[t].good
+    FORWARDING & !is_read(t) & op[t].state = GRANTED & !op[t].failed & !op[t].good
   ==>
   var e: entry_t;
   begin
@@ -584,7 +588,7 @@ end;
 ruleset t: tag_t do
   rule "fail after admission"
     (op[t].state = WAITING | op[t].state = GRANTED) & !op[t].failed &
-    (!is_read(t) -> !op[t].good)
+    ((FORWARDING & !is_read(t)) -> !op[t].good)
   ==>
   begin
     op[t].failed := true;
@@ -657,7 +661,7 @@ end;
 
 ruleset t: tag_t do
   rule "send request"
-    op[t].state = GRANTED & (!is_read(t) -> op[t].good)
+    op[t].state = GRANTED & ((FORWARDING & !is_read(t)) -> op[t].good)
   ==>
   begin
     assert ds[t].state = DS_IDLE "tag reused while the controller holds it";
