@@ -623,15 +623,15 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 
 Each forwarding fix was undone in a scratch copy of its model, and each copy failed.
 
-- Write tag returned at its B (``line_order.m``, 9 steps). W is admitted and gets keys-good, R is forwarded from it, W is sent and its B taken, the tag goes straight back to the pool and a new write of the line takes it and writes WDB-F. R's WDB-F read then returns the new write's data. (Top test ``raw_tag_reuse``.)
-- Entry kept for a forwarded lookup (``line_order.m``, 6 steps). W is the only op of its line and has keys-good. R's compare forwards it, W's B empties the entry between R's compare and update, and the entry is kept for R although R will insert nothing, so a valid entry holds no op. (Top test ``raw_cam_empty``.)
-- Forward before keys-good (``line_order.m``, 4 steps). W and R are admitted in one cycle and R is forwarded at once. W's W-K1 word then fails, so W is never stored, and R returns W's data. (Top test ``raw_write_fail``.)
-- Forwarded read's k2 failure sent to the CAM (``line_order.m``, 5 steps). R is forwarded from W and keeps the entry index of its lookup. Its R-K2 word fails and the failure releases a read on W's entry, which holds none. (Top test ``raw_k2_ue``.)
-- Count closed at the forwarded read's k2 failure (``key_switch.m``, 11 steps). Key ID 1 is programmed, W and a two-line read of key ID 1 are handshaken, W passes W-K1, the read's first line is forwarded and its R-K2 word fails. The count drops at the failure although the outcome is still to come, so the counts no longer match the live lines. (Top test ``raw_k2_ue``.)
-- Every flag cleared at a switch (``key_switch.m``, 20 steps). A write of key ID 1 stays in the engine across a zeroize and a program of key ID 1, a second write of key ID 1 is admitted, and a program of key ID 0 clears that write's flag, although its key is still current. (Top test ``raw_isolation``.)
-- Epoch compare instead of the flag and the shadow test (``key_switch.m``, 18 steps). W of key ID 1 is held, key ID 1 is programmed twice, and a read handshaken after that has W's epoch bit again. It is forwarded and served with a key other than W's. (Top test ``raw_key_switch``.)
-- No flag clear at S+1 (``key_switch.m``, 11 steps). W of key ID 1 is held and key ID 1 is programmed. W's flag stays set with a retired key, which the flag check rejects before any read comes. (Top test ``raw_key_switch``.)
-- No shadow test on the read (``key_switch.m``, 12 steps). A read of key ID 1 is handshaken before a program of key ID 1 and a write after it, and the read is forwarded from the write. It is served with the old key and the write used the new one. (Top test ``raw_key_switch``.)
+- Write tag returned at its B (``line_order.m``, 9 steps). W is admitted and gets keys-good, R is forwarded from it, W is sent and its B taken, the tag goes straight back to the pool and a new write of the line takes it and writes WDB-F. R's WDB-F read then returns the new write's data. (Not covered yet. The tag hold belongs to the tracker's forwarding data path, which is not built.)
+- Entry kept for a forwarded lookup (``line_order.m``, 6 steps). W is the only op of its line and has keys-good. R's compare forwards it, W's B empties the entry between R's compare and update, and the entry is kept for R although R will insert nothing, so a valid entry holds no op. (CAM proof property ``entry_busy``, CAM testbench ``cam_fwd_meets_empty``.)
+- Forward before keys-good (``line_order.m``, 4 steps). W and R are admitted in one cycle and R is forwarded at once. W's W-K1 word then fails, so W is never stored, and R returns W's data. (CAM testbench ``cam_fwd_before_kg`` and ``cam_fwd_same_cycle``.)
+- Forwarded read's k2 failure sent to the CAM (``line_order.m``, 5 steps). R is forwarded from W and keeps the entry index of its lookup. Its R-K2 word fails and the failure releases a read on W's entry, which holds none. (Not covered yet, for the same reason.)
+- Count closed at the forwarded read's k2 failure (``key_switch.m``, 11 steps). Key ID 1 is programmed, W and a two-line read of key ID 1 are handshaken, W passes W-K1, the read's first line is forwarded and its R-K2 word fails. The count drops at the failure although the outcome is still to come, so the counts no longer match the live lines. (Not covered yet, for the same reason.)
+- Every flag cleared at a switch (``key_switch.m``, 20 steps). A write of key ID 1 stays in the engine across a zeroize and a program of key ID 1, a second write of key ID 1 is admitted, and a program of key ID 0 clears that write's flag, although its key is still current. (CAM testbench ``cam_fwd_switch``, a switch of another key ID.)
+- Epoch compare instead of the flag and the shadow test (``key_switch.m``, 18 steps). W of key ID 1 is held, key ID 1 is programmed twice, and a read handshaken after that has W's epoch bit again. It is forwarded and served with a key other than W's. (CAM testbench ``cam_fwd_switch`` and ``cam_fwd_shadow``.)
+- No flag clear at S+1 (``key_switch.m``, 11 steps). W of key ID 1 is held and key ID 1 is programmed. W's flag stays set with a retired key, which the flag check rejects before any read comes. (CAM testbench ``cam_fwd_switch`` and ``cam_fwd_shadow``.)
+- No shadow test on the read (``key_switch.m``, 12 steps). A read of key ID 1 is handshaken before a program of key ID 1 and a write after it, and the read is forwarded from the write. It is served with the old key and the write used the new one. (CAM testbench ``cam_fwd_switch`` and ``cam_fwd_shadow``.)
 
 Formal checks
 -------------
