@@ -192,7 +192,7 @@ The forward outcome (``o_fwd_valid``, read tag, write tag) leaves from the updat
 
 - A lookup sees the completions, failures and keys-good events of its own cycle. A completion of W in the read's lookup cycle stops the forward, and a keys-good event in that cycle allows it.
 - Events one cycle after the lookup come too late. A read whose W completes in the next cycle is forwarded, and W's entry is then freed as usual because the forwarded read does not insert.
-- The shadow inputs and the epoch bit are sampled in the compare stage, one cycle after the lookup. The key store changes them only in the switch cycles, which stall lookups, so no lookup sees them change.
+- The shadow inputs and the epoch bit are sampled in the compare stage, one cycle after the lookup. They change in the switch cycles, which stall lookups, and when the shadow is cleared, which cannot happen while an op that uses it is still in the CAM's stages. The offset therefore never changes a result.
 
 The keep rule for an emptying entry still holds only for a compare-stage match. A read can only be forwarded while its write is held, so its entry is never emptying in its compare cycle, and no valid entry is left without an op.
 
@@ -671,7 +671,7 @@ The forward faults drop, in turn, the update-stage write from the forward test, 
 
 A planted fault usually breaks an invariant too, and a depth-1 base case is too short to show its trace. ``make formal`` therefore runs each fault as an abc bmc3 search with only its property kept, to depth 8 for order and held, 12 for the forward faults and 10 for the rest, and counts the fault as caught only when that property fails.
 
-Task ``all`` took 248.8 CPU seconds (``/usr/bin/time``, user and system), ``bound`` 12.4 and the fourteen CAM faults 9.1 to 13.4 each. ``formal/run.sh`` on a copy of the tree that holds only the CAM's proofs took 417.1 CPU seconds and 8.5 minutes of wall time with ``FORMAL_JOBS=2`` on a shared machine. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
+Task ``all`` took 256.3 CPU seconds (``/usr/bin/time``, user and system), ``bound`` 12.8 and the fourteen CAM faults 10.1 to 12.3 each. ``formal/run.sh`` on a copy of the tree that holds only the CAM's proofs took 426.8 CPU seconds and 6.1 minutes of wall time with ``FORMAL_JOBS=2`` on a shared machine. CI runs ``make formal`` beside the tests. The concurrent twins of every property run in CI through the CAM and regulator testbenches.
 
 The wait bound stays bounded because a proof would need a ranking invariant that ties the wait count of each waiting op to the ops still ahead of it, the wake picks and the round-robin pointer, and we did not write one. One frame more of bmc3 costs about five times the last. At depth 10 the wait part of bound can only fail for ops with nothing ahead (5 cycles), while its part for failed granted ops is fully tested.
 
