@@ -392,6 +392,17 @@ int count_request(int port, int write, unsigned long long addr, int len, int siz
   else
     value[counter] += (uint32_t)request->lines;
 
+  /* an open read over R-K1D or R-MAC words with flipped bits may be forwarded from this write */
+  if (write && full_lines) {
+    for (int i = 0; i < request_count; i++) {
+      const request_t *other = &requests[i];
+      if (i == handle || !other->open || other->write || !other->k1d_exposed) continue;
+      if (other->first_line < request->first_line + (uint64_t)request->lines &&
+          request->first_line < other->first_line + (uint64_t)other->lines)
+        lose_ecc("a write met an open read that may be forwarded past R-K1D or R-MAC words with flipped bits");
+    }
+  }
+
   /* a remapped line reads the banks of the key ID that serves it, SRC or DST */
   if (supported && in_range && model_rekey_holds(kid)) {
     for (int other = 0; other < KIDS; other++)
@@ -432,6 +443,10 @@ int count_request(int port, int write, unsigned long long addr, int len, int siz
     }
   }
   apply_ecc(request->ce, request->ue);
+
+  /* a forwarded read skips R-K1D and R-MAC */
+  if (!write && request->k1d_exposed && model_forward_possible(addr >> 6, request->lines))
+    lose_ecc("a read that may be forwarded met R-K1D or R-MAC words with flipped bits");
   return handle;
 }
 

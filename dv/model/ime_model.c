@@ -80,6 +80,9 @@
 
 /* re-key registers */
 #define REG_VERSION        0x000
+#define REG_FWD_CTRL       0x01C
+#define REG_PORT0_RD_FWD   0x160
+#define REG_PORT1_RD_FWD   0x164
 #define REG_REKEY_SRC      0x180
 #define REG_REKEY_DST      0x184
 #define REG_REKEY_BASE_LO  0x188
@@ -178,6 +181,7 @@ typedef struct {
   uint64_t addr;
   uint64_t first_line;
   uint64_t seq;
+  unsigned long long hs_cycle;
   int lines;
   int static_cause;
   int strobe_cause;
@@ -196,9 +200,23 @@ typedef struct {
   uint64_t seq;
   int kind;
   int error;
+  int loaned;    /* taken by a read that may have been forwarded instead, so another read may reclaim it */
+  int loan_port;
   uint32_t mac;
   uint8_t data[IME_LINE_BYTES];
 } ds_read_t;
+
+/* A full-line host write whose plaintext a read may be forwarded from while the write is in the engine */
+typedef struct {
+  int slot;
+  int number;
+  uint64_t done;     /* controller B or failure, NEVER while the write is in the engine */
+  int at_controller; /* issued, so its key reads were good */
+  int version;       /* key state it was written with, -1 until its controller write */
+  int failed;        /* failed before it was issued */
+  int forwarded;     /* reads that only its data explains */
+  uint8_t plain[IME_LINE_BYTES];
+} fwd_source_t;
 
 /* The job line of one line in one run */
 typedef struct {
@@ -220,6 +238,9 @@ typedef struct {
   ds_read_t *reads; /* controller reads not yet matched to an R beat */
   int read_count;
   int read_capacity;
+  fwd_source_t *sources;
+  int source_count;
+  int source_capacity;
   int writer;  /* key state of the last write, -1 when not known */
   int by_job;  /* the last write was a job line's */
   int plain_known;
@@ -382,6 +403,18 @@ static array_t allow_history[PORTS]; /* allow_t */
 
 static array_t expected_log;  /* log_entry_t */
 static array_t unexplained_log; /* log_entry_t */
+
+/* FWD_CTRL.ENABLE over time, and the bounds of PORTn_RD_FWD */
+typedef struct {
+  unsigned long long from; /* first cycle of the value, as reads are ordered */
+  int enabled;
+} fwd_change_t;
+
+static array_t fwd_history; /* fwd_change_t */
+static int fwd_enable;
+static uint32_t fwd_low[PORTS];
+static uint32_t fwd_high[PORTS];
+static int fwd_known[PORTS];
 
 static uint32_t *key_word_table;
 static int key_word_table_size;
@@ -1291,10 +1324,22 @@ void model_reset(void) {
   memset(staged, 0, sizeof(staged));
   staged_mask = 0;
 
-  for (int i = 0; i < lines.count; i++) line_at(i)->read_count = 0;
+  for (int i = 0; i < lines.count; i++) {
+    line_at(i)->read_count = 0;
+    line_at(i)->source_count = 0;
+  }
   for (int id = 0; id < DS_IDS; id++) ds_write_by_id[id].slot = -1;
   expected_log.count = 0;
   unexplained_log.count = 0;
+
+  fwd_enable = 1;
+  fwd_history.count = 0;
+  ((fwd_change_t *)array_push(&fwd_history, sizeof(fwd_change_t)))->enabled = 1;
+  ((fwd_change_t *)fwd_history.items)->from = 0;
+  for (int port = 0; port < PORTS; port++) {
+    fwd_low[port] = fwd_high[port] = 0;
+    fwd_known[port] = 1;
+  }
 
   /* a reset ends the job and its remap */
   runs.count = 0;
@@ -1316,7 +1361,10 @@ void model_reset(void) {
 }
 
 void model_memory_clear(void) {
-  for (int i = 0; i < lines.count; i++) free(line_at(i)->reads);
+  for (int i = 0; i < lines.count; i++) {
+    free(line_at(i)->reads);
+    free(line_at(i)->sources);
+  }
   lines.count = 0;
   for (int i = 0; i < line_table_size; i++) line_table[i] = -1;
 }
@@ -1342,7 +1390,8 @@ int model_final_check(void) {
   for (int i = 0; i < lines.count; i++) {
     const line_t *entry = line_at(i);
     for (int r = 0; r < entry->read_count; r++)
-      fault("controller %s of line %09llx was used by no request",
+      if (!entry->reads[r].loaned)
+        fault("controller %s of line %09llx was used by no request",
             entry->reads[r].kind == KIND_RMW ? "merge fetch" : "read", (unsigned long long)entry->line);
   }
   for (int i = 0; i < unexplained_log.count; i++) {
@@ -1656,6 +1705,225 @@ int model_leak_check(int value) {
   return 1;
 }
 
+/* READ-AFTER-WRITE FORWARDING */
+
+static int fwd_register_faults;
+
+/* Register checks of forwarding are counted apart, so that a test can report them after its data checks */
+static void fwd_register_fault(const char *format, ...) {
+  va_list args;
+
+  fwd_register_faults++;
+  printf("ime_model: cycle %llu: FORWARDING REGISTER ", cycle);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+  fflush(stdout);
+}
+
+static uint64_t oldest_open_seq(void) {
+  uint64_t oldest = now;
+
+  for (int slot = 0; slot < requests.count; slot++)
+    if (request_at(slot)->open && request_at(slot)->seq < oldest) oldest = request_at(slot)->seq;
+  return oldest;
+}
+
+/* The whole line of a full-line write is known, so a read ordered behind the write may take it */
+static void add_source(const request_t *request, int slot, uint64_t line, const uint8_t *plain) {
+  line_t *entry = find_line(line, 1);
+  uint64_t oldest = oldest_open_seq();
+  fwd_source_t *source;
+  int kept = 0;
+
+  /* a source ended before every open request's handshake can serve none of them */
+  for (int s = 0; s < entry->source_count; s++)
+    if (entry->sources[s].done == NEVER || entry->sources[s].done > oldest) entry->sources[kept++] = entry->sources[s];
+  entry->source_count = kept;
+  if (entry->source_count == entry->source_capacity) {
+    entry->source_capacity = entry->source_capacity ? 2 * entry->source_capacity : 2;
+    entry->sources =
+        (fwd_source_t *)realloc(entry->sources, (size_t)entry->source_capacity * sizeof(fwd_source_t));
+  }
+  source = &entry->sources[entry->source_count++];
+  memset(source, 0, sizeof(*source));
+  source->slot = slot;
+  source->number = request->number;
+  source->done = NEVER;
+  source->version = -1;
+  memcpy(source->plain, plain, IME_LINE_BYTES);
+}
+
+static fwd_source_t *source_of(uint64_t line, int number) {
+  line_t *entry = find_line(line, 0);
+
+  for (int s = entry ? entry->source_count - 1 : -1; s >= 0; s--)
+    if (entry->sources[s].number == number) return &entry->sources[s];
+  return NULL;
+}
+
+/* FWD_CTRL.ENABLE was set in some cycle from the read's handshake to now */
+static int forward_enabled(const request_t *request) {
+  const fwd_change_t *history = (const fwd_change_t *)fwd_history.items;
+
+  for (int i = 0; i < fwd_history.count; i++) {
+    unsigned long long until = i + 1 < fwd_history.count ? history[i + 1].from : ~0ull;
+
+    if (history[i].enabled && until > request->hs_cycle && history[i].from <= cycle) return 1;
+  }
+  return 0;
+}
+
+/* The write may have been served with the key state and passed its key reads */
+static int source_version_ok(const fwd_source_t *source, uint64_t line, int version) {
+  const request_t *writer = request_at(source->slot);
+  int list[MAX_CANDIDATES];
+  int count;
+
+  if (source->version >= 0) return source->version == version;
+  if (!writer->open || writer->number != source->number || version_at(version)->write_fault) return 0;
+  count = candidate_list(writer, list);
+  for (int c = 0; c < count; c++) {
+    choice_t choices[MAX_CHOICES];
+    int choice_count;
+
+    if (cause_under(writer, list[c]) != CAUSE_NONE) continue;
+    if (!remap_may_serve(writer, line)) {
+      if (list[c] == version) return 1;
+      continue;
+    }
+    choice_count = line_choices(writer, line, list[c], now, 0, choices);
+    for (int v = 0; v < choice_count; v++)
+      if (choices[v].inside && choices[v].version == version) return 1;
+  }
+  return 0;
+}
+
+/* Newest write in flight at the read's handshake whose data the read may have been forwarded, or -1.
+   The read is served with the key state, and its R-K2 word must be good. */
+static int find_forward(const line_t *entry, const request_t *request, int version, const uint8_t *data) {
+  if (!entry || !forward_enabled(request) || ((version_at(version)->bank_faults >> BANK_RK2) & 1)) return -1;
+  for (int s = entry->source_count - 1; s >= 0; s--) {
+    const fwd_source_t *source = &entry->sources[s];
+
+    if (source->failed || source->done <= request->seq) continue;
+    if (memcmp(source->plain, data, IME_LINE_BYTES) != 0) continue;
+    if (source_version_ok(source, entry->line, version)) return s;
+  }
+  return -1;
+}
+
+static int read_mac_ok(const line_t *entry, const ds_read_t *read, const request_t *request, int version);
+
+/* A controller read lent to a read that may have been forwarded, taken back by a read that needs it */
+static int find_loaned(const line_t *entry, const request_t *request, int version, const uint8_t *data) {
+  uint8_t plain[IME_LINE_BYTES];
+
+  for (int r = 0; entry && r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (!read->loaned || read->seq <= request->seq || !read_mac_ok(entry, read, request, version)) continue;
+    line_crypt(version, entry->line, read->data, plain, 1);
+    if (memcmp(plain, data, IME_LINE_BYTES) == 0) return r;
+  }
+  return -1;
+}
+
+/* Lent controller reads that no open request can take back any more */
+static void prune_loans(line_t *entry) {
+  uint64_t oldest = oldest_open_seq();
+
+  for (int r = entry->read_count - 1; r >= 0; r--)
+    if (entry->reads[r].loaned && entry->reads[r].seq <= oldest) drop_reads(entry, r);
+}
+
+/* A write of the line is in the engine or waits for its data, so a read of it may skip R-K1D and R-MAC */
+int model_forward_possible(unsigned long long line, int count) {
+  for (int i = 0; i < count; i++) {
+    const line_t *entry = find_line(line + (uint64_t)i, 0);
+
+    for (int s = 0; entry && s < entry->source_count; s++)
+      if (entry->sources[s].done == NEVER) return 1;
+    for (int slot = 0; slot < requests.count; slot++) {
+      const request_t *other = request_at(slot);
+      uint64_t index = line + (uint64_t)i - other->first_line;
+
+      if (other->open && other->write && line + (uint64_t)i >= other->first_line && index < (uint64_t)other->lines &&
+          other->op[index].state == LINE_WAIT)
+        return 1;
+    }
+  }
+  return 0;
+}
+
+/* The write has left the engine, by its controller B or by a failure before issue */
+static void source_end(const request_t *request) {
+  for (int i = 0; i < request->lines; i++) {
+    fwd_source_t *source = source_of(request->first_line + (uint64_t)i, request->number);
+
+    if (!source || source->done != NEVER) continue;
+    source->done = now;
+    source->failed = !source->at_controller;
+    if (source->failed && source->forwarded)
+      fault("write request %d of line %09llx failed before it was issued, and %d read(s) returned its data",
+            request->number, (unsigned long long)(request->first_line + (uint64_t)i), source->forwarded);
+  }
+}
+
+static int fwd_reads_open(int port) {
+  for (int slot = 0; slot < requests.count; slot++)
+    if (request_at(slot)->open && !request_at(slot)->write && request_at(slot)->port == port) return 1;
+  return 0;
+}
+
+/* Taken writes of FWD_CTRL and PORTn_RD_FWD. A clear of ENABLE stops forwarding for reads ordered after
+   the cycle that follows the access phase, and a set starts it from there, so either value may apply to
+   a read ordered in that cycle. */
+static void fwd_register_write(int addr, uint32_t data) {
+  if (addr == REG_FWD_CTRL) {
+    fwd_change_t *change;
+
+    if ((int)(data & 1) == fwd_enable) return;
+    fwd_enable = (int)(data & 1);
+    change = (fwd_change_t *)array_push(&fwd_history, sizeof(fwd_change_t));
+    change->from = cycle + (fwd_enable ? 1 : 2);
+    change->enabled = fwd_enable;
+    return;
+  }
+  fwd_low[addr == REG_PORT1_RD_FWD] = 0;
+  fwd_high[addr == REG_PORT1_RD_FWD] = 0;
+  fwd_known[addr == REG_PORT1_RD_FWD] = !fwd_reads_open(addr == REG_PORT1_RD_FWD);
+}
+
+static int fwd_register(int addr) {
+  return addr == REG_FWD_CTRL || addr == REG_PORT0_RD_FWD || addr == REG_PORT1_RD_FWD;
+}
+
+static void fwd_register_read(int addr, uint32_t data, int slverr) {
+  int port = addr == REG_PORT1_RD_FWD;
+
+  if (slverr) {
+    fwd_register_fault("read of register %03x returned PSLVERR", (unsigned)addr);
+    return;
+  }
+  if (addr == REG_FWD_CTRL) {
+    if (data != (uint32_t)fwd_enable)
+      fwd_register_fault("FWD_CTRL read %08x, expected %08x", data, (unsigned)fwd_enable);
+    return;
+  }
+  if (fwd_known[port] && (data < fwd_low[port] || data > fwd_high[port]))
+    fwd_register_fault("PORT%d_RD_FWD read %u, the model allows %u to %u", port, data, fwd_low[port], fwd_high[port]);
+}
+
+int model_fwd_faults(void) { return fwd_register_faults; }
+
+int model_fwd_bounds(int port, int *low, int *high) {
+  *low = (int)fwd_low[port & 1];
+  *high = (int)fwd_high[port & 1];
+  return fwd_known[port & 1];
+}
+
 /* W BEATS */
 
 static void apply_w_beat(int slot, const uint8_t *data, uint64_t strb, int last) {
@@ -1681,6 +1949,8 @@ static void apply_w_beat(int slot, const uint8_t *data, uint64_t strb, int last)
     if (op->w_seen == op->w_expected) {
       if (request->port == 0 || op->mask == FULL_MASK)
         op->state = LINE_PENDING;
+      if (op->mask == FULL_MASK && request->strobe_cause == CAUSE_NONE)
+        add_source(request, slot, request->first_line + (uint64_t)beat_op(request, beat), op->data);
       else if (op->mask == 0)
         op->state = LINE_NOOP;
       else
@@ -1743,6 +2013,7 @@ int model_req_begin(int port, int write, int id, unsigned long long addr, int le
   request->addr = addr;
   request->first_line = addr >> 6;
   request->seq = now;
+  request->hs_cycle = cycle;
   request->static_cause = static_cause(port, addr, len, size, burst, kid);
   if (request->static_cause == CAUSE_UNSUPPORTED) {
     request->lines = 1;
@@ -1819,6 +2090,9 @@ typedef struct {
   int version; /* the request's own key state */
   int cause;   /* handshake or line cause on SLVERR */
   int record;  /* controller read used, or -1 */
+  int source;  /* write in flight whose data the beat may carry, or -1 */
+  int forward_sure; /* no controller read explains the beat, so it was forwarded */
+  int reclaim;      /* the controller read was lent to a read that was forwarded after all */
   int handshake;
   line_op_t log; /* key ID and cause pairs of a remapped line's log entry */
 } outcome_t;
@@ -1838,7 +2112,7 @@ static int find_read(const line_t *entry, const request_t *request, int version,
   for (int r = 0; r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->loaned) continue;
     if (any) return r;
     if (want_error) {
       if (read->error) return r;
@@ -1857,7 +2131,7 @@ static int find_read_mac_fail(const line_t *entry, const request_t *request, int
   for (int r = 0; r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->error) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned) continue;
     if (!read_mac_ok(entry, read, request, version)) return r;
   }
   return -1;
@@ -1908,7 +2182,7 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
   for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->loaned) continue;
     count = line_choices(request, line, base, read->seq, read->seq, choices);
     for (int c = 0; c < count; c++) {
       int version = choices[c].version;
@@ -1928,7 +2202,13 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
       }
     }
   }
-  if (resp == RESP_OKAY) return;
+  if (resp == RESP_OKAY) {
+    count = line_choices(request, line, base, now, 0, choices);
+    for (int c = 0; c < count && outcome->source < 0; c++)
+      if (choices[c].inside) outcome->source = find_forward(entry, request, choices[c].version, data);
+    outcome->ok = outcome->forward_sure = outcome->source >= 0;
+    return;
+  }
 
   /* precedence: controller error, bad key word, MAC, and a served key ID outside ALLOW never issues */
   count = line_choices(request, line, base, now, 0, choices);
@@ -1942,7 +2222,7 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
     choice_t at_read[MAX_CHOICES];
     int read_count;
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->error) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned) continue;
     read_count = line_choices(request, line, base, read->seq, read->seq, at_read);
     for (int c = 0; c < read_count; c++) {
       if (!at_read[c].inside || read_mac_ok(entry, read, request, at_read[c].version)) continue;
@@ -2022,6 +2302,7 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     memset(outcome, 0, sizeof(*outcome));
     outcome->version = list[c];
     outcome->record = -1;
+    outcome->source = -1;
     if (cause != CAUSE_NONE) {
       outcome->ok = resp == RESP_SLVERR;
       outcome->cause = cause;
@@ -2030,7 +2311,13 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       remap_read(request, list[c], entry, line, data, resp, outcome);
     } else if (resp == RESP_OKAY) {
       outcome->record = find_read(entry, request, list[c], data, 0, 0);
-      outcome->ok = outcome->record >= 0;
+      outcome->source = find_forward(entry, request, list[c], data);
+      outcome->forward_sure = outcome->record < 0 && outcome->source >= 0;
+      if (outcome->record < 0 && outcome->source < 0) {
+        outcome->record = find_loaned(entry, request, list[c], data);
+        outcome->reclaim = outcome->record >= 0;
+      }
+      outcome->ok = outcome->record >= 0 || outcome->source >= 0;
     } else if ((outcome->record = find_read(entry, request, list[c], data, 1, 0)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_DS_RD;
@@ -2089,7 +2376,23 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     const outcome_t *outcome = &outcomes[chosen];
 
     if (explained == 1) request->pinned = outcome->version;
-    if (outcome->record >= 0) drop_reads(entry, outcome->record);
+    if (outcome->reclaim) fwd_low[entry->reads[outcome->record].loan_port]++;
+
+    /* a controller read that a forward also explains is lent, not used up */
+    if (outcome->record >= 0 && outcome->source >= 0) {
+      entry->reads[outcome->record].loaned = 1;
+      entry->reads[outcome->record].loan_port = port;
+    } else if (outcome->record >= 0) {
+      drop_reads(entry, outcome->record);
+    }
+    if (outcome->source >= 0) {
+      fwd_high[port]++;
+      if (outcome->forward_sure) {
+        fwd_low[port]++;
+        entry->sources[outcome->source].forwarded++;
+      }
+    }
+    if (entry) prune_loans(entry);
     if (outcome->handshake) {
       request->handshake_cause = outcome->cause;
     } else if (op) {
@@ -2260,6 +2563,7 @@ int model_b_check(int port, int id, int resp) {
       }
     }
   }
+  source_end(request);
   close_request(slot);
   return faults - before;
 }
@@ -2328,6 +2632,7 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   read->seq = now;
   read->kind = kind;
   read->error = resp != RESP_OKAY;
+  read->loaned = 0;
   read->mac = (uint32_t)ruser;
   memcpy(read->data, data, IME_LINE_BYTES);
 
@@ -2345,7 +2650,7 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   }
   if (kind == KIND_RMW && job_in_flight(entry) && entry->job.write == NEVER) waiting++;
   for (int r = 0; r < entry->read_count; r++)
-    if (entry->reads[r].kind == kind) unmatched++;
+    if (entry->reads[r].kind == kind && !entry->reads[r].loaned) unmatched++;
   if (unmatched > waiting)
     fault("controller %s of line %09llx: %d at the controller, %d requests may issue one",
           kind == KIND_RMW ? "merge fetch" : "read", (unsigned long long)line, unmatched, waiting);
@@ -2593,6 +2898,14 @@ int model_ds_write(int id, unsigned long long addr, const uint32_t *data_words, 
     fault("line %09llx of request %d reached the controller before request %d of the same port",
           (unsigned long long)line, request->number, older_pending(request, line));
   request->pinned = match_base;
+  if (kind == KIND_WRITE) {
+    fwd_source_t *source = source_of(line, request->number);
+
+    if (source) {
+      source->at_controller = 1;
+      source->version = match_version;
+    }
+  }
 
   /* a merge built on a line that has been written since would lose that write */
   if (kind == KIND_RMW) {
@@ -2657,8 +2970,13 @@ int model_ds_b(int id) {
     fault("controller B for ID %03x with no write of that ID", id);
     return faults - before;
   }
-  if (request_at(slot)->open && request_at(slot)->number == ds_write_by_id[id].number)
+  if (request_at(slot)->open && request_at(slot)->number == ds_write_by_id[id].number) {
+    const request_t *request = request_at(slot);
+    fwd_source_t *source = source_of(request->first_line + (uint64_t)ds_write_by_id[id].beat, request->number);
+
     request_at(slot)->op[ds_write_by_id[id].beat].ds_b = 1;
+    if (source && source->done == NEVER) source->done = now;
+  }
   ds_write_by_id[id].slot = -1;
   return 0;
 }
@@ -2941,6 +3259,13 @@ int model_csr_write(int addr, int data, int strb, int slverr) {
 
   step();
   addr &= 0xfff;
+  if (fwd_register(addr)) {
+    if ((strb & 15) != 15 && !slverr) fault("write of register %03x with PSTRB %x was taken, PSLVERR expected", addr,
+                                            strb & 15);
+    if ((strb & 15) == 15 && slverr) fwd_register_fault("write of register %03x returned PSLVERR", (unsigned)addr);
+    if ((strb & 15) == 15 && !slverr) fwd_register_write(addr, (uint32_t)data);
+    return faults - before;
+  }
   if (!rekey_register(addr)) return 0;
   if (addr & 3) {
     if (!slverr) fault("write of unmapped offset %03x was taken, PSLVERR expected", addr);
@@ -3007,6 +3332,10 @@ int model_csr_read(int addr, int value, int slverr) {
     if (slverr || data != VERSION_VALUE)
       fault("VERSION read %08x%s, expected %08x", (unsigned)data, slverr ? " with PSLVERR" : "", VERSION_VALUE);
     return faults - before;
+  }
+  if (fwd_register(addr)) {
+    fwd_register_read(addr, data, slverr);
+    return 0;
   }
   if (!rekey_register(addr)) return 0;
   if (addr & 3) {

@@ -113,6 +113,22 @@ int model_rekey_expect(int addr, int *expected);
 /* The job holds the key ID (from the START that was taken to the RELEASE) */
 int model_rekey_holds(int kid);
 
+/* READ-AFTER-WRITE FORWARDING
+
+   A read line may return the plaintext of a full-line write of its line that was still in the engine at
+   the read's handshake, when forwarding was enabled then or later, the read is served with the key state
+   the write was written with, and the read's R-K2 word is good. No MAC is checked for such a line. A
+   write that fails before it is issued gives no read its data. FWD_CTRL and PORTn_RD_FWD accesses are
+   passed to model_csr_write and model_csr_read with every other register. */
+
+/* Register faults of FWD_CTRL and PORTn_RD_FWD so far, counted apart from model_error_count */
+int model_fwd_faults(void);
+/* Reads of the port that the model counts as forwarded since the counter was cleared: low were
+   forwarded for certain, high may have been; returns 0 when a clear raced open reads */
+int model_fwd_bounds(int port, int *low, int *high);
+/* A write of one of the lines is in the engine or waits for its data */
+int model_forward_possible(unsigned long long line, int count);
+
 /* REGISTER COUNTERS (ime_counters.c) */
 
 /* Engine reset */

@@ -143,6 +143,18 @@ package ime_model_pkg;
   );
   import "DPI-C" function int model_rekey_holds(input int kid);
 
+  // READ-AFTER-WRITE FORWARDING
+  import "DPI-C" function int model_fwd_faults();
+  import "DPI-C" function int model_fwd_bounds(
+    input int port,
+    output int low,
+    output int high
+  );
+  import "DPI-C" function int model_forward_possible(
+    input longint unsigned line,
+    input int count
+  );
+
   // REGISTER COUNTERS
   import "DPI-C" function void count_reset();
   import "DPI-C" function int count_request(

@@ -291,6 +291,7 @@ static void test_equal_keys(void) {
 }
 
 int run_model_scenarios(void);
+int run_model_forward(void);
 int run_regs_tests(const char *header_path);
 
 
@@ -450,6 +451,13 @@ int main(int argc, char **argv) {
   /* "regs" runs the register header checks alone */
   if (argc > 1 && strcmp(argv[1], "regs") == 0) {
     failures += run_regs_tests(argc > 2 ? argv[2] : "sw/ime_regs.h");
+    printf(failures ? "FAILED %d checks\n" : "PASS all\n", failures);
+    return failures ? 1 : 0;
+  }
+
+  /* "forward" runs the read-after-write forwarding cases alone */
+  if (argc > 1 && strcmp(argv[1], "forward") == 0) {
+    failures += run_model_forward();
     printf(failures ? "FAILED %d checks\n" : "PASS all\n", failures);
     return failures ? 1 : 0;
   }
