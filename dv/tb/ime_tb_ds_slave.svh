@@ -41,6 +41,9 @@ class ime_ds_slave;
   bit hold_read_lines[line_idx_t];  // plain reads of these lines get no R until cleared
   bit hold_fetch_lines[line_idx_t];  // merge fetches of these lines get no R until cleared
   bit hold_all_reads;  // reads and merge fetches get no R unless their ID is released
+  bit hold_write_b_lines[line_idx_t];  // plain writes of these lines get no B until cleared
+  bit hold_all_write_b;  // plain writes get no B until cleared
+  int pass_write_b[line_idx_t];  // held B of these lines that may go all the same, oldest first
   bit release_ids[ds_id_t];
   bit tamper_ids[ds_id_t];  // the R of these IDs carries one flipped ciphertext bit, the stored line is kept
 
@@ -51,6 +54,11 @@ class ime_ds_slave;
   // handshakes at the controller, kept while log_events is set
   bit log_events;
   ime_ds_event events[$];
+
+  // plain reads taken per line, so a test sees which reads were forwarded
+  int reads_taken[line_idx_t];
+  longint reads_taken_total;
+  longint w_taken[line_idx_t];  // last cycle a plain write's W was taken
 
   // merge IDs at the controller
   int merges_out;
@@ -206,6 +214,10 @@ class ime_ds_slave;
       if (hazard_check && writes_in_flight.exists(line) && writes_in_flight[line] != 0)
         tb_fail($sformatf("controller AR ID %h for line %h while a write of that line is in flight", vif.arid, line));
       reads_in_flight[line] = reads_in_flight.exists(line) ? reads_in_flight[line] + 1 : 1;
+      if (!is_merge(vif.arid)) begin
+        reads_taken[line] = reads_taken.exists(line) ? reads_taken[line] + 1 : 1;
+        reads_taken_total++;
+      end
       job = new();
       job.id = vif.arid;
       job.addr = vif.araddr;
@@ -256,6 +268,7 @@ class ime_ds_slave;
       if (user != 0) wuser_nonzero++;
       else wuser_zero++;
       sb.ds_write(job.id, job.addr, data, user, job.error);
+      if (!is_merge(job.id)) w_taken[line_of(job.addr)] = cycle;
       if (!job.error) dram.write(line_of(job.addr), data, user);
       job.due = cycle + pick_latency() - 1;
       b_jobs.push_back(job);
@@ -311,6 +324,24 @@ class ime_ds_slave;
     return -1;
   endfunction
 
+  function int reads_of(line_idx_t line);
+    return reads_taken.exists(line) ? reads_taken[line] : 0;
+  endfunction
+
+  // A write of the line, plain or merge, has its W at the controller and waits for its B
+  function bit write_waiting(line_idx_t line, bit merge = 0);
+    foreach (b_jobs[i]) if (line_of(b_jobs[i].addr) == line && is_merge(b_jobs[i].id) == merge) return 1;
+    return b_valid && line_of(b_current.addr) == line && is_merge(b_current.id) == merge;
+  endfunction
+
+  function int writes_waiting();
+    return b_jobs.size() + b_valid;
+  endfunction
+
+  function int reads_waiting();
+    return read_jobs.size() + r_valid;
+  endfunction
+
   function bit is_merge(ds_id_t id);
     return id[DS_ID_W-1-:DS_KIND_W] == DS_KIND_RMW;
   endfunction
@@ -343,12 +374,17 @@ class ime_ds_slave;
       if (reads && is_merge(jobs[i].id) && hold_fetch_lines.exists(line_of(jobs[i].addr))) continue;
       if (reads && hold_all_reads && !release_ids.exists(jobs[i].id)) continue;
       if (!reads && hold_merge_b && is_merge(jobs[i].id)) continue;
+      if (!reads && !is_merge(jobs[i].id) && (hold_all_write_b || hold_write_b_lines.exists(line_of(jobs[i].addr))) &&
+          !(pass_write_b.exists(line_of(jobs[i].addr)) && pass_write_b[line_of(jobs[i].addr)] > 0))
+        continue;
       if (jobs[i].due <= cycle) due.push_back(i);
     end
     if (due.size() == 0) return null;
     choice = fixed_mode ? due[0] : due[$urandom_range(due.size() - 1)];
     job = jobs[choice];
     jobs.delete(choice);
+    if (!reads && pass_write_b.exists(line_of(job.addr)) && pass_write_b[line_of(job.addr)] > 0)
+      pass_write_b[line_of(job.addr)]--;
     return job;
   endfunction
 

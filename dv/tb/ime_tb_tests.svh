@@ -71,6 +71,7 @@ class ime_tb_tests;
         if (!found) run_cover(name, found);
         if (!found) run_rules(name, found);
         if (!found) run_rekey(name, found);
+        if (!found) run_raw(name, found);
         if (!found) tb_fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -84,6 +85,7 @@ class ime_tb_tests;
   `include "ime_tb_tests_mac.svh"
   `include "ime_tb_tests_rules.svh"
   `include "ime_tb_tests_rekey.svh"
+  `include "ime_tb_tests_raw.svh"
 
   // COMMON STEPS
 
