@@ -551,10 +551,10 @@
       data = random_line();
       second_write = up[round%2].write_line(addr_of(line), kid_a, data);
       env.wait_cycles(40);
+
+      // the read of the other key ID may be ordered before W2 or after it, so it may wait for W2's B
       ds.pass_write_b[line] = 1;
       env.wait_req(first_write);
-      env.wait_req(other_read);
-      while (ds.pass_write_b[line] != 0) @(posedge env.ctrl.clk);
       ds.pass_write_b.delete(line);
       raw_wait_issued(line, second_write);
       reads_before = ds.reads_of(line);
@@ -563,6 +563,7 @@
       if (!read_req.done) raw_miss($sformatf("%s behind W2 had no R with W2's B held", read_req.describe()));
       ds.hold_write_b_lines.delete(line);
       env.wait_req(second_write);
+      env.wait_req(other_read);
       env.wait_req(read_req);
       expect_data(read_req, 0, data);
       if (ds.reads_of(line) != reads_before) raw_miss($sformatf("%s behind W2 sent an AR", read_req.describe()));
@@ -595,8 +596,9 @@
                            ds.reads_of(line) - reads_before));
     end
 
-    // a job line as the newest write of the line
+    // a job line as the newest write of the line, in a region written under SRC
     line = page_lines(4);
+    write_batch(line, 4, kid_a, beats);
     ds.hold_write_b_lines[line] = 1;
     data = random_line();
     first_write = up[PORT_COH].write_line(addr_of(line), kid_a, data);
@@ -867,10 +869,13 @@
     mac_key(other, CIPH_XTS128, 0);
     base = page_lines(64);
     write_batch(base, 64, src, plain);
-    fw.ime_rekey_share(1, 24, 4);
+    fw.ime_rekey_share(1, CAP_WINDOW, 1);
     fw.ime_rekey_start(src, dst, base, 64, refused, code);
     if (refused) tb_fail($sformatf("ime_rekey_start refused with code %0d", code));
-    env.wait_cycles(300);
+    begin
+      bit [31:0] low;
+      do fw.read_ok(REG_REKEY_PTR_LO, low); while (low < base[31:0] + 16);
+    end
     fw.ime_rekey_stop(refused, code);
     fw.ime_rekey_wait(state, error, holes, ptr);
     if (state != REKEY_STOPPED || ptr < base + 6 || ptr > base + 52)
@@ -969,14 +974,18 @@
     foreach (write_reqs[i]) raw_wait_issued(first + i, write_reqs[i]);
     reads_before = int'(ds.reads_taken_total);
     for (int i = 0; i < 8; i++) read_reqs.push_back(up[(i + 1) % 2].read(addr_of(first + i), 0, kid));
+    env.wait_cycles(80);
+    if (count_open(read_reqs) != 0) raw_miss($sformatf("%0d reads over a bad R-K2 word behind a write in the engine had no R",
+                                                       count_open(read_reqs)));
+
+    // a key command on the key ID must end while the writes still wait for their B
+    if (count_open(read_reqs) == 0) program_key(kid, CIPH_XTS128);
+    ds.hold_write_b_lines.delete();
     wait_all(read_reqs);
     foreach (read_reqs[i]) expect_resp(read_reqs[i], AXI_RESP_SLVERR);
     if (int'(ds.reads_taken_total) != reads_before) tb_fail("a read with a bad R-K2 word reached the controller");
     drain_log();
-
-    // a key command on the key ID must end while the writes still wait for their B
-    program_key(kid, CIPH_XTS128);
-    ds.hold_write_b_lines.delete();
+    if (pool_mode[kid] != CIPH_XTS128) program_key(kid, CIPH_XTS128);
     wait_all(write_reqs);
     foreach (write_reqs[i]) expect_resp(write_reqs[i], AXI_RESP_OKAY);
     read_ecc_counts(corrected, uncorrectable);
