@@ -20,6 +20,7 @@ rtl/ime_ghash_map.sv
 rtl/ime_mac_core.sv
 rtl/ime_mac_gen.sv
 rtl/ime_tweak_engine.sv
+rtl/ime_write_data_buffer.sv
 rtl/ime_write_lanes.sv
 rtl/ime_aes_dec_round.sv
 rtl/ime_read_pipe.sv
@@ -37,9 +38,11 @@ rtl/ime_hazard_cam_array.sv
 rtl/ime_hazard_cam_spare.sv
 rtl/ime_hazard_cam_tags.sv
 rtl/ime_hazard_cam_wake.sv
+rtl/ime_hazard_cam_fwd.sv
 rtl/ime_hazard_cam.sv
 rtl/ime_tracker_ar.sv
 rtl/ime_tracker_done.sv
+rtl/ime_tracker_fwd.sv
 rtl/ime_tracker.sv
 rtl/ime_rmw_engine.sv
 rtl/ime_ds_port.sv
