@@ -73,8 +73,8 @@
     end
   endtask
 
-  // PORTn_RD_FWD must equal the forwarded reads that the test counted, or with other reads about that
-  // may have been forwarded, be at least that. The model checks the value against its own bounds.
+  // PORTn_RD_FWD must equal the reads the test counted as forwarded, or be at least that when other reads
+  // about may also have been forwarded. The model checks the value against its own bounds.
   task raw_check_counts(string what, bit exact = 1);
     foreach (up[p]) begin
       bit [31:0] value;
@@ -437,7 +437,7 @@
     end
     raw_stream_stop();
 
-    // R latency of reads handshaken during a command against the rest, after the first 1,000 cycles
+    // R latency of reads handshaken during a command against the others, from 500 cycles before the first
     foreach (raw_stream_reads[i]) begin
       ime_req req;
       int latency;

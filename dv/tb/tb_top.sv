@@ -151,6 +151,9 @@ module tb_top;
   assign job.fail_valid = dut.u_rekey.i_fail_valid;
   assign job.fail_tag = dut.u_rekey.i_fail_tag;
 
+  // +RTL_ASSERT_OFF shows the port behaviour past a failed design assertion while debugging
+  initial if ($test$plusargs("RTL_ASSERT_OFF")) $assertoff(0, dut);
+
   // TEST START
   initial begin
     ime_tb_env env;
