@@ -113,21 +113,36 @@
     end
   endtask
 
+  // A random read ID of the port that no queued or outstanding read uses, or -1 when there is none.
+  // An older read of the same ID holds back the R of a forwarded read, so only a free ID bounds its latency.
+  function int raw_free_read_id(int port);
+    bit used[int];
+    int free[$];
+    foreach (up[port].ar_queue[i]) used[int'(up[port].ar_queue[i].id)] = 1;
+    foreach (up[port].reads_out[i]) used[int'(up[port].reads_out[i].id)] = 1;
+    if (up[port].ar_current != null) used[int'(up[port].ar_current.id)] = 1;
+    for (int id = 0; id < 2 ** UP_ID_W; id++) if (!used.exists(id)) free.push_back(id);
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(free.size() - 1)];
+  endfunction
+
   // A full-line write whose B the controller holds, then a read of the line handshaken once the write is
   // at the controller. Nothing leaves the read a choice: it is forwarded when forwarded is set and must
   // go to the controller otherwise. The read returns the write's data unless another key ID reads it.
   task raw_pair(int write_port, int read_port, line_idx_t line, kid_t write_kid, kid_t read_kid, bit forwarded,
                 output ime_req write_req, output ime_req read_req, input line_data_t data = random_line());
     int reads_before;
+    int id;
     longint start;
     ds.hold_write_b_lines[line] = 1;
     write_req = up[write_port].write_line(addr_of(line), write_kid, data);
     raw_wait_issued(line, write_req);
     reads_before = ds.reads_of(line);
-    read_req = up[read_port].read(addr_of(line), 0, read_kid);
+    id = raw_free_read_id(read_port);
+    read_req = up[read_port].read(addr_of(line), 0, read_kid, id);
     start = cycle;
     while (!read_req.done && cycle - start < 80) @(posedge env.ctrl.clk);
-    if (forwarded && !read_req.done)
+    if (forwarded && !read_req.done && id >= 0)
       raw_miss($sformatf("%s had no R 80 cycles after its AR with the write's B held", read_req.describe()));
     if (!forwarded && read_req.done)
       raw_miss($sformatf("%s answered while the write's B was held, so it was forwarded", read_req.describe()));
@@ -566,7 +581,9 @@
       env.wait_req(other_read);
       env.wait_req(read_req);
       expect_data(read_req, 0, data);
-      if (ds.reads_of(line) != reads_before) raw_miss($sformatf("%s behind W2 sent an AR", read_req.describe()));
+      // The read of the other key ID sends its AR only after W2's B when it was ordered after W2
+      if (ds.reads_of(line) != reads_before + int'(other_read.hs_cycle >= second_write.hs_cycle))
+        raw_miss($sformatf("%s behind W2 sent an AR", read_req.describe()));
       raw_forwarded[(round / 2) % 2]++;
 
       // a read-modify-write as the newest write of the line
