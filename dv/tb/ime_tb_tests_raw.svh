@@ -541,6 +541,7 @@
     ime_req read_req;
     ime_req merge;
     int reads_before;
+    bit other_after;
     rekey_state_e state;
     bit error;
     bit refused;
@@ -576,13 +577,15 @@
       read_req = up[(round / 2) % 2].read(addr_of(line), 0, kid_a);
       env.wait_cycles(80);
       if (!read_req.done) raw_miss($sformatf("%s behind W2 had no R with W2's B held", read_req.describe()));
+      other_after = !other_read.done;
       ds.hold_write_b_lines.delete(line);
       env.wait_req(second_write);
       env.wait_req(other_read);
       env.wait_req(read_req);
       expect_data(read_req, 0, data);
-      // The read of the other key ID sends its AR only after W2's B when it was ordered after W2
-      if (ds.reads_of(line) != reads_before + int'(other_read.hs_cycle >= second_write.hs_cycle))
+      // The read of the other key ID is still open with W2's B held only when it was ordered after W2,
+      // and then it sends its AR after that B
+      if (ds.reads_of(line) != reads_before + int'(other_after))
         raw_miss($sformatf("%s behind W2 sent an AR", read_req.describe()));
       raw_forwarded[(round / 2) % 2]++;
 
