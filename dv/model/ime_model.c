@@ -1830,6 +1830,21 @@ static int find_loaned(const line_t *entry, const request_t *request, int versio
   return -1;
 }
 
+/* An earlier lent controller read after the handshake that is equal to read r in every field the
+   checks use, or -1 */
+static int earlier_equal_loan(const line_t *entry, const request_t *request, int r) {
+  const ds_read_t *read = &entry->reads[r];
+
+  for (int e = 0; e < r; e++) {
+    const ds_read_t *lent = &entry->reads[e];
+
+    if (lent->loaned && lent->seq > request->seq && lent->kind == read->kind && lent->error == read->error &&
+        lent->mac == read->mac && memcmp(lent->data, read->data, IME_LINE_BYTES) == 0)
+      return e;
+  }
+  return -1;
+}
+
 /* Lent controller reads that no open request can take back any more */
 static void prune_loans(line_t *entry) {
   uint64_t oldest = oldest_open_seq();
@@ -2125,13 +2140,14 @@ static int find_read(const line_t *entry, const request_t *request, int version,
   return -1;
 }
 
-/* Earliest controller read of the line after the handshake that fails its MAC under the key */
-static int find_read_mac_fail(const line_t *entry, const request_t *request, int version) {
+/* Earliest controller read of the line after the handshake that fails its MAC under the key, among the
+   lent reads when lent is set and among the others when not */
+static int find_read_mac_fail(const line_t *entry, const request_t *request, int version, int lent) {
   if (!entry || !mac_checked(version)) return -1;
   for (int r = 0; r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned != lent) continue;
     if (!read_mac_ok(entry, read, request, version)) return r;
   }
   return -1;
@@ -2326,9 +2342,13 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       outcome->ok = 1;
       outcome->cause = CAUSE_KEY_UE;
       outcome->record = find_read(entry, request, list[c], data, 0, 1);
-    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c])) >= 0) {
+    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], 0)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_MAC;
+    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], 1)) >= 0) {
+      outcome->ok = 1;
+      outcome->cause = CAUSE_MAC;
+      outcome->reclaim = 1;
     }
     if (outcome->ok) {
       explained++;
@@ -2383,7 +2403,17 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       entry->reads[outcome->record].loaned = 1;
       entry->reads[outcome->record].loan_port = port;
     } else if (outcome->record >= 0) {
-      drop_reads(entry, outcome->record);
+      int lent = outcome->reclaim ? -1 : earlier_equal_loan(entry, request, outcome->record);
+
+      /* the earlier of two equal reads is used up and the loan moves to the later one, which every
+         request that could take the earlier one can also take */
+      if (lent >= 0) {
+        entry->reads[outcome->record].loaned = 1;
+        entry->reads[outcome->record].loan_port = entry->reads[lent].loan_port;
+        drop_reads(entry, lent);
+      } else {
+        drop_reads(entry, outcome->record);
+      }
     }
     if (outcome->source >= 0) {
       fwd_high[port]++;
