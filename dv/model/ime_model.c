@@ -2189,8 +2189,10 @@ static void describe_expected(const request_t *request, int version, uint64_t li
 
 /* First beat of a line the remap may serve: the key IDs that may serve it are judged at the time of
    each controller read, and a failure may carry any of them in its log entry. */
-static void remap_read(const request_t *request, int base, const line_t *entry, uint64_t line, const uint8_t *data,
-                       int resp, outcome_t *outcome) {
+/* Earliest good controller read after the handshake that a key state serving the remapped line at the
+   read decrypts to the data, among the lent reads when lent is set and among the others when not */
+static int remap_find_read(const request_t *request, int base, const line_t *entry, uint64_t line,
+                           const uint8_t *data, int lent) {
   choice_t choices[MAX_CHOICES];
   uint8_t plain[IME_LINE_BYTES];
   int count;
@@ -2198,32 +2200,47 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
   for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->loaned) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned != lent) continue;
     count = line_choices(request, line, base, read->seq, read->seq, choices);
     for (int c = 0; c < count; c++) {
-      int version = choices[c].version;
-
-      if (!choices[c].inside) continue;
-      if (resp == RESP_OKAY) {
-        if (read->error || !read_mac_ok(entry, read, request, version)) continue;
-        line_crypt(version, line, read->data, plain, 1);
-        if (memcmp(plain, data, IME_LINE_BYTES) != 0) continue;
-        outcome->ok = 1;
-        outcome->record = r;
-        return;
-      }
-      if (read->error) {
-        log_option(&outcome->log, version_kid(request, version), CAUSE_DS_RD);
-        if (outcome->record < 0) outcome->record = r;
-      }
+      if (!choices[c].inside || !read_mac_ok(entry, read, request, choices[c].version)) continue;
+      line_crypt(choices[c].version, line, read->data, plain, 1);
+      if (memcmp(plain, data, IME_LINE_BYTES) == 0) return r;
     }
   }
+  return -1;
+}
+
+static void remap_read(const request_t *request, int base, const line_t *entry, uint64_t line, const uint8_t *data,
+                       int resp, outcome_t *outcome) {
+  choice_t choices[MAX_CHOICES];
+  int count;
+
+  /* a controller read that a forward also explains is lent, as for a line served without the remap */
   if (resp == RESP_OKAY) {
+    outcome->record = remap_find_read(request, base, entry, line, data, 0);
     count = line_choices(request, line, base, now, 0, choices);
     for (int c = 0; c < count && outcome->source < 0; c++)
       if (choices[c].inside) outcome->source = find_forward(entry, request, choices[c].version, data);
-    outcome->ok = outcome->forward_sure = outcome->source >= 0;
+    outcome->forward_sure = outcome->record < 0 && outcome->source >= 0;
+    if (outcome->record < 0 && outcome->source < 0) {
+      outcome->record = remap_find_read(request, base, entry, line, data, 1);
+      outcome->reclaim = outcome->record >= 0;
+    }
+    outcome->ok = outcome->record >= 0 || outcome->source >= 0;
     return;
+  }
+
+  for (int r = 0; entry && r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->loaned || !read->error) continue;
+    count = line_choices(request, line, base, read->seq, read->seq, choices);
+    for (int c = 0; c < count; c++) {
+      if (!choices[c].inside) continue;
+      log_option(&outcome->log, version_kid(request, choices[c].version), CAUSE_DS_RD);
+      if (outcome->record < 0) outcome->record = r;
+    }
   }
 
   /* precedence: controller error, bad key word, MAC, and a served key ID outside ALLOW never issues */
