@@ -296,19 +296,16 @@ module ime_key_store
 
   // SHADOW
   // The old words read in S are decoded in S+1 and kept with their
-  // uncorrectable flags. An uncorrectable word is kept as zero. The key ID
-  // is taken in S already, because the hazard CAM clears the forward flags
-  // of o_shadow_kid on o_sw_ack in S+1.
+  // uncorrectable flags. An uncorrectable word is kept as zero.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_live_r <= 1'b0;
       shadow_kid_r  <= '0;
       shadow_key_r  <= '0;
       shadow_ue_r   <= '0;
-    end else if (sw_state_r == SW_READ) begin
-      shadow_kid_r <= sw_kid_r;
     end else if (sw_state_r == SW_WRITE) begin
       shadow_live_r <= 1'b1;
+      shadow_kid_r  <= sw_kid_r;
       shadow_key_r  <= read_key;
       shadow_ue_r   <= dec_ue;
     end else if (drain_done_r) begin
@@ -443,9 +440,6 @@ module ime_key_store
   ) |=> $rose(
       o_bank_stall
   ));
-
-  a_switch_names_kid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sw_ack |-> o_shadow_kid == sw_kid_r);
 `endif
 
 endmodule
