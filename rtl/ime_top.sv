@@ -154,6 +154,7 @@ module ime_top
   logic [2:0]                        close_epoch;
   logic                              shadow_live;
   kid_t                              shadow_kid;
+  kid_t                              cam_shadow_kid;
   logic [NUM_BANKS-1:0]              ecc_ce;
   logic [NUM_BANKS-1:0]              ecc_ue;
 
@@ -667,6 +668,10 @@ module ime_top
     .o_dst_integrity(rekey_dst_integrity)
   );
 
+  // The key store loads the shadow key ID only at the end of S+1, so the CAM's flag clear in S+1 takes
+  // the switched key ID from the key unit, which holds it through the switch
+  assign cam_shadow_kid = sw_ack ? sw_kid : shadow_kid;
+
   ime_tracker u_tracker (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -681,7 +686,7 @@ module ime_top
     .i_fwd_enable(fwd_enable),
     .i_key_epoch(epoch),
     .i_shadow_live(shadow_live),
-    .i_shadow_kid(shadow_kid),
+    .i_shadow_kid(cam_shadow_kid),
     .i_switch(sw_ack),
     .i_kg_valid(kg_valid),
     .i_kg_tag(kg_tag),
@@ -1431,6 +1436,9 @@ module ime_top
         && (wr_adm_line.src_integrity == wr_adm_line.integrity)
         && (wr_adm_line.src_epoch == wr_adm_line.epoch))
   else $error("host line with a fetch key of its own");
+  a_switch_without_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sw_ack |-> !shadow_live)
+  else $error("key switch while the shadow is still live");
 `endif
 
 endmodule
