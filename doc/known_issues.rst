@@ -8,20 +8,21 @@ Missed targets
 
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48, and the test holds them to that. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
-- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out on release 1.1's RTL after four earlier attempts were killed for memory (see the README).
+- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out, on this release's RTL, after four attempts on earlier releases were killed for memory (see the README).
 - The hazard CAM is laid out only at a reduced size of 16 tags (8 read tags), where it routes with 0 violations and positive setup and hold slack at both corners (``make pnr``). Two runs at 32 tags did not finish. Both reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack. The first was stopped in pin access of detailed route to leave the memory to the key unit, and the second was killed for memory at 9.2 GB early in the third pass of detailed route. The full CAM of 272 tags is not laid out.
 - The encrypt and inverse AES rounds are laid out only as leaves, round 2 of each between two flops of its pipe, timed by the leaf SDC. The whole pipes are not laid out. The first run of the inverse round in release 1.1 and the first run of the CAM at 16 tags were killed for memory by the kernel in detailed route while the machine was shared with CI and mutant runs, and their second runs finished.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
-- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.2 six top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm``, ``mac_mixed`` and ``rekey_basic``) pass on the synthesized netlists of the four units with both flop starts, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The six tests also pass with the re-key engine's gates as a fifth unit, which replays them in the same way, but the engine is left out of the default units, because a top test then takes 2.9 to 3.3 times the CPU time of its RTL run against 2.2 to 2.8 times without it (3.5 times in one ``rmw_storm`` run). Every unit ran as a synthesized netlist, because the units that the re-key engine changed were not laid out again, and the routed regulator and key unit of release 1.1 were not run on this release. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
+- The requirement that the synthesized netlist passes one top-level test is met only in part. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.2 six top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm``, ``mac_mixed`` and ``rekey_basic``) pass on the synthesized netlists of the four units with both flop starts, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The six tests also pass with the re-key engine's gates as a fifth unit, which replays them in the same way, but the engine is left out of the default units, because a top test then takes 2.9 to 3.3 times the CPU time of its RTL run against 2.2 to 2.8 times without it (3.5 times in one ``rmw_storm`` run). Every unit ran as a synthesized netlist. The routed regulator and key unit of this release were laid out after these runs and were not run on gates. The four-unit top run stopped on a shell syntax error after its last test, because its script was edited while it ran, so its results were read from its logs and not from the script's summary (see the README). The whole synthesized top, about 1.91 million cells, is too large to simulate here.
 - The two mutant rows on the write lanes bench (``m62`` and ``m63``) take about 10 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
 - The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,244 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (405 lines) is the largest that is left.
 
 Not built or not run
 --------------------
 
-- The items that the requirements leave to later work, other than the integrity MAC and the background re-key engine, are not built: read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels.
-- ``ime_rekey`` (15,385 cells) is not laid out, and its timing rests on ``make synth``. ``make gls`` puts its gates into the top only when ``GLS_TOP_UNITS`` names it, and the re-key unit bench is not run on gates.
+- The items that the requirements leave to later work, other than the integrity MAC and the background re-key engine, are not built: read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels. Of forwarding, the protocol models and the hazard CAM's forward decision with its proofs and testbench are built. The tracker ties the CAM's forwarding inputs off, and the data path (the write data copy, the forward data buffer, the tracker's forward handling, FWD_CTRL and the PORTn_RD_FWD counters) is not built, so no read is forwarded and the interface does not describe forwarding yet. The CAM's forward logic is therefore not synthesized in the tracker, and its timing rests on a synthesis of the CAM alone outside ``make synth`` (+485.0 ps, against +490.7 ps before).
+- With forwarding, ``murphi/line_order.m`` fits five minutes only at one line. ``make model`` runs it at one line with forwarding and again, from a copy made by sed, at two lines with forwarding off, which has the states of the model before forwarding. Forwarding across two lines, and a write tag reused by a write of another line, are not model-checked.
+- ``make gls`` puts its gates into the top only when ``GLS_TOP_UNITS`` names it, and the re-key unit bench is not run on gates.
 - The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.
 - A gate-level simulation of a unit with register files needs a model of ``fakeregfile_128x64`` with its Liberty pins, because the platform's Verilog model of that macro is single-port.
