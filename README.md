@@ -269,7 +269,7 @@ The figures are from `make coverage` on this release's RTL and tests, every test
 | `ime_intake` (I/O) | 97,983 | 14,234 | +97.0 |
 | `ime_regulator` | 5,916 | 686 | +231.7 |
 | `ime_rekey` | 15,385 | 1,995 | +80.4 |
-| `ime_tracker` with the hazard CAM | 332,779 | 44,842 | +212.9 |
+| `ime_tracker` with the hazard CAM | 333,225 | 44,921 | +312.1 |
 | `ime_key_store` (24 RAM macros) | 70,941 | 46,263 | +296.4 |
 | `ime_key_unit` | 12,781 | 1,657 | +586.1 |
 | `ime_tweak_engine` | 142,239 | 20,242 | +296.4 |
@@ -282,7 +282,7 @@ The figures are from `make coverage` on this release's RTL and tests, every test
 | `ime_csr` | 12,413 | 1,573 | +290.3 |
 | `ime_top`, all units linked, one run | about 1,914,000 | | +102.8 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+102.8 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the coherent intake's R order queue, and it is also the worst path of the whole engine. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The re-key engine added the job's pick and remap to the regulator, whose admission path (`i_cfg` to `o_wr_adm_line`) had +229.2 ps in the release run, against +231.3 ps before the host wait on line PTR was masked by the job's grant terms and +271.4 ps in release 1.1. The regulator's row comes from a later `make synth UNITS=ime_regulator` on the RTL in which its remap select and job eligibility were rewritten with the same function, and the linked top was not timed again with that netlist. Its worst path is now the admission path at +231.7 ps, where the release run had +209.6 ps on the read quota flags. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.3 GB and 11 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before the SECDED check matrix became a constant table. That change is proved equivalent by a SAT miter on the encoder and the decoder, and on release 1.1 it gave the same key store netlist, cell for cell, with the same slack.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+102.8 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the coherent intake's R order queue, and it is also the worst path of the whole engine. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The re-key engine added the job's pick and remap to the regulator, whose admission path (`i_cfg` to `o_wr_adm_line`) had +229.2 ps in the release run, against +231.3 ps before the host wait on line PTR was masked by the job's grant terms and +271.4 ps in release 1.1. The regulator's remap select and job eligibility were then rewritten with one function, and the hazard CAM gained its forward decision, which the tracker keeps off, so the synthesis tools remove it there. A second full `make synth` on that RTL gave every unit and the linked top the figures in the table. The regulator's worst path is now the admission path at +231.7 ps, where the release run had +209.6 ps on the read quota flags, and the tracker's is the read tag pool's head register at +312.1 ps. The linked top is unchanged at +102.8 ps on the same path, and every other unit gave the same netlist size and slack as in the release run. Its STA took 523 s and 6.3 GB. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.3 GB and 11 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before the SECDED check matrix became a constant table. That change is proved equivalent by a SAT miter on the encoder and the decoder, and on release 1.1 it gave the same key store netlist, cell for cell, with the same slack.
 
 ### Layout
 
