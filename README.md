@@ -273,8 +273,8 @@ The figures are from `make coverage` on this release's RTL and tests, every test
 | `ime_key_store` (24 RAM macros) | 70,941 | 46,263 | +296.4 |
 | `ime_key_unit` | 12,781 | 1,657 | +586.1 |
 | `ime_tweak_engine` | 142,239 | 20,242 | +296.4 |
-| `ime_write_lanes` (10 register files) | 350,143 | 53,209 | +480.6 |
-| `ime_mac_gen` (1 register file) | 189,782 | 26,300 | +908.6 |
+| `ime_write_lanes` (12 register files) | 350,143 | 53,209 | +480.6 |
+| `ime_mac_gen` (8 register files) | 189,782 | 26,300 | +908.6 |
 | `ime_read_lanes` (12 register files) | 306,067 | 49,074 | +255.9 |
 | `ime_mac_check` | 192,793 | 24,723 | +899.0 |
 | `ime_rmw_engine` | 75,335 | 11,256 | +1045.3 |
