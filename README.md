@@ -107,7 +107,7 @@ This is release 1.2 of Guiro-IME. It adds the background re-key engine to releas
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 65 rows, 33 in control: 60 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | at most 90 minutes on two cores, and about half an hour on eight | 9 min 55 s on eight cores (76 CPU minutes) and 41 min 03 s on two cores (81 CPU minutes) on this release, and 30 min 07 s on two cores (59 CPU minutes) before the re-key engine joined, with the mutant rows that changed since the last full run (none at these commits) | `.ci/run` |
+| CI time | at most 90 minutes on two cores, and about half an hour on eight | 55 min 32 s on two cores (109 CPU minutes) on the present RTL, on a shared machine and with 20 changed mutant rows. 9 min 55 s on eight cores (76 CPU minutes) and 41 min 03 s on two cores (81 CPU minutes) on release 1.2 as released, and 30 min 07 s on two cores (59 CPU minutes) before the re-key engine joined, with the mutant rows that changed since the last full run (none at these commits) | `.ci/run` |
 
 Not met, or met only in part:
 
@@ -162,8 +162,9 @@ The `secded` test moved from the key store bench to its own bench (`dv/bench/sec
 | two cores (`taskset -c 0,1`), before the re-key engine | `8ef4a8a` | 30 min 07 s | 59 | 407 passed, 0 failed |
 | all eight cores, with the re-key engine and its tests | `04958c4` | 9 min 55 s | 76 | 527 passed, 0 failed |
 | two cores (`taskset -c 0,1`), with the re-key engine and its tests | `04958c4` | 41 min 03 s | 81 | 527 passed, 0 failed |
+| two cores (`taskset -c 0,1`), with the CAM's forward decision, its tests and proofs | `2c3aa3f` | 55 min 32 s | 109 | 571 passed, 0 failed |
 
-Each run is `.ci/run` on a clean clone with an empty HOME. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In every run all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
+Each run is `.ci/run` on a clean clone with an empty HOME. The run of `2c3aa3f` shared the machine with a layout, two synthesis runs and RTL builds, which were not pinned away from its two cores. Its `make formal` took 1,374 CPU seconds, because the CAM's proof task grew with the forward properties and has seven more planted faults, and it ran the 20 mutant rows whose files changed since the last full run of the table (715 CPU seconds, 19 killed and `m41` proved equivalent again). Later commits change only documents. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In the first three runs all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
 
 | Part | CPU seconds before (`4e982cb`, two cores) | After (`8ef4a8a`, two cores) | What changed |
 |---|---|---|---|
