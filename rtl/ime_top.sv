@@ -387,7 +387,6 @@ module ime_top
   assign rd_adm_live = rd_adm_valid && (rd_adm_line.err == ERR_NONE);
   assign wr_adm_live = wr_adm_valid && (wr_adm_line.err == ERR_NONE) && !wr_adm_line.noop;
   assign rmw_adm_live = wr_adm_live && wr_adm_line.rmw;
-  assign rmw_adm_tag = rmw_tag_t'(wr_adm_tag - wr_tag_t'(WR_TAGS));
   assign ds_r_kind = ds_kind_e'(ds_r_id[DS_ID_W-1-:DS_KIND_W]);
 
   assign rd_done_valid = {trk_rd_done_valid, lane_done_valid};
@@ -683,6 +682,7 @@ module ime_top
     .i_wr_adm_port(wr_adm_port),
     .i_wr_adm_line(wr_adm_line),
     .o_wr_adm_tag(wr_adm_tag),
+    .o_rmw_adm_tag(rmw_adm_tag),
     .i_fwd_enable(fwd_enable),
     .i_key_epoch(epoch),
     .i_shadow_live(shadow_live),

@@ -18,6 +18,7 @@ module ime_tracker
     input  wr_line_t i_wr_adm_line,   // cipher is used by the lanes only
     /* verilator lint_on UNUSEDSIGNAL */
     output wr_tag_t  o_wr_adm_tag,    // write-side index, WR_TAGS + RMW tag for an RMW
+    output rmw_tag_t o_rmw_adm_tag,   // RMW tag an RMW takes this cycle
 
     // FORWARDING
     input  logic                 i_fwd_enable,
@@ -293,6 +294,8 @@ module ime_tracker
 
   assign o_rd_adm_tag = rd_head;
   assign o_wr_adm_tag = wr_tag_t'(adm_wt);
+  // Straight from the pool, so that the late rmw bit does not reach the RMW index decoders
+  assign o_rmw_adm_tag = rmw_head;
 
   // ---------------------------------------------------------------------------
   // CAM

@@ -34,6 +34,7 @@ module tb_tracker;
   logic                              wr_adm_port;
   wr_line_t                          wr_adm_line;
   wr_tag_t                           wr_adm_tag;
+  rmw_tag_t                          rmw_adm_tag;
   logic                              rt_start;
   rd_tag_t                           rt_start_tag;
   logic                              rt_valid;
@@ -152,6 +153,7 @@ module tb_tracker;
       .i_wr_adm_port(wr_adm_port),
       .i_wr_adm_line(wr_adm_line),
       .o_wr_adm_tag(wr_adm_tag),
+      .o_rmw_adm_tag(rmw_adm_tag),
       .i_fwd_enable(fwd_enable),
       .i_key_epoch(key_epoch),
       .i_shadow_live(shadow_live),
@@ -1491,6 +1493,8 @@ module tb_tracker;
       op = wr_adm_line.job ? last_write_op : bslot_op[wr_adm_port][wr_adm_line.bslot];
       index = int'(wr_adm_tag);
       if (wr_adm_line.rmw != (index >= WR_TAGS)) fail_test("write-side index of the wrong pool");
+      if (wr_adm_line.rmw && int'(rmw_adm_tag) != index - WR_TAGS)
+        fail_test($sformatf("RMW tag %0d beside write-side index %0d", rmw_adm_tag, index));
       if (wt_tag_op[index] >= 0) fail_test($sformatf("write tag %0d handed out twice", index));
       if (op == refill_rmw) check_refill(index);
       wt_tag_op[index] = op;
