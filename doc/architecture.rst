@@ -215,6 +215,24 @@ Port                    Meaning
 
 The youngest ops live in ``ime_hazard_cam_fwd``. At full size the CAM alone synthesizes to 295,267 cells and 38,649 um2 against 232,952 cells and 30,342 um2 without forwarding, and its worst setup slack at the slow corner is +485.0 ps against +490.7 ps. The worst path is unchanged (wake slot to round-robin pointer), and the forward decision has +581.2 ps.
 
+Forwarded reads
+---------------
+
+A forwarded read leaves the CAM as a forward outcome (read tag, write tag) three cycles after its lookup. From there it takes a fixed path that no backpressure can hold, because the write tag's return delay is a fixed count.
+
+1. In the outcome cycle the tracker sends a WDB-F read request to the write lanes. WDB-F is a second copy of the WDB (128 x 512, 1R1W, 8 fakeregfile_128x64), written at admission beside the WDB and read only here, so lane entry keeps the WDB's read port. The request is registered in ``ime_write_data_buffer`` and the RAM read follows, so the line is out WDBF_LATENCY (2) cycles after the request.
+2. The line is written into the FDB in the read lanes by read tag (128 x 512, 1R1W, 8 fakeregfile_128x64), and the tag's forwarded flag is set. The RDB's write port stays with the lane exit, which can write a line every cycle.
+3. In the FDB write cycle the tracker decides the read's completion. A read whose R-K2 word was good gets an OKAY notice, which takes the read completion port ahead of failed reads and also counts in PORTn_RD_FWD. From the next cycle the intake can ask for the line, and the read-data arbiter reads the FDB instead of the RDB for a tag whose forwarded flag is set, still one line per cycle for both intakes.
+4. A read whose R-K2 word is uncorrectable never starts its tweak. It fails when its tweak leaves the pipe, with KEY_UE, SLVERR and zero data, and sends the CAM nothing, because it holds no entry. It still makes its WDB-F read, so the write tag's return never depends on the k2 result.
+
+The read closes its epoch count once. A tweak starts two cycles after admission, ahead of any outcome, so a read with a good k2 word closes at its outcome on the tracker's third close port. A read with a bad k2 word closes with the other failed ops at its tweak exit, which always follows its outcome.
+
+A forwarded read can send its R beat while its tweak is still in the pipe, and the pipe's exit writes the RTB at the read tag. The intake's release of such a tag is held and goes to the pool in the cycle after that exit. The regulator counts the release in the cycle after the pool has the tag (``o_rd_rel``, one per port and cycle, owed releases in later cycles).
+
+A completed write tag goes back to its pool WR_TAG_HOLD (3) cycles later than an RMW tag. A read looked up in the cycle in which the CAM takes W's B can still be forwarded from W, and its WDB-F read comes up to six cycles after that lookup. An assertion in ``ime_tracker_fwd`` checks that no admission writes W's WDB-F line between a forwarded read's lookup and its WDB-F read.
+
+FWD_CTRL.ENABLE is registered in the CSR block and reaches the CAM one cycle after the APB access phase, where it is sampled with the read's lookup.
+
 Key updates
 -----------
 
@@ -625,11 +643,11 @@ With a review fix undone, each model fails in a few steps. The cases below are t
 
 Each forwarding fix was undone in a scratch copy of its model, and each copy failed.
 
-- Write tag returned at its B (``line_order.m``, 9 steps). W is admitted and gets keys-good, R is forwarded from it, W is sent and its B taken, the tag goes straight back to the pool and a new write of the line takes it and writes WDB-F. R's WDB-F read then returns the new write's data. (Not covered yet. The tag hold belongs to the tracker's forwarding data path, which is not built.)
+- Write tag returned at its B (``line_order.m``, 9 steps). W is admitted and gets keys-good, R is forwarded from it, W is sent and its B taken, the tag goes straight back to the pool and a new write of the line takes it and writes WDB-F. R's WDB-F read then returns the new write's data. (Top-level test ``raw_tag_reuse``, which keeps write tags scarce and takes W's B in the read's lookup cycle, and the WDB-F window assertion in ``ime_tracker_fwd``.)
 - Entry kept for a forwarded lookup (``line_order.m``, 6 steps). W is the only op of its line and has keys-good. R's compare forwards it, W's B empties the entry between R's compare and update, and the entry is kept for R although R will insert nothing, so a valid entry holds no op. (CAM proof property ``entry_busy``, CAM testbench ``cam_fwd_meets_empty``.)
 - Forward before keys-good (``line_order.m``, 4 steps). W and R are admitted in one cycle and R is forwarded at once. W's W-K1 word then fails, so W is never stored, and R returns W's data. (CAM testbench ``cam_fwd_before_kg`` and ``cam_fwd_same_cycle``.)
-- Forwarded read's k2 failure sent to the CAM (``line_order.m``, 5 steps). R is forwarded from W and keeps the entry index of its lookup. Its R-K2 word fails and the failure releases a read on W's entry, which holds none. (Not covered yet, for the same reason.)
-- Count closed at the forwarded read's k2 failure (``key_switch.m``, 11 steps). Key ID 1 is programmed, W and a two-line read of key ID 1 are handshaken, W passes W-K1, the read's first line is forwarded and its R-K2 word fails. The count drops at the failure although the outcome is still to come, so the counts no longer match the live lines. (Not covered yet, for the same reason.)
+- Forwarded read's k2 failure sent to the CAM (``line_order.m``, 5 steps). R is forwarded from W and keeps the entry index of its lookup. Its R-K2 word fails and the failure releases a read on W's entry, which holds none. (Top-level test ``raw_k2_ue`` and the CAM's assertion that a failure names a tag held in the CAM.)
+- Count closed at the forwarded read's k2 failure (``key_switch.m``, 11 steps). Key ID 1 is programmed, W and a two-line read of key ID 1 are handshaken, W passes W-K1, the read's first line is forwarded and its R-K2 word fails. The count drops at the failure although the outcome is still to come, so the counts no longer match the live lines. (Top-level test ``raw_k2_ue``, which runs a key command on the key ID after the failed forwarded reads, and that command must end.)
 - Every flag cleared at a switch (``key_switch.m``, 20 steps). A write of key ID 1 stays in the engine across a zeroize and a program of key ID 1, a second write of key ID 1 is admitted, and a program of key ID 0 clears that write's flag, although its key is still current. (CAM testbench ``cam_fwd_switch``, a switch of another key ID.)
 - Epoch compare instead of the flag and the shadow test (``key_switch.m``, 18 steps). W of key ID 1 is held, key ID 1 is programmed twice, and a read handshaken after that has W's epoch bit again. It is forwarded and served with a key other than W's. (CAM testbench ``cam_fwd_switch`` and ``cam_fwd_shadow``.)
 - No flag clear at S+1 (``key_switch.m``, 11 steps). W of key ID 1 is held and key ID 1 is programmed. W's flag stays set with a retired key, which the flag check rejects before any read comes. (CAM testbench ``cam_fwd_switch`` and ``cam_fwd_shadow``.)

@@ -1,7 +1,7 @@
 Guiro-IME design review
 =======================
 
-Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, and rows 29 to 33 from the review of the read-after-write forwarding plan. Forwarding is not built beyond its models and the hazard CAM, so rows 29 to 33 name a top test only where one exists. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
+Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, and rows 29 to 33 from the review of the read-after-write forwarding plan. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
 
 Where a test is named, it is a top-level test unless a testbench is given. A Murphi run is part of ``make model``.
 
@@ -158,24 +158,24 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - Write W (line A, key ID 5, write tag 7) has its B picked in cycle P, and the CAM takes it in P+1, when a read R of A on the other port is looked up and matched to W. Tag 7 is handed out in P+2 to a write of line X under key ID 9, whose admission writes the forwarding copy of the write data at tag 7. R's outcome leaves in P+4 and the copy is read after that, so R returns key ID 9's plaintext of X with OKAY.
      - high
      - A completed write tag goes back to the free pool only after the whole depth from a read's lookup to its read of the write data copy, and an assertion covers that span.
-     - ``line_order.m`` (the tag returns only after the forwarded reads' copy reads, and the planted fault of an early return fails in 9 steps), CAM testbench ``cam_fwd_event_in_lookup`` (completion of W one cycle before, in and after the read's lookup). The tracker's hold is part of the data path, which is not built.
+     - ``line_order.m`` (the tag returns only after the forwarded reads' copy reads, and the planted fault of an early return fails in 9 steps), CAM testbench ``cam_fwd_event_in_lookup`` (completion of W one cycle before, in and after the read's lookup), ``raw_tag_reuse`` (write tags scarce, W's B taken in the read's lookup cycle, six seeds, every tag and CAM entry free at the end) and the WDB-F window assertion in the tracker
    * - 30
      - Same race with W the only op of A. W's completion empties A's entry in the cycle in which R's lookup matches it. The CAM keeps an emptying entry that a compare-stage lookup matched, expecting an insert, but R is forwarded and inserts nothing, so the entry stays valid with no op. Such entries pile up, the two spare entries run out, and admission hangs or a live entry is reused.
      - high
      - The keep rule holds only for a lookup that inserts, and an entry left with no op is freed. No valid entry holds no op, as an invariant and a proof.
-     - ``make formal`` CAM property ``entry_busy`` with its planted fault, CAM testbench ``cam_fwd_meets_empty`` (312 forwards against emptying entries) and the forwarding random tests, which fail on any valid entry at their end, ``line_order.m``
+     - ``make formal`` CAM property ``entry_busy`` with its planted fault, CAM testbench ``cam_fwd_meets_empty`` (312 forwards against emptying entries) and the forwarding random tests, which fail on any valid entry at their end, ``raw_cam_empty`` (single-write lines read about when their B arrives), ``line_order.m``
    * - 31
      - The read-after-write stream runs on key IDs 1 to 64 and firmware programs key ID 100. The plan's global flag clear and epoch compare stop forwarding for every write in flight, so about 16 cycles' worth of reads fall back from about 12 cycles to about 200, a 190-cycle stall of other key IDs against the 4-cycle isolation target.
      - medium
      - The forward flag is cleared only for writes whose served key ID is the one switched, and is not set for a write that uses the retiring-key shadow. The epoch compare becomes the test that the read does not use the shadow.
-     - CAM testbench ``cam_fwd_switch`` (a switch of the write's key ID and one of another) and ``cam_fwd_shadow``, ``key_switch.m`` (a switch of another key ID, and the planted fault that clears every flag fails in 20 steps). The top test of the stream with an unrelated key command needs the data path.
+     - CAM testbench ``cam_fwd_switch`` (a switch of the write's key ID and one of another) and ``cam_fwd_shadow``, ``key_switch.m`` (a switch of another key ID, and the planted fault that clears every flag fails in 20 steps). ``raw_isolation`` (the stream with programs and zeroizes of an unrelated key ID stays forwarded, R latency within 4 cycles), ``raw_key_switch``
    * - 32
      - A forwarded read's R-K2 word is uncorrectable. Handled as for any read, it closes its epoch count at the failure and again at the outcome, sends the CAM a failure for an entry it never took, which corrupts the entry that tag last held, and its read tag waits for a CAM completion that never comes. The count ends one low, so the last old op may read the new key, or it wraps and no key command can end again.
      - high
      - A forwarded read closes its count once, when both its outcome and its R-K2 result are in. An uncorrectable k2 word only makes its response SLVERR with zero data and a KEY_UE entry. It sends the CAM nothing, and its tag is freed after its R beat.
-     - ``key_switch.m`` and ``line_order.m`` (the planted faults of a double close and of a CAM failure fail in 11 and 5 steps). The tracker's handling is part of the data path, which is not built.
+     - ``key_switch.m`` and ``line_order.m`` (the planted faults of a double close and of a CAM failure fail in 11 and 5 steps), ``raw_k2_ue`` (forwarded reads with a double-bit R-K2 error, then a key command on that key ID that must end)
    * - 33
      - W waits behind an RMW, and reads of A are forwarded from it. At lane entry W's W-K1 or W-MAC word is uncorrectable, so W is never issued, and the next read of A returns the RMW's line. A master saw W's data and then older data although W was never stored, which breaks the rule that a line read with key k returns what was last written to it with k.
      - medium
      - A read is forwarded only from a write whose last key reads came back correctable (a keys-good event by write tag to the CAM). Earlier reads wait for W's B. Only a controller error can fail a write after it forwarded.
-     - CAM testbench ``cam_fwd_before_kg`` and ``cam_fwd_same_cycle``, the CAM's forward source properties in ``make formal`` (a forwarded read names a write with its keys-good bit), ``line_order.m`` (forwarding before keys-good fails in 4 steps)
+     - CAM testbench ``cam_fwd_before_kg`` and ``cam_fwd_same_cycle``, the CAM's forward source properties in ``make formal`` (a forwarded read names a write with its keys-good bit), ``line_order.m`` (forwarding before keys-good fails in 4 steps), ``raw_write_fail`` (KEY_UE at W-K2, W-K1 and W-MAC with reads looked up before and after the failure, and DS_WR after forwarding)

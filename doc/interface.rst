@@ -260,7 +260,7 @@ PORTn_MAC_FAIL  31:0    COUNT            lines of the port that failed their MAC
 PORTn_RD_FWD    31:0    COUNT            read lines of the port that were forwarded and returned OKAY, wrapping
 =============== ======= ================ ============================================================
 
-The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data, a write reads W-K2 at admission and W-K1 at lane entry, a read-modify-write reads W-K2, R-K1D and W-K1, and a re-key job line reads W-K2 twice (SRC's k2, then DST's, the second even when the first is uncorrectable), R-K1D of SRC and W-K1 of DST. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. Banks R-MAC and W-MAC are read only by lines of key IDs with integrity on, R-MAC together with R-K1D and W-MAC together with W-K1, and each such read counts as one more bank read. The switch of a key command reads the six bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
+The ECC counters count bank reads. A bank word is 256 key bits in four SECDED code words, and each bank read adds 1 to ECC_CE_COUNT when at least one code word was corrected and 1 to ECC_UE_COUNT when at least one was uncorrectable, and sets the matching IRQ_STATUS bit. A read line op reads bank R-K2 at admission and bank R-K1D when the controller returns its data (a forwarded read reads R-K2 only), a write reads W-K2 at admission and W-K1 at lane entry, a read-modify-write reads W-K2, R-K1D and W-K1, and a re-key job line reads W-K2 twice (SRC's k2, then DST's, the second even when the first is uncorrectable), R-K1D of SRC and W-K1 of DST. An op that fails before a key access does not make it (a write whose k2 word is uncorrectable never reads W-K1), a write line with an empty byte mask reads no bank, and an op of key ID 0 reads the banks like any other. A read whose controller data came back with an error still reads R-K1D, and so does the fetch of a read-modify-write. Banks R-MAC and W-MAC are read only by lines of key IDs with integrity on, R-MAC together with R-K1D and W-MAC together with W-K1, and each such read counts as one more bank read. The switch of a key command reads the six bank words of its key ID once. A lookup that a retiring key serves from the shadow reads no bank and is not counted.
 
 Every key switch, whether of a PROGRAM, a RANDOM or a ZEROIZE, rewrites the six bank words of its key ID, which also removes any bit error in them.
 
@@ -411,7 +411,7 @@ A read line is forwarded when, at the point where the engine orders it among the
 - W has passed its last key reads (W-K1, and W-MAC for a key ID with integrity) and found them correctable,
 - the read is served with the same key ID as W (after the re-key remap) and with the same key, that is, neither the read nor W is served from a retiring key of a key command that switched W's key ID after W was ordered.
 
-Otherwise the read is ordered and sent to the controller as before. Reads behind a read-modify-write or a re-key job line, reads of another key ID than W, and reads ordered before W's key reads came back are never forwarded. A read and a write of one line ordered in the same cycle are ordered write first, and the read is not forwarded from that write, because the write cannot have passed its key reads yet. Whether a particular read that meets a write in flight is forwarded depends on cycle timing that the ports do not show, so a test may count forwarded reads only where the rules above leave no choice (for example a read handshaken well after the write's W beat, with no key command on W's key ID in flight and no later write of the line).
+Otherwise the read is ordered and sent to the controller as before. Reads behind a read-modify-write or a re-key job line, reads of another key ID than W, and reads ordered before W's key reads came back are never forwarded. A read and a write of one line ordered in the same cycle are ordered write first, and the read is not forwarded from that write, because the write cannot have passed its key reads yet. Whether a particular read that meets a write in flight is forwarded depends on cycle timing that the ports do not show, so a test may count forwarded reads only where the rules above leave no choice (for example a read handshaken after W's AW has been issued on the controller port and before W's B comes back, with no key command on W's key ID in flight and no later write of the line).
 
 Outcomes of a forwarded read line:
 
@@ -422,7 +422,7 @@ R-K2 word of the read uncorrectable         SLVERR, zero         KEY_UE, ECC_UE_
 otherwise                                   OKAY, W's plaintext  PORTn_RD_FWD + 1
 =========================================== ==================== ======================================================
 
-A forwarded read of a key ID with integrity returns OKAY, since its data never left the engine and no MAC is checked. It still reads R-K2 at admission, as every read does, and reads neither R-K1D nor R-MAC. It counts in PORTn_RD_LINES like every read line, and in the key switch window like every request: a forwarded read counts as done for a key command when its R-K2 read and its forward decision are both done.
+A forwarded read of a key ID with integrity returns OKAY, since its data never left the engine and no MAC is checked. It still reads R-K2 at admission, as every read does, and reads neither R-K1D nor R-MAC. It counts in PORTn_RD_LINES like every read line, and in the key switch window like every request: a forwarded read counts as done for a key command when its R-K2 read and its forward decision are both done. PORTn_RD_FWD has counted a forwarded line that returns OKAY by the cycle after the line's first R beat.
 
 A write that fails before it is issued (KEY_UE on its W-K2, W-K1 or W-MAC word) never gives its data to a read, because forwarding waits for those key reads. Only a controller error can fail a write after it has forwarded (DS_WR). A read ordered after a write that ends in DS_WR, and before any later write of the line, returns either that write's data or the line as the controller holds it, and never a mix of the two.
 
@@ -431,8 +431,8 @@ FWD_CTRL.ENABLE is 1 after reset. A write that clears it stops forwarding for ev
 Performance with forwarding:
 
 - A forwarded read of one line, with the engine otherwise idle, has its first R beat at most 16 cycles after its AR handshake, in every mode and with integrity on or off.
-- Both ports write lines and read each one back about 32 cycles after the write's handshake, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency: at least 0.95 write line and 0.95 read line per cycle over 20,000 cycles, every read forwarded and no AR issued for them.
-- A key command on a key ID outside such a stream leaves the stream's reads forwarded and moves their R latency by at most 4 cycles.
+- Both ports write lines and read each one back about 32 cycles after the write's handshake, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency: at least 0.95 write line and 0.95 read line per cycle for the two ports together over 20,000 cycles, every read forwarded and no AR issued for them.
+- A key command on a key ID outside such a stream leaves the stream's reads forwarded. The worst R latency (AR handshake to first R beat) of the stream's reads handshaken while the command runs, from its KEY_CMD write to its end, is at most 4 cycles above the worst of the stream's other reads.
 - Every other performance target holds with forwarding on and off.
 
 Background re-key
