@@ -292,6 +292,7 @@ module tb_tracker;
   int pct_adm_err;  // failed at the handshake
   int pct_noop;
   int pct_rmw;
+  int pct_refill;  // RMW writes in a cycle the full RMW pool reopens
   int pct_job;  // re-key lines among the writes
   int pct_k2_ue;
   int pct_k1_ue;
@@ -744,6 +745,19 @@ module tb_tracker;
       op_rmw[op]  = !op_noop[op] && (($urandom % 100) < pct_rmw);
       if (plan.size() != 0) op_rmw[op] = plan[0].rmw;
     end
+
+    // A cycle in which the full RMW pool reopens is rare, so a test that must admit an RMW in it
+    // raises the odds there. No draw without PCT_REFILL, so that the other tests keep their
+    // stimulus. The draw has its own if, because Verilator draws a $urandom on the right of && in a
+    // function even when the left is false.
+    if (pct_refill > 0 && plan.size() == 0 && rmw_reopen) begin
+      if (($urandom % 100) < pct_refill) begin
+        op_adm_err[op] = ERR_NONE;
+        op_noop[op] = 1'b0;
+        op_rmw[op] = 1'b1;
+      end
+    end
+
     if (op_adm_err[op] != ERR_NONE || op_noop[op]) op_counted[op] = 1'($urandom);
     if (op_adm_err[op] == ERR_NONE && !op_noop[op]) begin
       if (op_rmw[op] ? held_rmw >= RMW_TAGS : held_wr >= WR_TAGS) begin
@@ -2105,6 +2119,7 @@ module tb_tracker;
     if (!$value$plusargs("PCT_ADM_ERR=%d", pct_adm_err)) pct_adm_err = 5;
     if (!$value$plusargs("PCT_NOOP=%d", pct_noop)) pct_noop = 3;
     if (!$value$plusargs("PCT_RMW=%d", pct_rmw)) pct_rmw = 2;
+    if (!$value$plusargs("PCT_REFILL=%d", pct_refill)) pct_refill = 0;
     if (!$value$plusargs("PCT_JOB=%d", pct_job)) pct_job = 0;
     if (!$value$plusargs("PCT_K2_UE=%d", pct_k2_ue)) pct_k2_ue = 3;
     if (!$value$plusargs("PCT_K1_UE=%d", pct_k1_ue)) pct_k1_ue = 3;
