@@ -1228,23 +1228,15 @@ module tb_intake;
         n_reqs  = 60;
         bad_pct = 0;
       end
-      "intake_random": begin
+      "intake_random", "intake_forwarded": begin
         n_reqs = 1500;
         bad_pct = 15;
         ds_errors = 1'b1;
         ready_pct = 70;
         grant_pct = 70;
         issue_pct = 70;
-        switch_permille = 10;
-      end
-      "intake_forwarded": begin
-        n_reqs = 1500;
-        bad_pct = 15;
-        ds_errors = 1'b1;
-        ready_pct = 70;
-        grant_pct = 70;
-        issue_pct = 70;
-        fwd_pct = 40;
+        if (test_name == "intake_random") switch_permille = 10;
+        else fwd_pct = 40;
       end
       "intake_same_id": begin
         n_reqs = 1500;

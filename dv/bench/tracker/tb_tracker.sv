@@ -2108,6 +2108,19 @@ module tb_tracker;
     if (real'(admitted) < 0.95 * real'(cycle - start_cycle)) fail_test("throughput under 0.95");
   endtask
 
+  // No failed admissions, key or controller errors, strays, stalls or back-pressure
+  function automatic void quiet_settings();
+    pct_adm_err = 0;
+    pct_noop = 0;
+    pct_k2_ue = 0;
+    pct_k1_ue = 0;
+    pct_ds_err = 0;
+    pct_stray = 0;
+    pct_stall = 0;
+    pct_ready = 100;
+    pct_hold = 0;
+  endfunction
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "trk_mixed";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -2143,16 +2156,8 @@ module tb_tracker;
       reads = (test_name == "trk_read_throughput");
       pct_read = reads ? 100 : 0;
       pct_write = reads ? 0 : 100;
-      pct_adm_err = 0;
-      pct_noop = 0;
+      quiet_settings();
       pct_rmw = 0;
-      pct_k2_ue = 0;
-      pct_k1_ue = 0;
-      pct_ds_err = 0;
-      pct_stray = 0;
-      pct_stall = 0;
-      pct_ready = 100;
-      pct_hold = 0;
       ctl_min = 60;
       ctl_max = 60;
       free_delay = 0;
@@ -2162,16 +2167,8 @@ module tb_tracker;
     end
 
     if (test_name == "trk_fwd_reuse") begin
-      pct_adm_err = 0;
-      pct_noop = 0;
+      quiet_settings();
       pct_rmw = 0;
-      pct_k2_ue = 0;
-      pct_k1_ue = 0;
-      pct_ds_err = 0;
-      pct_stray = 0;
-      pct_stall = 0;
-      pct_ready = 100;
-      pct_hold = 0;
       ctl_min = 20;
       ctl_max = 20;
       free_delay = 0;
@@ -2179,15 +2176,7 @@ module tb_tracker;
     end
 
     if (test_name == "trk_rmw_fetch_error") begin
-      pct_adm_err = 0;
-      pct_noop = 0;
-      pct_k2_ue = 0;
-      pct_k1_ue = 0;
-      pct_ds_err = 0;
-      pct_stray = 0;
-      pct_stall = 0;
-      pct_ready = 100;
-      pct_hold = 0;
+      quiet_settings();
       ctl_min = 20;
       ctl_max = 20;
       max_cycles = 20000;

@@ -152,6 +152,13 @@ static void write_issue(const fwd_key_t *key, uint64_t addr, const uint8_t *plai
 
 static void read_begin(int port, int id, uint64_t addr, int kid) { model_req_begin(port, 0, id, addr, 0, 6, 1, kid); }
 
+/* Write ID 1 on port 0, reads ID 2 upwards of its line and key ID behind it, then the time a forward takes */
+static void write_then_reads(int read_port, int reads, uint64_t addr, int kid, const uint8_t *plain) {
+  write_begin(0, 1, addr, kid, plain);
+  for (int read = 0; read < reads; read++) read_begin(read_port, 2 + read, addr, kid);
+  tick(12);
+}
+
 /* Controller read of what the controller holds */
 static void controller_read(uint64_t addr, const uint8_t *cipher, int mac) {
   uint32_t words[16];
@@ -304,10 +311,7 @@ static void test_forward_failures(void) {
   decrypt(&key, addr, old_cipher, old_plain);
   random_line(plain);
   model_key_fault_bank(9, BANK_WK1);
-  write_begin(0, 1, addr, 9, plain);
-  read_begin(1, 2, addr, 9);
-  read_begin(1, 3, addr, 9);
-  tick(12);
+  write_then_reads(1, 2, addr, 9, plain);
   r_beat(1, 2, plain, OKAY);
   expect_fault("read returns the data of a write whose W-K1 word is uncorrectable");
   controller_read(addr, old_cipher, model_initial_mac(addr));
@@ -319,9 +323,7 @@ static void test_forward_failures(void) {
   /* the same found only at the write's B */
   fresh();
   program(&key, 9, 0, 0);
-  write_begin(0, 1, addr, 9, plain);
-  read_begin(1, 2, addr, 9);
-  tick(12);
+  write_then_reads(1, 1, addr, 9, plain);
   r_beat(1, 2, plain, OKAY);
   expect_clean("read forwarded before the write's fate is known");
   model_key_fault_bank(9, BANK_WK1);
@@ -335,12 +337,7 @@ static void test_forward_failures(void) {
   initial_cipher(addr, old_cipher);
   decrypt(&key, addr, old_cipher, old_plain);
   random_line(plain);
-  write_begin(0, 1, addr, 9, plain);
-  read_begin(1, 2, addr, 9);
-  read_begin(1, 3, addr, 9);
-  read_begin(1, 4, addr, 9);
-  read_begin(1, 5, addr, 9);
-  tick(12);
+  write_then_reads(1, 4, addr, 9, plain);
   r_beat(1, 2, plain, OKAY);
   expect_clean("read forwarded from a write that will end in DS_WR");
   write_issue(&key, addr, plain, SLVERR, cipher);
@@ -373,10 +370,7 @@ static void test_forward_outcomes(void) {
   fresh();
   program(&key, 12, 1, 1);
   random_line(plain);
-  write_begin(0, 1, addr, 12, plain);
-  read_begin(0, 2, addr, 12);
-  read_begin(0, 3, addr, 12);
-  tick(12);
+  write_then_reads(0, 2, addr, 12, plain);
   r_beat(0, 2, plain, OKAY);
   expect_clean("forwarded read of an integrity key ID returns OKAY");
   r_beat(0, 3, zero, SLVERR);
@@ -386,10 +380,7 @@ static void test_forward_outcomes(void) {
   /* R-K2 uncorrectable: SLVERR and KEY_UE, never the data */
   program(&key, 12, 0, 0);
   model_key_fault_bank(12, BANK_RK2);
-  write_begin(0, 1, addr, 12, plain);
-  read_begin(1, 2, addr, 12);
-  read_begin(1, 3, addr, 12);
-  tick(12);
+  write_then_reads(1, 2, addr, 12, plain);
   r_beat(1, 2, zero, SLVERR);
   expect_clean("read with a bad R-K2 word behind a write in flight fails with KEY_UE");
   r_beat(1, 3, plain, OKAY);
@@ -408,10 +399,7 @@ static void test_forward_outcomes(void) {
   model_csr_write(FWD_CTRL, 0, 15, 1);
   expect_fault("FWD_CTRL write returns PSLVERR");
   tick(3);
-  write_begin(0, 1, addr, 12, plain);
-  read_begin(1, 2, addr, 12);
-  read_begin(1, 3, addr, 12);
-  tick(12);
+  write_then_reads(1, 2, addr, 12, plain);
   r_beat(1, 2, plain, OKAY);
   expect_fault("read handshaken after FWD_CTRL.ENABLE was cleared is forwarded");
   write_issue(&key, addr, plain, OKAY, cipher);
@@ -422,9 +410,7 @@ static void test_forward_outcomes(void) {
   model_csr_write(FWD_CTRL, 1, 15, 0);
   tick(2);
   random_line(plain);
-  write_begin(0, 1, addr, 12, plain);
-  read_begin(1, 2, addr, 12);
-  tick(12);
+  write_then_reads(1, 1, addr, 12, plain);
   r_beat(1, 2, plain, OKAY);
   write_issue(&key, addr, plain, OKAY, cipher);
   model_b_check(0, 1, OKAY);
@@ -444,9 +430,7 @@ static void test_forward_loan(void) {
   fresh();
   program(&key, 20, 0, 0);
   random_line(plain);
-  write_begin(0, 1, addr, 20, plain);
-  read_begin(1, 2, addr, 20);
-  tick(12);
+  write_then_reads(1, 1, addr, 20, plain);
   write_issue(&key, addr, plain, OKAY, cipher);
   model_b_check(0, 1, OKAY);
   read_begin(1, 3, addr, 20);
