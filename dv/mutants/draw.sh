@@ -39,6 +39,7 @@ ime_rekey         rekey         rekey_unit_states     1
 ime_tracker       tracker       trk_mixed             1
 ime_tracker_ar    tracker       trk_mixed             1
 ime_tracker_done  tracker       trk_mixed             1
+ime_tracker_fwd   tracker       trk_fwd               1
 ime_ds_port       tracker       trk_mixed             1
 ime_tag_pool      tracker       trk_mixed             1
 ime_tag_queue     tracker       trk_mixed             1
@@ -46,6 +47,7 @@ ime_tweak_engine  tweak_engine  tweak_mix             1
 ime_aes_enc_pipe  tweak_engine  tweak_mix             1
 ime_aes_enc_round tweak_engine  tweak_mix             1
 ime_write_lanes   write_lanes   wl_mac_reset          29
+ime_write_data_buffer  write_lanes  wl_forward      31
 ime_fifo          write_lanes   wl_errors_stalls      9
 ime_rmw_engine    rmw_engine    rmw_engine_merge      1
 ime_rr_candidate  rmw_engine    rmw_engine_merge      1
