@@ -213,6 +213,7 @@ module ime_top
   logic                              wr_adm_live;
   logic                              rmw_adm_live;
   rmw_tag_t                          rmw_adm_tag;
+  wr_tag_t                           wr_pool_tag;
 
   // TWEAKS
   logic                              rt_start;
@@ -683,6 +684,7 @@ module ime_top
     .i_wr_adm_line(wr_adm_line),
     .o_wr_adm_tag(wr_adm_tag),
     .o_rmw_adm_tag(rmw_adm_tag),
+    .o_wr_pool_tag(wr_pool_tag),
     .i_fwd_enable(fwd_enable),
     .i_key_epoch(epoch),
     .i_shadow_live(shadow_live),
@@ -801,6 +803,8 @@ module ime_top
     .i_adm_valid(wr_adm_live),
     .i_adm_rmw(wr_adm_line.rmw),
     .i_adm_tag(wr_adm_tag),
+    .i_adm_wr_tag(wr_pool_tag),
+    .i_adm_rmw_tag(rmw_adm_tag),
     .i_adm_kid(wr_adm_line.kid),
     .i_adm_epoch(wr_adm_line.epoch),
     .i_adm_cipher(wr_adm_line.cipher),

@@ -19,6 +19,7 @@ module ime_tracker
     /* verilator lint_on UNUSEDSIGNAL */
     output wr_tag_t  o_wr_adm_tag,    // write-side index, WR_TAGS + RMW tag for an RMW
     output rmw_tag_t o_rmw_adm_tag,   // RMW tag an RMW takes this cycle
+    output wr_tag_t  o_wr_pool_tag,   // write tag a write takes this cycle
 
     // FORWARDING
     input  logic                 i_fwd_enable,
@@ -294,8 +295,9 @@ module ime_tracker
 
   assign o_rd_adm_tag = rd_head;
   assign o_wr_adm_tag = wr_tag_t'(adm_wt);
-  // Straight from the pool, so that the late rmw bit does not reach the RMW index decoders
+  // Straight from the pools, so that the late rmw bit does not reach the index decoders
   assign o_rmw_adm_tag = rmw_head;
+  assign o_wr_pool_tag = wr_tag_t'(wr_head);
 
   // ---------------------------------------------------------------------------
   // CAM

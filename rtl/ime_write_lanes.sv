@@ -10,6 +10,8 @@ module ime_write_lanes
     input logic       i_adm_valid,
     input logic       i_adm_rmw,
     input wr_tag_t    i_adm_tag,
+    input wr_tag_t    i_adm_wr_tag,     // write pool's head, i_adm_tag of a write
+    input rmw_tag_t   i_adm_rmw_tag,    // RMW pool's head, i_adm_tag - WR_TAGS of an RMW
     input kid_t       i_adm_kid,
     input logic       i_adm_epoch,
     input cipher_e    i_adm_cipher,
@@ -128,7 +130,7 @@ module ime_write_lanes
   logic [WR_TAGS-1:0] tweak_r;  // T0 is in the tweak buffer
   logic [WR_INDEXES-1:0] entered_r;
   logic [WR_INDEXES-1:0] ready;
-  logic adm_write;
+  logic [WR_INDEXES-1:0] adm_hit;
   logic wt_write;
 
   // STORED CANDIDATE
@@ -232,14 +234,25 @@ module ime_write_lanes
   wr_tag_t key_event_tag_r;
 
   // ADMISSION
+  // Each entry compares the early head of its own pool, and the late rmw bit only gates the
+  // result. A decode of the muxed index was the linked top's worst path.
+  always_comb begin
+    for (int t = 0; t < WR_INDEXES; t++) begin
+      if (t < WR_TAGS) adm_hit[t] = i_adm_valid && !i_adm_rmw && (i_adm_wr_tag == wr_tag_t'(t));
+      else adm_hit[t] = i_adm_valid && i_adm_rmw && (i_adm_rmw_tag == rmw_tag_t'(t - WR_TAGS));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_adm_valid) begin
-      tag_info_r[i_adm_tag] <= '{
-          kid: i_adm_kid,
-          epoch: i_adm_epoch,
-          cipher: i_adm_cipher,
-          integrity: i_adm_integrity
-      };
+    for (int t = 0; t < WR_INDEXES; t++) begin
+      if (adm_hit[t]) begin
+        tag_info_r[t] <= '{
+            kid: i_adm_kid,
+            epoch: i_adm_epoch,
+            cipher: i_adm_cipher,
+            integrity: i_adm_integrity
+        };
+      end
     end
   end
 
@@ -249,7 +262,7 @@ module ime_write_lanes
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_wr_en(i_adm_valid && !i_adm_rmw && i_rst_n),
-      .i_wr_tag(i_adm_tag),
+      .i_wr_tag(i_adm_wr_tag),
       .i_wr_data(i_adm_data),
       .i_rd_en(fetch_valid_r && !fetch_rmw && i_rst_n),
       .i_rd_tag(fetch_tag_r),
@@ -292,8 +305,7 @@ module ime_write_lanes
   // PER-TAG FLAGS
   // Admission clears a tag before the go of the same cycle sets it again. Only write tags carry
   // a go and a tweak flag, because RMW lines are ready once merged.
-  assign adm_write = i_adm_tag < wr_tag_t'(WR_TAGS);
-  assign wt_write  = i_wt_tag < wr_tag_t'(WR_TAGS);
+  assign wt_write = i_wt_tag < wr_tag_t'(WR_TAGS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -301,11 +313,13 @@ module ime_write_lanes
       tweak_r   <= '0;
       entered_r <= '0;
     end else begin
-      if (i_adm_valid && adm_write) begin
-        go_r[write_index(i_adm_tag)]    <= 1'b0;
-        tweak_r[write_index(i_adm_tag)] <= 1'b0;
+      for (int t = 0; t < WR_TAGS; t++) begin
+        if (adm_hit[t]) begin
+          go_r[t]    <= 1'b0;
+          tweak_r[t] <= 1'b0;
+        end
       end
-      if (i_adm_valid) entered_r[i_adm_tag] <= 1'b0;
+      entered_r <= entered_r & ~adm_hit;
       for (int k = 0; k < 2; k++) begin
         if (i_go_valid[k]) go_r[write_index(i_go_tag[k])] <= 1'b1;
       end
@@ -642,6 +656,10 @@ module ime_write_lanes
 
   assign held = int'(lookup_valid_r) + int'(fetch_valid_r) + int'(white_valid_r)
               + int'(entry_valid_r) + in_lanes_r + WOB_LINES - int'(free_count_r);
+
+  a_adm_heads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_adm_valid |-> i_adm_tag == (i_adm_rmw ? wr_tag_t'(WR_TAGS) + wr_tag_t'(i_adm_rmw_tag) : i_adm_wr_tag));
 
   a_credits_match_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owned_r) == held);

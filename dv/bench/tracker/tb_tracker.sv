@@ -35,6 +35,7 @@ module tb_tracker;
   wr_line_t                          wr_adm_line;
   wr_tag_t                           wr_adm_tag;
   rmw_tag_t                          rmw_adm_tag;
+  wr_tag_t                           wr_pool_tag;
   logic                              rt_start;
   rd_tag_t                           rt_start_tag;
   logic                              rt_valid;
@@ -154,6 +155,7 @@ module tb_tracker;
       .i_wr_adm_line(wr_adm_line),
       .o_wr_adm_tag(wr_adm_tag),
       .o_rmw_adm_tag(rmw_adm_tag),
+      .o_wr_pool_tag(wr_pool_tag),
       .i_fwd_enable(fwd_enable),
       .i_key_epoch(key_epoch),
       .i_shadow_live(shadow_live),
@@ -437,6 +439,8 @@ module tb_tracker;
   bit check_rmw_free;  // needs one log entry value per op
   int rmw_free_owed[NUM_PORTS];  // RMW ops whose completion and log entry are out
   int rmw_released;
+  int rmw_taken[NUM_PORTS];  // host RMWs admitted with a tag, per port
+  int rmw_given[NUM_PORTS];  // RMW tag releases counted to the port
 
   function automatic void fail_test(string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
@@ -1215,6 +1219,7 @@ module tb_tracker;
       end
       rmw_free_owed[p] -= int'(rmw_rel_cnt[p]);
       rmw_released += int'(rmw_rel_cnt[p]);
+      rmw_given[p] += int'(rmw_rel_cnt[p]);
       wr_rel_late += int'(wr_rel_cnt[p]);
       rmw_rel_late += int'(rmw_rel_cnt[p]);
       if (wr_rel_cnt[p] > 1) cov_rel_two++;
@@ -1509,6 +1514,9 @@ module tb_tracker;
       if (wr_adm_line.rmw != (index >= WR_TAGS)) fail_test("write-side index of the wrong pool");
       if (wr_adm_line.rmw && int'(rmw_adm_tag) != index - WR_TAGS)
         fail_test($sformatf("RMW tag %0d beside write-side index %0d", rmw_adm_tag, index));
+      if (!wr_adm_line.rmw && int'(wr_pool_tag) != index)
+        fail_test($sformatf("write pool tag %0d beside write-side index %0d", wr_pool_tag, index));
+      if (wr_adm_line.rmw && !wr_adm_line.job) rmw_taken[wr_adm_port]++;
       if (wt_tag_op[index] >= 0) fail_test($sformatf("write tag %0d handed out twice", index));
       if (op == refill_rmw) check_refill(index);
       wt_tag_op[index] = op;
@@ -1960,6 +1968,12 @@ module tb_tracker;
                 ));
     end
     if (held_wr != 0 || held_rmw != 0 || held_rd != 0) fail_test("tags still held after the drain");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rmw_given[p] != rmw_taken[p]) begin
+        fail_test($sformatf("%0d RMW tag releases counted to port %0d, which admitted %0d RMWs", rmw_given[p], p,
+                            rmw_taken[p]));
+      end
+    end
   endtask
 
   // Everything in flight is dropped by a reset, in the models as in the design
@@ -2025,6 +2039,8 @@ module tb_tracker;
       rd_rel_late_prev[p] = 0;
       rd_rel_out[p] = 0;
       rd_rel_owed[p] = 0;
+      rmw_taken[p] = 0;
+      rmw_given[p] = 0;
     end
     for (int t = 0; t < RD_TAGS; t++) begin
       rd_in_pipe[t]   = 1'b0;

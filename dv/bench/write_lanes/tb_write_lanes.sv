@@ -138,6 +138,8 @@ module tb_write_lanes;
   logic                   rst_n;
   logic                   adm_valid;
   wr_tag_t                adm_tag;
+  wr_tag_t                adm_wr_tag;
+  rmw_tag_t               adm_rmw_tag;
   kid_t                   adm_kid;
   logic                   adm_epoch;
   cipher_e                adm_cipher;
@@ -269,6 +271,8 @@ module tb_write_lanes;
       .i_adm_valid(adm_valid),
       .i_adm_rmw(adm_rmw),
       .i_adm_tag(adm_tag),
+      .i_adm_wr_tag(adm_wr_tag),
+      .i_adm_rmw_tag(adm_rmw_tag),
       .i_adm_kid(adm_kid),
       .i_adm_epoch(adm_epoch),
       .i_adm_cipher(adm_cipher),
@@ -476,6 +480,9 @@ module tb_write_lanes;
     admitted_count++;
     adm_valid  <= 1'b1;
     adm_tag    <= wr_tag_t'(tag);
+    // the other pool's head is whatever that pool holds, here a count that draws no random number
+    adm_wr_tag <= op.rmw ? wr_tag_t'(admitted_count % WR_TAGS) : wr_tag_t'(tag);
+    adm_rmw_tag <= op.rmw ? rmw_tag_t'(tag - WR_TAGS) : rmw_tag_t'(admitted_count % RMW_TAGS);
     adm_kid    <= op.kid;
     adm_epoch  <= op.epoch;
     adm_cipher <= op.cipher;
