@@ -247,11 +247,13 @@ module ime_hazard_cam
   // Read forwarding
   // A write in the update stage or beside the read on its line becomes the youngest write-type op
   // and cannot have its keys good yet, so either one stops the forward.
-  assign cmp_wr_shadow = i_shadow_live && (lk_wr_kid_r == i_shadow_kid) &&
-      (lk_wr_epoch_r != i_key_epoch);
-  assign cmp_wr_flag = !cmp_wr_shadow && !(i_switch && (lk_wr_kid_r == i_shadow_kid));
-  assign cmp_rd_shadow = i_shadow_live && (lk_rd_kid_r == i_shadow_kid) &&
-      (lk_rd_epoch_r != i_key_epoch);
+  assign cmp_wr_shadow = uses_shadow(
+      lk_wr_kid_r, lk_wr_epoch_r, i_shadow_live, i_shadow_kid, i_key_epoch
+  );
+  assign cmp_wr_flag = !cmp_wr_shadow && keeps_flag(lk_wr_kid_r, i_switch, i_shadow_kid);
+  assign cmp_rd_shadow = uses_shadow(
+      lk_rd_kid_r, lk_rd_epoch_r, i_shadow_live, i_shadow_kid, i_key_epoch
+  );
   assign cmp_rd_fwd = lk_rd_valid_r && lk_rd_enable_r && !cmp_rd_shadow && entry_fwd_ok &&
       !fwd_rd_wr && !cmp_same;
 

@@ -1,5 +1,7 @@
 // Youngest write-type op of every hazard CAM entry and the per-entry test for forwarding a read.
-module ime_hazard_cam_fwd #(
+module ime_hazard_cam_fwd
+  import ime_pkg::*;
+#(
     parameter int NUM_ENTRIES = 242,
     parameter int TAG_W = 8,
     parameter int KID_BITS = 9,
@@ -80,7 +82,7 @@ module ime_hazard_cam_fwd #(
       end
       kg_now[e] = yw_kg_r[e] ||
           (i_kg_valid && (i_kg_idx == ENTRY_W'(e)) && (i_kg_tag == yw_tag_r[e]));
-      flag_now[e] = yw_flag_r[e] && !(i_switch && (yw_kid_r[e] == i_shadow_kid));
+      flag_now[e] = yw_flag_r[e] && keeps_flag(yw_kid_r[e], i_switch, i_shadow_kid);
     end
   end
 
@@ -103,7 +105,7 @@ module ime_hazard_cam_fwd #(
   // NEXT STATE
   // ---------------------------------------------------------------------------
 
-  assign wr_flag  = i_wr_flag && !(i_switch && (i_wr_kid == i_shadow_kid));
+  assign wr_flag  = i_wr_flag && keeps_flag(i_wr_kid, i_switch, i_shadow_kid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -118,6 +118,7 @@ module ime_key_store
   logic       [ NUM_BANKS-1:0]                  shadow_ue_r;
 
   // LOOKUP PIPELINE
+  logic       [ NUM_BANKS-1:0]                  lk_shadow;  // lookup takes the shadow key
   logic       [ NUM_BANKS-1:0]                  lk_req_d1;
   logic       [ NUM_BANKS-1:0]                  lk_shadow_d1;
   logic       [ NUM_BANKS-1:0]                  bank_read_d1;
@@ -320,6 +321,13 @@ module ime_key_store
   assign o_shadow_kid  = shadow_kid_r;
 
   // LOOKUP PIPELINE
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      lk_shadow[b] = i_lk_req[b] &&
+          uses_shadow(i_lk_kid[b], i_lk_epoch[b], shadow_live_r, shadow_kid_r, epoch_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lk_req_d1    <= '0;
@@ -332,10 +340,8 @@ module ime_key_store
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         lk_req_d1[b] <= i_lk_req[b];
-        lk_shadow_d1[b] <= i_lk_req[b] && shadow_live_r && (i_lk_kid[b] == shadow_kid_r)
-                        && (i_lk_epoch[b] != epoch_r);
-        bank_read_d1[b] <= (i_lk_req[b] && !(shadow_live_r && (i_lk_kid[b] == shadow_kid_r)
-                        && (i_lk_epoch[b] != epoch_r))) || (sw_state_r == SW_READ);
+        lk_shadow_d1[b] <= lk_shadow[b];
+        bank_read_d1[b] <= (i_lk_req[b] && !lk_shadow[b]) || (sw_state_r == SW_READ);
       end
       lk_valid_r <= lk_req_d1;
       lk_ue_r    <= lk_req_d1 & ((lk_shadow_d1 & shadow_ue_r) | (~lk_shadow_d1 & dec_ue));

@@ -269,6 +269,19 @@ package ime_pkg;
     logic [REKEY_HOLE_W:0]   holes;
   } rekey_status_t;
 
+  // KEY SWITCH TESTS
+  // Op served by the retiring key
+  function automatic logic uses_shadow(input kid_t kid, input logic epoch, input logic shadow_live,
+                                       input kid_t shadow_kid, input logic key_epoch);
+    return shadow_live && (kid == shadow_kid) && (epoch != key_epoch);
+  endfunction
+
+  // Forward flag kept through a switch
+  function automatic logic keeps_flag(input kid_t kid, input logic switching,
+                                      input kid_t shadow_kid);
+    return !(switching && (kid == shadow_kid));
+  endfunction
+
   // REGISTER MAP (byte offsets)
   localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h004;
