@@ -1830,6 +1830,16 @@ static int find_loaned(const line_t *entry, const request_t *request, int versio
   return -1;
 }
 
+/* Earliest lent controller read after the handshake, for a read that failed after its controller read */
+static int find_loaned_any(const line_t *entry, const request_t *request) {
+  for (int r = 0; entry && r < entry->read_count; r++)
+    if (entry->reads[r].loaned && entry->reads[r].seq > request->seq) return r;
+  return -1;
+}
+
+/* A read that fails with KEY_UE has read the controller unless its R-K2 word may be the bad one */
+static int key_ue_after_read(int version) { return !((version_at(version)->bank_faults >> BANK_RK2) & 1); }
+
 /* An earlier lent controller read after the handshake that is equal to read r in every field the
    checks use, or -1 */
 static int earlier_equal_loan(const line_t *entry, const request_t *request, int r) {
@@ -2215,6 +2225,7 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
                        int resp, outcome_t *outcome) {
   choice_t choices[MAX_CHOICES];
   int count;
+  int lent_mac;
 
   /* a controller read that a forward also explains is lent, as for a line served without the remap */
   if (resp == RESP_OKAY) {
@@ -2263,6 +2274,27 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
       if (outcome->record < 0) outcome->record = r;
     }
   }
+
+  /* a lent controller read is taken back only when no other read explains the line */
+  lent_mac = !outcome->log.log_count;
+  for (int c = 0; c < count && outcome->record < 0; c++)
+    if (choices[c].inside && version_at(choices[c].version)->read_fault && key_ue_after_read(choices[c].version))
+      outcome->record = find_loaned_any(entry, request);
+  for (int r = 0; entry && lent_mac && r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+    choice_t at_read[MAX_CHOICES];
+    int read_count;
+
+    if (!read->loaned || read->seq <= request->seq) continue;
+    read_count = line_choices(request, line, base, read->seq, read->seq, at_read);
+    for (int c = 0; c < read_count; c++) {
+      if (!at_read[c].inside || read_mac_ok(entry, read, request, at_read[c].version)) continue;
+      log_option(&outcome->log, version_kid(request, at_read[c].version), CAUSE_MAC);
+      if (outcome->record < 0) outcome->record = r;
+    }
+  }
+  outcome->reclaim = outcome->record >= 0 && entry->reads[outcome->record].loaned;
+
   for (int c = 0; c < count; c++)
     if (choices[c].outside) log_option(&outcome->log, version_kid(request, choices[c].version), CAUSE_KID_RANGE);
   if (outcome->log.log_count) {
@@ -2359,6 +2391,10 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       outcome->ok = 1;
       outcome->cause = CAUSE_KEY_UE;
       outcome->record = find_read(entry, request, list[c], data, 0, 1);
+      if (outcome->record < 0 && key_ue_after_read(list[c])) {
+        outcome->record = find_loaned_any(entry, request);
+        outcome->reclaim = outcome->record >= 0;
+      }
     } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], 0)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_MAC;

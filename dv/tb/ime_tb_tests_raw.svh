@@ -19,6 +19,7 @@
       "raw_cam_empty": raw_cam_empty();
       "raw_latency": raw_latency();
       "raw_thru": raw_thru();
+      "raw_loan": raw_loan();
       default: found = 0;
     endcase
     if (found) raw_end();
@@ -1077,3 +1078,98 @@
     $display("FIGURE raw_cam_empty 1500 lines read as their write ended, %0d without an AR, engine idle after",
              without_ar);
   endtask
+
+  // A read forwarded from a write and held by RREADY, then a read of the line that fails after its own
+  // controller read. The model first matches that controller read to the forwarded read as well, and
+  // must take it back for the failing read.
+  task raw_loan_pair(line_idx_t line, kid_t write_kid, kid_t fail_kid, int fault_bank, output ime_req forwarded_req,
+                     output ime_req failing_req, input line_data_t data);
+    ime_req write_req;
+    int reads_before;
+    longint start;
+    ds.hold_write_b_lines[line] = 1;
+    write_req = up[1].write_line(addr_of(line), write_kid, data);
+    raw_wait_issued(line, write_req);
+    foreach (up[p]) up[p].rready_rate = 0;
+    reads_before = ds.reads_of(line);
+    forwarded_req = up[0].read(addr_of(line), 0, write_kid, raw_free_read_id(0));
+    env.wait_cycles(40);
+    if (fault_bank >= 0) begin
+      flip_key_bit(fault_bank, fail_kid, 1, 3);
+      flip_key_bit(fault_bank, fail_kid, 1, 60);
+      model_key_fault_bank(fail_kid, fault_bank);
+    end
+    ds.hold_write_b_lines.delete(line);
+    env.wait_req(write_req);
+    expect_resp(write_req, AXI_RESP_OKAY);
+    if (ds.reads_of(line) != reads_before) raw_miss($sformatf("%s sent an AR", forwarded_req.describe()));
+    failing_req = up[1].read(addr_of(line), 0, fail_kid, raw_free_read_id(1));
+    start = cycle;
+    while (ds.reads_of(line) == reads_before && cycle - start < 2000) @(posedge env.ctrl.clk);
+    if (ds.reads_of(line) != reads_before + 1)
+      tb_fail($sformatf("%s sent %0d ARs, expected 1", failing_req.describe(), ds.reads_of(line) - reads_before));
+    env.wait_cycles(400);
+
+    // the forwarded read's R first, so that it takes the controller read on loan
+    up[0].rready_rate = 100;
+    env.wait_req(forwarded_req);
+    up[1].rready_rate = 100;
+    env.wait_req(failing_req);
+    foreach (up[p]) up[p].rready_rate = 80;
+    expect_data(forwarded_req, 0, data);
+    expect_resp(failing_req, AXI_RESP_SLVERR);
+    raw_forwarded[0]++;
+  endtask
+
+  task raw_loan();
+    kid_t kid;
+    kid_t src;
+    kid_t dst;
+    kid_t other;
+    line_idx_t line;
+    line_idx_t base;
+    line_data_t plain[$];
+    ime_req forwarded_req;
+    ime_req failing_req;
+    rekey_state_e state;
+    bit error;
+    bit refused;
+    int holes;
+    int code;
+    rekey_ptr_t ptr;
+    start();
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 60;
+    raw_clear_counts();
+
+    // KEY_UE on R-K1D after the controller read
+    for (int n = 0; n < 2; n++) begin
+      kid = unused_kid();
+      mac_key(kid, n ? CIPH_XTS256 : CIPH_XTS128, n);
+      line = fresh_lines(1);
+      raw_loan_pair(line, kid, kid, BANK_RK1D, forwarded_req, failing_req, random_line());
+      pop_expect(addr_of(line), kid, 1, 0, ERR_KEY_UE);
+    end
+    raw_check_counts("after reads failing on R-K1D");
+
+    // MAC failure of a line that the remap serves, written by a key ID outside the job
+    src = unused_kid();
+    mac_key(src, CIPH_XTS128, 1);
+    dst = unused_kid();
+    mac_key(dst, CIPH_XTS256, 1);
+    other = unused_kid();
+    mac_key(other, CIPH_XTS128, 0);
+    base = page_lines(8);
+    write_batch(base, 8, src, plain);
+    fw.ime_rekey_start(src, dst, base, 8, refused, code);
+    if (refused) tb_fail($sformatf("ime_rekey_start refused with code %0d", code));
+    fw.ime_rekey_wait(state, error, holes, ptr);
+    if (state != REKEY_DONE || error) tb_fail($sformatf("re-key job ended in %s, ERROR %0d", state.name(), error));
+    for (int n = 0; n < 4; n++)
+      raw_loan_pair(base + 2 * n, other, n % 2 ? src : dst, -1, forwarded_req, failing_req, random_line());
+    drain_log();
+    raw_check_counts("after remapped reads failing their MAC");
+    fw.ime_rekey_release(refused, code);
+    $display("FIGURE raw_loan 6 forwarded reads whose controller read a failing read took back");
+  endtask
+

@@ -12,11 +12,19 @@
 
 #define CAUSE_KEY_UE 3
 #define CAUSE_DS_WR  5
+#define CAUSE_MAC    9
 #define BANK_RK2     0
+#define BANK_RK1D    1
 #define BANK_WK1     3
 
 #define FWD_CTRL     0x01C
 #define PORT0_RD_FWD 0x160
+#define REKEY_SRC    0x180
+#define REKEY_DST    0x184
+#define REKEY_BASE   0x188
+#define REKEY_LINES  0x190
+#define REKEY_CTRL   0x198
+#define REKEY_STATUS 0x19C
 
 typedef struct {
   int kid;
@@ -462,6 +470,125 @@ static void test_forward_loan(void) {
   report("controller reads lent by forwarded reads", before);
 }
 
+/* PORTn_RD_FWD once the forwarded read is certain */
+static void expect_taken_back(const char *name, int port) {
+  int low;
+  int high;
+
+  if (!model_fwd_bounds(port, &low, &high) || low != 1) {
+    printf("FAIL %s: PORT%d_RD_FWD lower bound %d, expected 1\n", name, port, low);
+    failures++;
+  }
+  model_csr_read(PORT0_RD_FWD + 4 * port, 0, 0);
+  expect_fault("PORTn_RD_FWD reads 0 after the loan was taken back");
+}
+
+/* A read that fails after its own controller read takes that read back from a forwarded read it was lent to */
+static void test_forward_loan_failures(void) {
+  fwd_key_t key;
+  fwd_key_t src;
+  fwd_key_t dst;
+  uint8_t plain[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint8_t zero[IME_LINE_BYTES] = {0};
+  uint32_t words[16];
+  uint64_t base = 0x180000;
+  uint64_t addr = base + 2 * 64;
+  int before = failures;
+
+  /* KEY_UE on R-K1D */
+  fresh();
+  program(&key, 20, 0, 0);
+  random_line(plain);
+  write_begin(0, 1, addr, 20, plain);
+  read_begin(1, 2, addr, 20);
+  tick(12);
+  model_key_fault_bank(20, BANK_RK1D);
+  write_issue(&key, addr, plain, OKAY, cipher);
+  model_b_check(0, 1, OKAY);
+  read_begin(1, 3, addr, 20);
+  read_begin(1, 4, addr, 20);
+  controller_read(addr, cipher, 0);
+  r_beat(1, 2, plain, OKAY);
+  r_beat(1, 3, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  expect_clean("forwarded read, then a read that fails on R-K1D after the lent controller read");
+  expect_taken_back("read failing with KEY_UE after R-K1D", 1);
+  r_beat(1, 4, plain, OKAY);
+  expect_fault("a third read answered from the controller read that the KEY_UE read took back");
+
+  /* a bad R-K2 word fails the read before its controller read, so the loan stays */
+  fresh();
+  program(&key, 20, 0, 0);
+  write_begin(0, 1, addr, 20, plain);
+  read_begin(1, 2, addr, 20);
+  tick(12);
+  model_key_fault_bank(20, BANK_RK2);
+  write_issue(&key, addr, plain, OKAY, cipher);
+  model_b_check(0, 1, OKAY);
+  read_begin(1, 3, addr, 20);
+  controller_read(addr, cipher, 0);
+  r_beat(1, 2, plain, OKAY);
+  r_beat(1, 3, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  model_csr_read(PORT0_RD_FWD + 4, 0, 0);
+  expect_clean("read failing on R-K2 leaves the controller read lent, so no read was forwarded for certain");
+
+  /* MAC failure of a line the remap serves, the write and the forwarded read of a key ID outside the job */
+  fresh();
+  program(&src, 5, 0, 1);
+  program(&dst, 6, 1, 1);
+  program(&key, 7, 0, 0);
+  model_csr_write(REKEY_SRC, 5, 15, 0);
+  model_csr_write(REKEY_DST, 6, 15, 0);
+  model_csr_write(REKEY_BASE, (int)(base >> 6), 15, 0);
+  model_csr_write(REKEY_LINES, 4, 15, 0);
+  model_csr_write(REKEY_CTRL, 1, 15, 0);
+  tick(1);
+  model_csr_read(REKEY_STATUS, 1, 0);
+  expect_clean("re-key job over the line started");
+  random_line(plain);
+  write_begin(0, 1, addr, 7, plain);
+  read_begin(1, 2, addr, 7);
+  tick(12);
+  write_issue(&key, addr, plain, OKAY, cipher);
+  model_b_check(0, 1, OKAY);
+  read_begin(1, 3, addr, 5);
+  read_begin(1, 4, addr, 7);
+  controller_read(addr, cipher, 0);
+  r_beat(1, 2, plain, OKAY);
+  r_beat(1, 3, zero, SLVERR);
+  model_err_entry(addr, 5, 1, 0, CAUSE_MAC);
+  expect_clean("forwarded read, then a remapped read that fails the MAC of the lent controller read");
+  expect_taken_back("remapped read failing its MAC", 1);
+  r_beat(1, 4, plain, OKAY);
+  expect_fault("a third read answered from the controller read that the remapped read took back");
+
+  /* KEY_UE on R-K1D of SRC, which serves the line for both key IDs of the job */
+  model_key_fault_bank(5, BANK_RK1D);
+  model_csr_write(PORT0_RD_FWD + 4, 0, 15, 0);
+  addr += 64;
+  random_line(plain);
+  write_begin(0, 5, addr, 5, plain);
+  read_begin(1, 6, addr, 5);
+  tick(12);
+  write_issue(&src, addr, plain, OKAY, cipher);
+  model_b_check(0, 5, OKAY);
+  read_begin(1, 7, addr, 6);
+  read_begin(1, 8, addr, 5);
+  ime_bytes_to_sv(cipher, words, IME_LINE_BYTES);
+  controller_read(addr, cipher, model_line_mac(5, addr, words));
+  r_beat(1, 6, plain, OKAY);
+  r_beat(1, 7, zero, SLVERR);
+  model_err_entry(addr, 5, 1, 0, CAUSE_KEY_UE);
+  expect_clean("forwarded read, then a remapped read that fails on R-K1D after the lent controller read");
+  expect_taken_back("remapped read failing with KEY_UE after R-K1D", 1);
+  r_beat(1, 8, plain, OKAY);
+  expect_fault("a third read answered from the controller read that the remapped KEY_UE read took back");
+  fresh();
+  report("lent controller reads taken back by failing reads", before);
+}
+
 int run_model_forward(void) {
   printf("NOTE the model errors printed below are provoked on purpose\n");
   test_forward_basic();
@@ -469,5 +596,6 @@ int run_model_forward(void) {
   test_forward_failures();
   test_forward_outcomes();
   test_forward_loan();
+  test_forward_loan_failures();
   return failures;
 }
