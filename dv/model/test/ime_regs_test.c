@@ -352,7 +352,7 @@ static void test_fields(void) {
   int before = failures;
 
   /* constants */
-  CHECK_MACRO(IME_VERSION_VALUE, 0x00010200);
+  CHECK_MACRO(IME_VERSION_VALUE, 0x00010300);
   CHECK_MACRO(IME_KEY_DATA_WORDS, 16);
   CHECK_MACRO(IME_NUM_PORTS, 2);
   CHECK_MACRO(IME_ERR_LOG_DEPTH, 16);
