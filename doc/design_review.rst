@@ -53,7 +53,7 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - The admission cycle held the quota multiply, the DRR pick, a 240-entry CAM compare, the entry update and forwarding, about 4.2 ns against 2.35 ns.
      - high
      - Quota products are running registers, the admission cycle holds only the pick and the bank address, and the CAM has compare and update stages with forwarding.
-     - CAM testbench ``cam_forwarding``, ``cam_lookup_meets_completion``. ``make synth``: the regulator, which holds the admission pick, has +271.4 ps of slack at the slow corner. The tracker with the CAM has +249.0 ps, and the linked top has +96.5 ps.
+     - CAM testbench ``cam_forwarding``, ``cam_lookup_meets_completion``. ``make synth``: the regulator, which holds the admission pick, has +231.7 ps of slack at the slow corner. The tracker with the CAM has +148.3 ps, and the linked top has +72.7 ps.
    * - 9
      - The first write lane stage held the tweak doubling, P xor Tj xor K0 and a full round, about 2.75 ns.
      - medium

@@ -20,7 +20,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- The items that the requirements leave to later work, other than the integrity MAC and the background re-key engine, are not built: read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels. Of forwarding, the protocol models and the hazard CAM's forward decision with its proofs and testbench are built. The tracker ties the CAM's forwarding inputs off, and the data path (the write data copy, the forward data buffer, the tracker's forward handling, FWD_CTRL and the PORTn_RD_FWD counters) is not built, so no read is forwarded and the interface does not describe forwarding yet. The CAM's forward logic is therefore not synthesized in the tracker, and its timing rests on a synthesis of the CAM alone outside ``make synth`` (+485.0 ps, against +490.7 ps before).
+- Clock gating of idle lanes and one key store shared by two subchannels, the last two items that the requirements leave to later work, are not built.
 - With forwarding, ``murphi/line_order.m`` fits five minutes only at one line. ``make model`` runs it at one line with forwarding and again, from a copy made by sed, at two lines with forwarding off, which has the states of the model before forwarding. Forwarding across two lines, and a write tag reused by a write of another line, are not model-checked.
 - ``make gls`` puts its gates into the top only when ``GLS_TOP_UNITS`` names it, and the re-key unit bench is not run on gates.
 - The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.
@@ -64,4 +64,8 @@ Weaknesses found by probes and by reasoning
 - The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests pass on the RTL with the new check in the CI run of release 1.1.
 - The AES-128-only build of the encrypt pipe (``AES256 = 0``) has no user yet. It is checked only by ``aes_pipe128`` against the C model, with random keys, blocks and bypass lines at two lanes.
 - The interface leaves some behaviour of the firmware sequences open, so ``regs_header`` does not judge it. The order of the KEY_DATA writes and of the two error address reads is not given, and the test accepts any order (the header writes k1 and k2 words in turn and reads ERR_ADDR_LO first). What ``ime_port_share`` writes for a cap beyond the 13-bit field or a weight beyond the 4-bit field is not given either. The header writes a cap of 4,096 there, but it keeps only the low four bits of the weight, so a weight of 16 is written as 0 and stored as 1. The test prints these values and does not check them. ``ime_err_pop`` returns 0 for an empty log and 1 otherwise, and the test checks only that the two differ.
+- Whether a read that meets a write in flight is forwarded depends on cycle timing that the ports do not show, so the reference model cannot always tell a forwarded read from one that was served by the controller. It then lends the controller read to that read, and a later read that needs it takes it back. PORTn_RD_FWD is checked against the bounds that follow, exact only where the interface leaves no choice. The model has these known gaps, none of which has failed a test: a read that fails with KEY_UE on its R-K2 word still uses up a later controller read of its line, although it made none, so a read whose controller read came back with an error can then be judged against the wrong one. A KEY_UE read prefers a controller read that was not lent even when its own was the lent one. A read that fails with KEY_UE after its R-K1D read is accepted without a controller read of its line after its handshake. A read that takes back a lent controller read credits the port of the earliest loan, which may be the other port's. On a remapped line that two keys may serve, a MAC failure of a lent controller read is allowed only when nothing else was logged. An OKAY read is accepted from a controller read although the key state has a bad R-K1D or R-MAC word, because the model cannot see when that word was read.
+- Verilator 5.052 does not short-circuit ``&&`` inside a function that calls ``$urandom`` on its right side, so a random draw there runs even when the left side is false and shifts a testbench's stimulus. The tracker testbench draws in its own ``if`` for that reason. Inside an ``always`` block the operator behaves as the language defines.
+- ``m14`` is proved equivalent on the key store before its shadow test became the package function ``uses_shadow``. The loop that the row changes now reads the function's result, and the proof was not run again.
+- The forwarding tests count a read as forwarded only from the controller's AR count and the R latency at the ports. ``raw_latency`` measures the forwarded read with the engine idle, and ``raw_thru`` and ``raw_isolation`` with one 20,000-cycle stream on seed 1.
 - The key command sequences do not check that their KEY_CMD write was taken. A write that returns PSLVERR (key ID 0, or a command still busy) leaves KEY_STS to the previous command, and the sequence returns that command's CODE. The KEY_DATA writes of ``ime_key_program`` are dropped in the same way while a command is busy, and the KEY_STS poll has no time limit.

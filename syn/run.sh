@@ -4,7 +4,7 @@ cd "$(dirname "$0")/.."
 build=${BUILD_DIR:-build}/synth
 jobs=${JOBS:-2}
 only=${UNITS:-}
-top_mb=${TOP_MB:-6000}
+top_mb=${TOP_MB:-7000}
 lib_src=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}/lib/NLDM
 lib_dir=$build/lib
 export TMPDIR=/tmp SYN_LIB_DIR=$lib_dir
@@ -55,7 +55,7 @@ run_top() {
   SYN_MODULE=ime_top SYN_PARAMS="" SYN_STUBS=$out/stubs.v SYN_OUT=$out /usr/bin/time -f "%e %M" \
     -o "$out/time.txt" yosys -q -l "$out/yosys.log" -c syn/synth.tcl >"$out/yosys.out" 2>&1 || return
 
-  # The linked top peaks at about 4.7 GB in OpenSTA. It is not started on a machine that
+  # The linked top peaks at about 6.5 GB in OpenSTA. It is not started on a machine that
   # has less free, because the kernel would then kill the largest job, which may be another.
   free_mb=$(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo)
   if ((free_mb < top_mb)); then
