@@ -1892,6 +1892,15 @@ static int fwd_reads_open(int port) {
   return 0;
 }
 
+static uint32_t fwd_open_lines(int port) {
+  uint32_t lines = 0;
+
+  for (int slot = 0; slot < requests.count; slot++)
+    if (request_at(slot)->open && !request_at(slot)->write && request_at(slot)->port == port)
+      lines += (uint32_t)request_at(slot)->lines;
+  return lines;
+}
+
 /* Taken writes of FWD_CTRL and PORTn_RD_FWD. A clear of ENABLE stops forwarding for reads ordered after
    the cycle that follows the access phase, and a set starts it from there, so either value may apply to
    a read ordered in that cycle. */
@@ -1927,8 +1936,14 @@ static void fwd_register_read(int addr, uint32_t data, int slverr) {
       fwd_register_fault("FWD_CTRL read %08x, expected %08x", data, (unsigned)fwd_enable);
     return;
   }
-  if (fwd_known[port] && (data < fwd_low[port] || data > fwd_high[port]))
-    fwd_register_fault("PORT%d_RD_FWD read %u, the model allows %u to %u", port, data, fwd_low[port], fwd_high[port]);
+  /* A forwarded line may be counted before its R beat is handshaken, by the cycle after the beat is
+     presented at the latest, so every line of a read still open on the port may already be in the count. */
+  if (fwd_known[port]) {
+    uint32_t high = fwd_high[port] + fwd_open_lines(port);
+
+    if (data < fwd_low[port] || data > high)
+      fwd_register_fault("PORT%d_RD_FWD read %u, the model allows %u to %u", port, data, fwd_low[port], high);
+  }
 }
 
 int model_fwd_faults(void) { return fwd_register_faults; }

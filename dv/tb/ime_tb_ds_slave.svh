@@ -334,6 +334,12 @@ class ime_ds_slave;
     return b_valid && line_of(b_current.addr) == line && is_merge(b_current.id) == merge;
   endfunction
 
+  // The write's AW has been taken, with or without its W
+  function bit write_issued(line_idx_t line, bit merge = 0);
+    foreach (aw_waiting[i]) if (line_of(aw_waiting[i].addr) == line && is_merge(aw_waiting[i].id) == merge) return 1;
+    return write_waiting(line, merge);
+  endfunction
+
   function int writes_waiting();
     return b_jobs.size() + b_valid;
   endfunction

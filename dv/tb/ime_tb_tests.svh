@@ -11,6 +11,7 @@ class ime_tb_tests;
   bit stop_background;
   bit background_running;
   int bypass_rate = 10;  // percent of random requests on kid 0
+  bit fwd_off;  // +FWD_OFF, forwarding cleared before any traffic
 
   function new(ime_tb_env env);
     this.env = env;
@@ -92,6 +93,7 @@ class ime_tb_tests;
   task start();
     env.reset(16);
     fw.wait_scrub();
+    if (fwd_off) forwarding_off();
   endtask
 
   task finish();
@@ -99,10 +101,34 @@ class ime_tb_tests;
     compare_registers();
     drain_log();
     sb.final_check();
+    if (fwd_off) check_forwarding_off();
     $display("requests %0d, R beats %0d, controller writes %0d, controller reads %0d, entropy words %0d",
              sb.requests, sb.r_beats, sb.ds_writes, sb.ds_reads, sb.entropy_words);
     $display("TEST PASSED");
     $finish;
+  endtask
+
+  // FORWARDING OFF
+
+  task forwarding_off();
+    bit [31:0] value;
+    fw.write_ok(FWD_CTRL_ADDR, 0);
+    fw.read_ok(FWD_CTRL_ADDR, value);
+    if (value != 0) tb_fail($sformatf("FWD_CTRL reads %h after a write of 0", value));
+  endtask
+
+  // A reset in the test would have set ENABLE again, so it is read back as well as both counters.
+  task check_forwarding_off();
+    bit [31:0] enable;
+    bit [31:0] forwarded[NUM_PORTS];
+    fw.read_ok(FWD_CTRL_ADDR, enable);
+    foreach (forwarded[p]) fw.read_ok(p ? PORT1_RD_FWD_ADDR : PORT0_RD_FWD_ADDR, forwarded[p]);
+    $display("forwarding off: FWD_CTRL %h, PORT0_RD_FWD %0d, PORT1_RD_FWD %0d", enable, forwarded[0], forwarded[1]);
+    if (enable != 0) tb_fail($sformatf("FWD_CTRL reads %h at the end of a run with forwarding off", enable));
+    foreach (forwarded[p])
+      if (forwarded[p] != 0) tb_fail($sformatf("PORT%0d_RD_FWD counts %0d reads with forwarding off", p, forwarded[p]));
+    if (model_fwd_faults() != 0)
+      tb_fail($sformatf("%0d FWD_CTRL or PORTn_RD_FWD access(es) disagreed with the model", model_fwd_faults()));
   endtask
 
   function addr_t addr_of(line_idx_t line);

@@ -123,6 +123,9 @@
     early.push_back(up[1].write_line(addr_of(lines[1]), 0, random_line()));
     early.push_back(up[0].write_line(addr_of(lines[2]), 0, random_line()));
     early.push_back(up[1].read(addr_of(lines[3]), 0, 0));
+    // The reset sets FWD_CTRL.ENABLE again, and the ports stay closed until the scrub ends, so a run
+    // with forwarding off clears it here ahead of the first admission.
+    if (fwd_off) forwarding_off();
     last_closed = -1;
     first_open = -1;
     do begin

@@ -102,12 +102,12 @@
 
   // PAIRS
 
-  // The write has reached the controller, so it has passed its key reads and is ordered ahead of any
-  // read handshaken from now on.
+  // The write's AW has been taken at the controller, so it has passed its key reads and is ordered ahead
+  // of any read handshaken from now on. Its W may still be on the way.
   task raw_wait_issued(line_idx_t line, ime_req write_req);
     longint start;
     start = cycle;
-    while (!ds.write_waiting(line) && !write_req.done) begin
+    while (!ds.write_issued(line) && !write_req.done) begin
       if (cycle - start > 5000) tb_fail($sformatf("%s never reached the controller", write_req.describe()));
       @(posedge env.ctrl.clk);
     end
@@ -210,20 +210,83 @@
 
   // TESTS
 
+  // COUNTER TIMING
+
+  bit raw_polling;
+  bit raw_poll_running;
+  ime_apb_txn raw_polls[$];
+
+  // PORTn_RD_FWD read back to back, from a random phase so that some reads fall in the cycle after an
+  // R beat whichever parity the R has
+  task raw_poll_counter(int port);
+    raw_poll_running = 1;
+    raw_polls.delete();
+    env.wait_cycles($urandom_range(1));
+    while (raw_polling) begin
+      ime_apb_txn txn;
+      txn = new();
+      txn.addr = port ? PORT1_RD_FWD_ADDR : PORT0_RD_FWD_ADDR;
+      fw.apb.run(txn);
+      raw_polls.push_back(txn);
+    end
+    raw_poll_running = 0;
+  endtask
+
+  // A forwarded read that returns OKAY is counted from the cycle after its first R beat is presented at
+  // the latest, and never before its AR handshake. Returns the reads that fell in that cycle.
+  function int raw_check_count_timing(ime_req read_req, int counted);
+    int exact;
+    if (read_req.first_rvalid_cycle < 0) raw_miss($sformatf("%s: no R beat was seen", read_req.describe()));
+    foreach (raw_polls[i]) begin
+      ime_apb_txn txn;
+      txn = raw_polls[i];
+      if (txn.aborted) continue;
+      if (txn.slverr) raw_miss($sformatf("PSLVERR on a read of PORT%0d_RD_FWD", read_req.port));
+      if (txn.cycle == read_req.first_rvalid_cycle + 1) exact++;
+      if (txn.cycle > read_req.first_rvalid_cycle && txn.rdata != counted + 1)
+        raw_miss($sformatf("%s: PORT%0d_RD_FWD reads %0d in cycle %0d, the first R beat was in cycle %0d, expected %0d",
+                           read_req.describe(), read_req.port, txn.rdata, txn.cycle, read_req.first_rvalid_cycle,
+                           counted + 1));
+      if (txn.cycle <= read_req.hs_cycle && txn.rdata != counted)
+        raw_miss($sformatf("%s: PORT%0d_RD_FWD reads %0d in cycle %0d, before the AR handshake in cycle %0d",
+                           read_req.describe(), read_req.port, txn.rdata, txn.cycle, read_req.hs_cycle));
+      if (txn.rdata != counted && txn.rdata != counted + 1)
+        raw_miss($sformatf("%s: PORT%0d_RD_FWD reads %0d in cycle %0d, expected %0d or %0d", read_req.describe(),
+                           read_req.port, txn.rdata, txn.cycle, counted, counted + 1));
+    end
+    return exact;
+  endfunction
+
   task raw_basic();
     ime_req write_req;
     ime_req read_req;
     int pairs;
+    int exact;
     start();
     raw_keys();
     raw_expect_enable(1, "after reset");
     raw_clear_counts();
+    foreach (up[p]) up[p].track_rvalid = 1;
     foreach (raw_kid[k]) begin
       for (int n = 0; n < 8; n++) begin
-        raw_pair(n % 2, (n / 2) % 2, fresh_lines(1), raw_kid[k], raw_kid[k], 1, write_req, read_req);
+        automatic int read_port = (n / 2) % 2;
+        int counted;
+        counted = raw_forwarded[read_port];
+        raw_polling = 1;
+        raw_poll_running = 1;
+        fork
+          raw_poll_counter(read_port);
+        join_none
+        raw_pair(n % 2, read_port, fresh_lines(1), raw_kid[k], raw_kid[k], 1, write_req, read_req);
+        raw_polling = 0;
+        while (raw_poll_running) @(posedge env.ctrl.clk);
+        exact += raw_check_count_timing(read_req, counted);
         pairs++;
       end
     end
+    foreach (up[p]) up[p].track_rvalid = 0;
+    tb_info($sformatf("PORTn_RD_FWD read %0d times in the cycle after a forwarded read's first R beat", exact));
+    if (exact == 0) tb_fail("no PORTn_RD_FWD read fell in the cycle after a forwarded read's first R beat");
     raw_check_counts("after pairs of every mode");
     raw_loose(200, {raw_kid[0], raw_kid[1], raw_kid[2], raw_kid[3], raw_kid[4]});
     raw_check_counts("after reads of free timing", 0);
@@ -409,6 +472,7 @@
     real read_rate;
     start();
     raw_stream_setup();
+    raw_clear_counts();
     ars_before = ds.reads_taken_total;
     raw_stream_start();
     env.wait_cycles(2000);
@@ -426,6 +490,51 @@
     if (ds.reads_taken_total != ars_before)
       raw_miss($sformatf("%0d ARs for the %0d reads of the RAW stream, expected none", ds.reads_taken_total - ars_before,
                          raw_stream_reads.size()));
+    foreach (raw_stream_reads[i]) raw_forwarded[raw_stream_reads[i].port]++;
+    raw_check_counts("after the stream");
+  endtask
+
+  // A key command, with the cycle of its KEY_CMD write and the first cycle in which KEY_STS reads BUSY
+  // clear. That cycle is taken from o_irq with only KEY_DONE enabled: KEY_DONE is set in the cycle after
+  // it, and o_irq rises one cycle later still.
+  task raw_timed_command(key_op_e op, kid_t kid, cipher_e mode, output longint taken, output longint ended);
+    ime_apb_txn txn;
+    int code;
+    bit error;
+    longint start;
+    if (op == KEY_OP_PROGRAM) begin
+      fw.write_key_data(mode, random_key(mode), random_key(mode));
+      pool_mode[kid] = mode;
+    end
+    fw.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_KEY_DONE);
+    fw.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_KEY_DONE);
+    env.wait_cycles(3);
+    if (env.apb.vif.irq !== 1'b0) tb_fail("o_irq high with KEY_DONE cleared before a key command");
+    env.apb.irq_trace.delete();
+    env.apb.irq_trace_on = 1;
+    txn = new();
+    txn.write = 1;
+    txn.addr = REG_KEY_CMD;
+    txn.wdata = fw.key_cmd_word(op, kid, mode);
+    fw.apb.run(txn);
+    if (txn.slverr) tb_fail($sformatf("PSLVERR on KEY_CMD %s for kid %0d", op.name(), kid));
+    taken = txn.cycle;
+    fw.finish_command(kid, code, error);
+    if (code != 0 || error) tb_fail($sformatf("KEY_CMD %s for kid %0d ended with code %0d", op.name(), kid, code));
+    start = cycle;
+    while (env.apb.vif.irq !== 1'b1 && cycle - start < 8) @(posedge env.ctrl.clk);
+    env.wait_cycles(1);
+    env.apb.irq_trace_on = 0;
+    ended = -1;
+    for (longint c = taken + 1; c <= cycle; c++) begin
+      if (env.apb.irq_trace.exists(c) && env.apb.irq_trace[c] === 1'b1) begin
+        ended = c - 2;
+        break;
+      end
+    end
+    if (ended < taken) tb_fail($sformatf("no KEY_DONE on o_irq after KEY_CMD %s for kid %0d", op.name(), kid));
+    fw.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_KEY_DONE);
+    fw.write_ok(REG_IRQ_ENABLE, 0);
   endtask
 
   task raw_isolation();
@@ -436,32 +545,36 @@
     int busy_worst;
     int busy_reads;
     kid_t other;
-    int code;
     start();
     raw_stream_setup();
     other = unused_kid();
+    raw_clear_counts();
     ars_before = ds.reads_taken_total;
     raw_stream_start();
     env.wait_cycles(1500);
     for (int n = 0; n < 4; n++) begin
-      starts.push_back(cycle);
-      if (n % 2 == 0) program_key(other, chance(50) ? CIPH_XTS128 : CIPH_XTS256);
-      else fw.ime_key_zeroize(other, code);
-      ends.push_back(cycle);
+      longint taken;
+      longint ended;
+      if (n % 2 == 0) raw_timed_command(KEY_OP_PROGRAM, other, chance(50) ? CIPH_XTS128 : CIPH_XTS256, taken, ended);
+      else raw_timed_command(KEY_OP_ZEROIZE, other, CIPH_BYPASS, taken, ended);
+      starts.push_back(taken);
+      ends.push_back(ended);
+      tb_info($sformatf("key command %0d ran from cycle %0d to %0d", n, taken, ended));
       env.wait_cycles(800);
     end
     raw_stream_stop();
 
-    // R latency of reads handshaken during a command against the others, from 500 cycles before the first
+    // R latency of the reads handshaken from a KEY_CMD write to the end of its command against every other
+    // read of the stream
     foreach (raw_stream_reads[i]) begin
       ime_req req;
       int latency;
       bit busy;
       req = raw_stream_reads[i];
-      if (req.hs_cycle < starts[0] - 500) continue;
       latency = int'(req.first_r_cycle - req.hs_cycle);
+      raw_forwarded[req.port]++;
       busy = 0;
-      foreach (starts[c]) if (req.hs_cycle >= starts[c] - 20 && req.hs_cycle <= ends[c] + 20) busy = 1;
+      foreach (starts[c]) if (req.hs_cycle >= starts[c] && req.hs_cycle <= ends[c]) busy = 1;
       if (busy) begin
         busy_reads++;
         if (latency > busy_worst) busy_worst = latency;
@@ -469,12 +582,15 @@
     end
     $display("FIGURE raw_isolation worst R latency %0d cycles during key commands, %0d otherwise, %0d ARs", busy_worst,
              quiet_worst, ds.reads_taken_total - ars_before);
+    tb_info($sformatf("%0d of %0d stream reads were handshaken during a key command", busy_reads,
+                      raw_stream_reads.size()));
     if (busy_reads == 0) tb_fail("no stream read was handshaken during a key command");
     if (busy_worst > quiet_worst + 4)
       raw_miss($sformatf("key commands moved the stream's R latency from %0d to %0d cycles, limit 4", quiet_worst,
                          busy_worst));
     if (ds.reads_taken_total != ars_before)
       raw_miss($sformatf("%0d ARs for the reads of the RAW stream, expected none", ds.reads_taken_total - ars_before));
+    raw_check_counts("after the stream");
   endtask
 
   task raw_latency();

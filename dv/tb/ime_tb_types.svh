@@ -54,6 +54,7 @@ class ime_req;
   longint hs_cycle = -1;
   longint last_w_cycle = -1;
   longint first_r_cycle = -1;
+  longint first_rvalid_cycle = -1;  // kept only while the master's track_rvalid is set
   longint done_cycle = -1;
   int r_beats;
   line_data_t r_data[$];

@@ -11,6 +11,7 @@ class ime_up_master;
   int rready_rate = 80;
   int w_early_rate = 10;
   int stray_strobe_rate;  // beats that also strobe lanes outside their own
+  bit track_rvalid;  // note the first cycle each read's R is presented, RREADY aside
 
   ime_req aw_queue[$];
   ime_req w_queue[$];
@@ -216,7 +217,17 @@ class ime_up_master;
       ar_valid = 0;
     end
     if (vif.bvalid && b_ready) take_b(vif.bid, vif.bresp);
+    if (vif.rvalid && track_rvalid) note_rvalid(vif.rid);
     if (vif.rvalid && r_ready) take_r(vif.rid, vif.rdata, vif.rresp, vif.rlast);
+  endfunction
+
+  function void note_rvalid(up_id_t id);
+    foreach (reads_out[i]) begin
+      if (reads_out[i].id == id) begin
+        if (reads_out[i].first_rvalid_cycle < 0) reads_out[i].first_rvalid_cycle = cycle;
+        return;
+      end
+    end
   endfunction
 
   function void take_b(up_id_t id, bit [AXI_RESP_W-1:0] resp);

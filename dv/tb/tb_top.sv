@@ -161,6 +161,7 @@ module tb_top;
     ime_tb_env env;
     ime_tb_tests tests;
     string name;
+    string body;
     int unsigned seed;
     longint limit;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke_coherent";
@@ -171,11 +172,18 @@ module tb_top;
     env = new(ctrl, up0, up1, ds, apb, ent, job);
     if ($value$plusargs("MAX_CYCLES=%d", limit)) env.max_cycles = limit;
     tests = new(env);
-    $display("test %s seed %0d", name, seed);
+
+    // A list runs a test again with forwarding off under the name <test>_fwd_off and +FWD_OFF, because
+    // the run name also names its log.
+    body = name;
+    tests.fwd_off = $test$plusargs("FWD_OFF");
+    if (tests.fwd_off && name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == "_fwd_off")
+      body = name.substr(0, name.len() - 9);
+    $display("test %s seed %0d%s", body, seed, tests.fwd_off ? ", forwarding off" : "");
     fork
       env.run();
     join_none
-    tests.run(name);
+    tests.run(body);
   end
 
   // RESET BEHAVIOUR
