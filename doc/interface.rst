@@ -411,7 +411,7 @@ A read line is forwarded when, at the point where the engine orders it among the
 - W has passed its last key reads (W-K1, and W-MAC for a key ID with integrity) and found them correctable,
 - the read is served with the same key ID as W (after the re-key remap) and with the same key, that is, neither the read nor W is served from a retiring key of a key command that switched W's key ID after W was ordered.
 
-Otherwise the read is ordered and sent to the controller as before. Reads behind a read-modify-write or a re-key job line, reads of another key ID than W, and reads ordered before W's key reads came back are never forwarded. A read and a write of one line ordered in the same cycle are ordered write first, and the read is not forwarded from that write, because the write cannot have passed its key reads yet. Whether a particular read that meets a write in flight is forwarded depends on cycle timing that the ports do not show, so a test may count forwarded reads only where the rules above leave no choice (for example a read handshaken after W's AW has been issued on the controller port and before W's B comes back, with no key command on W's key ID in flight and no later write of the line).
+Otherwise the read is ordered and sent to the controller as before. Reads behind a read-modify-write or a re-key job line, reads of another key ID than W, and reads ordered before W's key reads came back are never forwarded. A read and a write of one line ordered in the same cycle are ordered write first, and the read is not forwarded from that write, because the write cannot have passed its key reads yet. Whether a particular read that meets a write in flight is forwarded depends on cycle timing that the ports do not show, so a test may count forwarded reads only where the rules above leave no choice (for example, with forwarding enabled, a read of W's key ID after the re-key remap, handshaken after W's AW has been issued on the controller port and before W's B comes back, where W is a full-line host write, no key command on that key ID is in flight and no later write of the line was handshaken).
 
 Outcomes of a forwarded read line:
 
