@@ -25,7 +25,7 @@ Guiro-IME is a multi-key inline memory encryption engine for one DDR5-6400 subch
             |                 |       |              |       |
             |  +-------+  +---v-----+ +-v---------+  |   +-------+
             |  |  MAC  |<-+  read   | |   write   |<-+   |  MAC  |
-            |  | check |->|  lanes  | |   lanes   |<---->|  gen  |
+            |  | check |->|  lanes  |<|   lanes   |<---->|  gen  |
             |  +-------+  | 4 x inv | |  4 x enc  |      +-------+
             |             +--+-^----+ +--^---+----+
             |                |  \        |   |
@@ -56,6 +56,7 @@ The list below says what the current RTL does. Features not built yet are in the
 - Key store with six SECDED-protected banks (four of key words, and R-MAC and W-MAC with the MAC keys H and Km), scrub after reset, and key updates that take effect between two requests while other key IDs keep flowing.
 - Per-line integrity MAC for key IDs programmed with KEY_CMD.INTEGRITY. A 32-bit MAC over the ciphertext, bound to the line's address and key ID (GHASH under H, then AES-128 under Km), is written beside each line on the controller's WUSER and checked from RUSER on every read and read-modify-write fetch. A failed check returns SLVERR with zero data, or fails the read-modify-write without a write, and is logged with cause MAC and counted per port. Integrity reads keep their latency, and integrity writes take 14 cycles longer.
 - Background re-key engine. A job re-encrypts a region of up to 2^32 lines in place from key ID SRC to key ID DST while both ports run. Host operations of SRC or DST on the region are remapped at admission (DST below the job's pointer PTR, SRC at and above it and on holes), an operation on a line with a job line in flight waits for it, and the job is a third requester of the write pick with its own weight, cap and number of RMW contexts. A failed job line becomes a hole that firmware reads back over APB, and the job stops. SRC and DST are held against key commands until RELEASE.
+- Read-after-write forwarding. A read of a line whose full-line host write is still in the engine, with that write's key reads back and good and the same served key ID, takes the write's plaintext from a copy of the write data buffer into a forward data buffer beside the read lanes (the arrow between the lanes above). It issues no AR and returns its first R beat 10 cycles after its AR handshake when the engine is idle, where a read behind the write would otherwise wait for the write's B and a controller read. Key commands clear forwarding only for writes of their own key ID. FWD_CTRL.ENABLE (on after reset) turns it off, and PORT0_RD_FWD and PORT1_RD_FWD count forwarded lines.
 - Key commands (program, random from the entropy port, zeroize, with or without integrity) over APB4, KEY_INFO with a key ID's valid, mode and integrity flags, an error log FIFO, interrupts, ECC and per-port counters, and a C register header (`sw/ime_regs.h`) with the firmware sequences.
 
 ## Using it
@@ -80,9 +81,9 @@ The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `mak
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the design review `doc/design_review.rst` and the known issues `doc/known_issues.rst`.
 
-## Release 1.2
+## Release 1.3
 
-This is release 1.2 of Guiro-IME. It adds the background re-key engine to release 1.1, which added the per-line integrity MAC to release 1.0, and the MAC grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements and of the re-key engine beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. The items that the requirements leave to later work, other than the MAC and the re-key engine, are not in this release: read-after-write forwarding from the write lanes, clock gating of idle lanes and one key store shared by two subchannels. For forwarding, the line ordering and key switch models and the hazard CAM's forward decision are built and checked (`make model`, `make formal`, the CAM testbench), but the tracker keeps the CAM's forwarding off, so no read is forwarded.
+This is release 1.3 of Guiro-IME. It adds read-after-write forwarding to release 1.2, which added the background re-key engine, and release 1.1 the per-line integrity MAC, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements, of the re-key engine and of forwarding beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. Clock gating of idle lanes and one key store shared by two subchannels, the last two items that the requirements leave to later work, are not in this release.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
@@ -91,19 +92,23 @@ This is release 1.2 of Guiro-IME. It adds the background re-key engine to releas
 | Read and write throughput with all 64 key IDs on integrity, and with half of them | at least 0.95 line/cycle | 1.000 in all four | `make test TEST=mac_thru_read_all` (and `_half`, `mac_thru_write_all`, `_half`) |
 | Added read latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32, with and without integrity | `make test TEST=latency_idle`, `mac_latency_idle` |
 | Added write latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 25 / 33 without integrity, 39 / 47 with it (missed) | `make test TEST=latency_idle`, `mac_latency_idle` |
-| Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.44% and 0.10% off | `make test TEST=fair_share` |
+| Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.44% and 0.12% off | `make test TEST=fair_share` |
 | Coherent median read latency with the I/O port running pure RMW | rise of at most 25% | +0.0% and +3.0% | `make test TEST=rmw_share_latency` |
 | Stall of other key IDs during a program or zeroize | at most 4 cycles | 3 | `make test TEST=key_isolation` |
 | Re-key rate, host idle, CONTEXTS 16, 60-cycle controller, every SRC and DST pair of XTS-128, XTS-256 and bypass, with and without integrity | at least 0.07 line/cycle | 0.0751 (XTS-256 with integrity to XTS-256 with integrity) to 0.0875 | `make test TEST=rekey_rate` |
 | Job lines admitted per 4,096-cycle window, ports idle, CAP 64, 300 and 4,096 at START and written mid-job | never above CAP, at least min(CAP, rate alone x 4,096) - 16 | 64 to 64, 299 to 300, and 343 to 346 with no cap (rate alone 0.084, bound 328) | `make test TEST=rekey_cap` |
-| Coherent median read latency at 0.5 and 0.9 line/cycle with a job at the defaults | rise of at most 25% | +0.0% to +2.0% | `make test TEST=rekey_share_latency` |
-| Both ports saturated at 3:1 and 1:1 with a job at the defaults | each port within 5% of its share in every window, the job progressing | 0.25% and 0.01% off, the job at least 159 lines in every window | `make test TEST=rekey_fair_share` |
+| Coherent median read latency at 0.5 and 0.9 line/cycle with a job at the defaults | rise of at most 25% | +0.0% to +1.0% | `make test TEST=rekey_share_latency` |
+| Both ports saturated at 3:1 and 1:1 with a job at the defaults | each port within 5% of its share in every window, the job progressing | 0.30% and 0.01% off, the job at least 158 lines in every window | `make test TEST=rekey_fair_share` |
 | Stall of other key IDs during a key command with a job running | at most 4 cycles | 3 | `make test TEST=rekey_key_held` |
 | Every figure above with no job | unchanged | the 158 figure lines of the other tests are the same as without the re-key engine | `make coverage` |
-| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +80.4 ps, `ime_rekey`) and by the linked top (+102.8 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit, the CSR block and the regulator of this release are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
-| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part, on this release's RTL. Six top tests, `mac_mixed` and `rekey_basic` among them, passed with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The same six passed with the re-key engine's gates added as a fifth unit. The regulator and the key unit also passed their own bench tests on gates. The whole synthesized top is not simulated | `make gls` |
-| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units and `ime_rekey` at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
+| Forwarded read latency, engine idle, a one-line read of a line whose full-line write waits for its B, every mode, with and without integrity | first R beat at most 16 cycles after the AR handshake | 10 cycles in every mode, with and without integrity | `make test TEST=raw_latency` |
+| RAW stream: both ports write lines and read each back about 32 cycles after the write's handshake, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 write and 0.95 read line/cycle for both ports together over 20,000 cycles, every read forwarded, no AR for them | 1.000 write and 1.000 read line/cycle, no AR for the 22,017 reads, every one counted in PORTn_RD_FWD | `make test TEST=raw_thru` |
+| Program and zeroize of a key ID outside the RAW stream, during it | the stream's reads stay forwarded, their worst R latency at most 4 cycles above the rest of the stream | every read forwarded, worst 16 cycles during the commands and 16 otherwise | `make test TEST=raw_isolation` |
+| Every figure above with forwarding off (FWD_CTRL.ENABLE cleared before any traffic) | still meets its target, idle read latency unchanged at 24 / 32 | every target met, idle read latency 24 / 32, and no read forwarded (PORTn_RD_FWD 0) | the `*_fwd_off` runs of `make coverage` |
+| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`) and by the linked top (+72.7 ps) | `make synth` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit and the regulator of this release and the CSR block of release 1.2 are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part, on release 1.2's RTL, and not run again on this release. Six top tests, `mac_mixed` and `rekey_basic` among them, passed with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The same six passed with the re-key engine's gates added as a fifth unit. The regulator and the key unit also passed their own bench tests on gates. The whole synthesized top is not simulated | `make gls` |
+| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units, `ime_rekey` and the units of forwarding at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 65 rows, 33 in control: 60 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
@@ -113,8 +118,8 @@ Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished at full size for `ime_rekey`, the key unit, the CSR block and the regulator on this release's RTL, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
-- The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The re-key engine passed as a fifth unit but is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.91 million cells, is too large to simulate here.
+- Layout is finished at full size for `ime_rekey`, the key unit and the regulator on RTL that this release did not change, for the CSR block on release 1.2's RTL, before FWD_CTRL and the PORTn_RD_FWD counters, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- The gate-level runs cover four units of the top, not the whole synthesized netlist, and were not run again on this release, whose CSR block gained FWD_CTRL and the PORTn_RD_FWD counters. On release 1.2's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The re-key engine passed as a fifth unit but is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `5eb3c3d`, where all 65 rows passed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
@@ -136,14 +141,19 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 | Write throughput, one port, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_write_all`, `mac_thru_write_half` |
 | Added read latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32 | `mac_latency_idle` |
 | Added write latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles (missed), and the interface's 14 cycles above a plain line, at most 40 / 48 | 39 / 47, 14 above 25 / 33 | `mac_latency_idle` |
-| Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.44% and 0.10% | `fair_share` |
+| Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.44% and 0.12% | `fair_share` |
 | Median coherent read latency (AR to last R), I/O port idle and running pure RMW, coherent reads at 0.5 line/cycle | rise of at most 25% | 101 and 101 cycles, +0.0% | `rmw_share_latency` |
 | The same with coherent reads at 0.9 line/cycle | rise of at most 25% | 101 and 104 cycles, +3.0% | `rmw_share_latency` |
 | Longest stall of another key ID during a key command, seeds 1 and 2 | at most 4 cycles | 3 and 3 | `key_isolation` |
-| Port 0 lines per 4,096-cycle window, both ports saturated, seeds 1 to 3: CAP 3,500 weight 3, then CAP 2,000 weight 1 written in mid-traffic, then CAP 8 | at most CAP, at least CAP - 16 | 3,492 to 3,495, 1,997 to 1,998, 8 | `port_cap` |
+| Port 0 lines per 4,096-cycle window, both ports saturated, seeds 1 to 3: CAP 3,500 weight 3, then CAP 2,000 weight 1 written in mid-traffic, then CAP 8 | at most CAP, at least CAP - 16 | 3,493 to 3,495, 1,997 to 1,998, 7 to 8 | `port_cap` |
 | The same with CAP 0 and with CAP 4,096 (no cap, share at weight 3) | 0, and within 5% of the share | 0, and 0.00% off | `port_cap` |
-| Coherent read rate while the I/O master stalls RREADY at 3:1 | at least 0.9 line/cycle, the test's own bound for design review rows 5 and 13 | 0.94 | `rready_stall_share` |
+| Coherent read rate while the I/O master stalls RREADY at 3:1 | at least 0.9 line/cycle, the test's own bound for design review rows 5 and 13 | 0.933 | `rready_stall_share` |
 | RMWs in flight under a pure RMW stream, and its line rate | 16 contexts | 16, 0.084 line/cycle | `rmw_occupancy` |
+| First R beat of a forwarded read after its AR handshake, idle, bypass / XTS-128 / XTS-256, without and with integrity | at most 16 cycles | 10 in all five | `raw_latency` |
+| RAW stream, both ports, reads 32 cycles behind their writes | at least 0.95 write and 0.95 read line/cycle, every read forwarded | 1.000 and 1.000, 0 ARs for 22,017 reads | `raw_thru` |
+| Worst R latency of the RAW stream's reads during a program or zeroize of another key ID, and otherwise | at most 4 cycles above the rest | 16 and 16, 202 of 5,069 reads during the commands | `raw_isolation` |
+
+Every figure test also runs with forwarding off (the `*_fwd_off` runs in the same lists). `+FWD_OFF` clears FWD_CTRL.ENABLE with an APB write before any traffic, and the run fails unless PORTn_RD_FWD reads 0 at its end. That write moves the test's stimulus by a few cycles, so the figures differ slightly between the two runs (`fair_share` at 3:1 0.51% off against 0.44%, `mac_thru_write_half` 0.9999 against 1.0000, `key_isolation` seed 2 a stall of 2 against 3), and every one meets its target in both. With forwarding on, only `key_isolation`, `port_cap` and `rekey_key_held` forward any read. Against release 1.2, `fair_share` at 1:1 moved from 0.10% to 0.12%, `rready_stall_share` from 0.94 to 0.933 and `rekey_fair_share` at 3:1 from 0.25% to 0.30%. The release 1.2 RTL was not run again to find out which change moved them.
 
 `port_cap` sees admissions through the port line counters, which it reads every 2 cycles, so its window bounds are good to a few lines. The regulator testbench (`reg_cap_window`) checks every sliding window exactly, for CAP 0, 1, 8, 15, 16, 17, 3,500, 4,095, 4,096 and random values with changes in mid-run.
 
@@ -226,14 +236,14 @@ The whole target, with its 29 planted faults, took 1,374 CPU seconds in a two-co
 
 ### Coverage
 
-`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. In the coverage run of this release every unit reaches at least 97.1% of lines and 94.7% of branches, and 36 of the 39 measured units reach 100% of both, `ime_rekey` and the MAC units among them.
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. In the coverage run of this release every unit reaches at least 97.1% of lines and 94.7% of branches, and 39 of the 42 measured units reach 100% of both, `ime_rekey`, the MAC units and the units that forwarding added (`ime_hazard_cam_fwd`, `ime_tracker_fwd` and `ime_write_data_buffer`) among them.
 
 | Unit | Lines | Branches |
 |---|---|---|
 | `ime_intake` | 141 of 145 (97.2%) | 71 of 75 (94.7%) |
-| `ime_top` | 33 of 34 (97.1%) | 18 of 19 (94.7%) |
+| `ime_top` | 34 of 35 (97.1%) | 20 of 21 (95.2%) |
 | `ime_rekey` | 158 of 158 (100%) | 72 of 72 (100%) |
-| `ime_csr` | 188 of 188 (100%) | 100 of 101 (99.0%) |
+| `ime_csr` | 197 of 197 (100%) | 105 of 106 (99.1%) |
 | `ime_mac_check` | 46 of 46 (100%) | 29 of 29 (100%) |
 | `ime_mac_core` | 38 of 38 (100%) | 10 of 10 (100%) |
 | `ime_mac_gen` | 3 of 3 (100%) | 2 of 2 (100%) |
@@ -258,7 +268,7 @@ The top bench samples eight covergroups from what it sees at the ports. The figu
 | integrity line outcome (pass, MAC fail, controller error, key UE) x read, RMW fetch or write x port | 16 of 16 | 0 | 0 |
 | controller tamper kind (data bit, MAC bit, swap, replay, never written, other key ID, older key) | 7 of 7 | 0 | 0 |
 
-The figures are from `make coverage` on this release's RTL and tests, every test list on the coverage builds, before the last change of the re-key model, which made REKEY_WRITTEN exact and touched no RTL. `.ci/run` of the release prints the same report.
+The figures are from `make coverage` on this release's RTL and tests (559 runs, every test list on the coverage builds, 559 passed).
 
 ### Synthesis
 
@@ -266,30 +276,30 @@ The figures are from `make coverage` on this release's RTL and tests, every test
 
 | Unit | Cells | Area (um2) | Worst setup slack (ps) |
 |---|---|---|---|
-| `ime_intake` (coherent) | 97,687 | 14,206 | +168.8 |
-| `ime_intake` (I/O) | 97,983 | 14,234 | +97.0 |
+| `ime_intake` (coherent) | 97,966 | 14,211 | +202.7 |
+| `ime_intake` (I/O) | 97,912 | 14,242 | +65.7 |
 | `ime_regulator` | 5,916 | 686 | +231.7 |
 | `ime_rekey` | 15,385 | 1,995 | +80.4 |
-| `ime_tracker` with the hazard CAM | 333,225 | 44,921 | +312.1 |
-| `ime_key_store` (24 RAM macros) | 70,941 | 46,263 | +296.4 |
+| `ime_tracker` with the hazard CAM | 399,655 | 53,715 | +148.3 |
+| `ime_key_store` (24 RAM macros) | 71,895 | 46,409 | +310.8 |
 | `ime_key_unit` | 12,781 | 1,657 | +586.1 |
 | `ime_tweak_engine` | 142,239 | 20,242 | +296.4 |
-| `ime_write_lanes` (12 register files) | 350,143 | 53,209 | +480.6 |
+| `ime_write_lanes` (20 register files) | 351,642 | 55,699 | +581.5 |
 | `ime_mac_gen` (8 register files) | 189,782 | 26,300 | +908.6 |
-| `ime_read_lanes` (12 register files) | 306,067 | 49,074 | +255.9 |
+| `ime_read_lanes` (20 register files) | 310,144 | 51,854 | +290.0 |
 | `ime_mac_check` | 192,793 | 24,723 | +899.0 |
 | `ime_rmw_engine` | 75,335 | 11,256 | +1045.3 |
 | `ime_ds_port` | 11,872 | 1,799 | +615.4 |
-| `ime_csr` | 12,413 | 1,573 | +290.3 |
-| `ime_top`, all units linked, one run | about 1,914,000 | | +102.8 |
+| `ime_csr` | 12,865 | 1,627 | +233.3 |
+| `ime_top`, all units linked, one run | about 1,988,000 | | +72.7 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The tightest one (+102.8 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue of the I/O intake to the coherent intake's R order queue, and it is also the worst path of the whole engine. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The re-key engine added the job's pick and remap to the regulator, whose admission path (`i_cfg` to `o_wr_adm_line`) had +229.2 ps in the release run, against +231.3 ps before the host wait on line PTR was masked by the job's grant terms and +271.4 ps in release 1.1. The regulator's remap select and job eligibility were then rewritten with one function, and the hazard CAM gained its forward decision, which the tracker keeps off, so the synthesis tools remove it there. A second full `make synth` on that RTL gave every unit and the linked top the figures in the table. The regulator's worst path is now the admission path at +231.7 ps, where the release run had +209.6 ps on the read quota flags, and the tracker's is the read tag pool's head register at +312.1 ps. The linked top is unchanged at +102.8 ps on the same path, and every other unit gave the same netlist size and slack as in the release run. Its STA took 523 s and 6.3 GB. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.3 GB and 11 minutes in OpenSTA. The figures are from one `make synth` of the release's RTL before the SECDED check matrix became a constant table. That change is proved equivalent by a SAT miter on the encoder and the decoder, and on release 1.1 it gave the same key store netlist, cell for cell, with the same slack.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this release's RTL, in which the write lanes, the tracker, the key store and the top were synthesized a second time after the last RTL change to them. The tightest path between two units (+72.7 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +102.8 ps in release 1.2, and the read lanes' select between the RDB and the FDB now sits on it. Forwarding put the tracker's write-side admission index on the linked top's worst path, because the late rmw bit of the admitted line chose between the two pool heads and one weak gate drove the index decoders of the write lanes and the RMW engine (-112.6 ps, then -7.3 ps with the RMW engine fixed). The RMW engine, the re-key unit and the read lanes now take the RMW pool's head, and the write lanes decode each admission entry from the head of its own pool, with the rmw bit only gating the result. The worst path of the I/O intake (+65.7 ps) runs from AWSIZE at its port to its write-open output, through the burst's line count. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.4 GB and 523 s in OpenSTA.
 
 ### Layout
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Five units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The rows of `ime_rekey`, the key unit, the regulator and the CSR block are from this release's RTL, and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
+Five units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The rows of `ime_rekey`, the key unit, the regulator and the CSR block are from release 1.2's RTL, which this release changed only in the CSR block (FWD_CTRL and the PORTn_RD_FWD counters, not laid out), and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
