@@ -25,6 +25,7 @@ module tb_key_store;
     bit   ue;
     bit   ce_event;
     bit   ue_event;
+    bit   check_bit;  // the corrected flip is in a check bit
   } lookup_t;
 
   // DUT SIGNALS
@@ -115,6 +116,9 @@ module tb_key_store;
   bit xts256_model[NUM_KIDS];
   bit integrity_model[NUM_KIDS];
   int err_model[NUM_BANKS][NUM_KIDS];  // flipped bits, 0 to 2
+  bit check_model[NUM_BANKS][NUM_KIDS];  // the single flip is in a check bit
+  bit inject_check;  // the next single flip goes into a check bit
+  int check_ce_seen;
   key_t prev_key[NUM_BANKS];
   int prev_err[NUM_BANKS];
   kid_t prev_kid;
@@ -379,6 +383,7 @@ module tb_key_store;
       if (lk_ue[b]) ue_seen++;
       if (b >= BANK_RMAC && ecc_ce[b]) mac_ce_seen++;
       if (b >= BANK_RMAC && lk_ue[b]) mac_ue_seen++;
+      if (due[b].valid && due[b].check_bit && ecc_ce[b]) check_ce_seen++;
       if (due[b].valid) begin
         expect_bit(lk_ue[b], due[b].ue, $sformatf("o_lk_ue[%0d] kid %0d", b, due[b].kid));
         expect_key(lk_key[b], due[b].key, $sformatf("o_lk_key[%0d] kid %0d", b, due[b].kid));
@@ -400,7 +405,8 @@ module tb_key_store;
       int first;
       int second;
       code_word = $urandom_range(BANK_WORDS - 1);
-      first = $urandom_range(SECDED_CODE_W - 1);
+      first = inject_check ? $urandom_range(SECDED_DATA_W, SECDED_CODE_W - 1) :
+          $urandom_range(SECDED_CODE_W - 1);
       second = (first + $urandom_range(1, SECDED_CODE_W - 1)) % SECDED_CODE_W;
       u_key_store.inject_flip(inject_bank, inject_kid, 9'(code_word * SECDED_CODE_W + first));
       if (inject_flips > 1) begin
@@ -408,6 +414,7 @@ module tb_key_store;
       end
       if (err_model[inject_bank][inject_kid] != 0) fail("bench injected twice into one word");
       err_model[inject_bank][inject_kid] = inject_flips;
+      check_model[inject_bank][inject_kid] = inject_flips == 1 && first >= SECDED_DATA_W;
       inject_flips = 0;
     end
 
@@ -495,6 +502,7 @@ module tb_key_store;
         pipe[0][b].key = expected_key(b, kid_t'(sweep_kid), epoch_model, ue, from_bank);
         pipe[0][b].ue = ue;
         pipe[0][b].ce_event = err_model[b][sweep_kid] == 1;
+        pipe[0][b].check_bit = pipe[0][b].ce_event && check_model[b][sweep_kid];
         pipe[0][b].ue_event = ue;
       end
       sweep_kid++;
@@ -539,6 +547,7 @@ module tb_key_store;
               pipe[0][b].key = expected_key(b, live[i].kid, live[i].epoch, ue, from_bank);
               pipe[0][b].ue = ue;
               pipe[0][b].ce_event = from_bank && err_model[b][live[i].kid] == 1;
+              pipe[0][b].check_bit = pipe[0][b].ce_event && check_model[b][live[i].kid];
               if (!from_bank) shadow_hits++;
               pipe[0][b].ue_event = from_bank && ue;
               if (want_close) begin
@@ -568,6 +577,7 @@ module tb_key_store;
           pipe[0][b].key = expected_key(b, lk_kid[b], lk_epoch[b], ue, from_bank);
           pipe[0][b].ue = ue;
           pipe[0][b].ce_event = from_bank && err_model[b][lk_kid[b]] == 1;
+          pipe[0][b].check_bit = pipe[0][b].ce_event && check_model[b][lk_kid[b]];
           pipe[0][b].ue_event = from_bank && ue;
           if (!from_bank) begin
             shadow_hits++;
@@ -895,7 +905,10 @@ module tb_key_store;
       open_pct   = $urandom_range(5, 30);
       lookup_pct = $urandom_range(30, 100);
       close_pct  = $urandom_range(0, 30);
-      inject($urandom_range(1, 2));
+      // every fourth round injects one flip into a check bit, which the decoder corrects apart
+      inject_check = (round % 4 == 1);
+      inject(inject_check ? 1 : $urandom_range(1, 2));
+      inject_check = 1'b0;
       repeat ($urandom_range(20, 200)) @(negedge clk);
       if (round % 3 == 0) begin
         while (draining) @(negedge clk);
@@ -906,6 +919,7 @@ module tb_key_store;
     open_pct = 0;
     wait_idle_traffic(20000);
     if (ce_seen == 0 || ue_seen == 0) fail("no corrected or no uncorrectable lookup");
+    if (check_ce_seen == 0) fail("no lookup corrected a flipped check bit");
   endtask
 
   task automatic test_ku_program();
@@ -1389,6 +1403,7 @@ module tb_key_store;
     drains_seen = 0;
     shadow_hits = 0;
     ce_seen = 0;
+    check_ce_seen = 0;
     ue_seen = 0;
     open_pct = 0;
     lookup_pct = 0;
