@@ -31,7 +31,7 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
-- CI meets its time only because it runs no more than the mutant rows that changed since the last full run of the table (about 60 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, the package ``ime_pkg``, its bench folder, the model, its table row or its test changes, not when another RTL file that its bench builds changes (``ime_secded_pkg``, for one).
+- CI meets its time only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, the package ``ime_pkg``, its bench folder, the model, its table row or its test changes, not when another RTL file that its bench builds changes (``ime_secded_pkg``, for one).
 - The top bench's hazard coverage treats every AxBURST other than INCR as a failure at the handshake on both ports, while the coherent port does not check AxBURST. Coherent one-beat FIXED, WRAP and reserved-value requests that succeed are therefore left out of the ``cg_hazard`` samples. The scoreboard and the model predict their outcome and data as for any request.
 - ``pnr/report.py`` checks the router's DRC count and the slacks, but not that every net is routed. For the regulator and the downstream port of release 1.1, a check outside the flow found the pins of every net joined by its resistors in the extracted parasitics. The other layout rows rest on the router's DRC count alone.
 - The GHASH multiply's layout row is not from one plain ``make pnr`` run. Its first detailed route was stopped for memory, the flow was resumed by hand from the global route result, and the time and status files that ``pnr/report.py`` reads were written by hand. The time (84 minutes) is the sum of the flow steps of the completed pass. Every net being routed rests on the router's 0 violations and 0 antenna nets, with no separate open-net check.
@@ -56,6 +56,7 @@ Weaknesses found by probes and by reasoning
 - The spare refill arm of ``ime_hazard_cam_spare`` that would refill both candidates with fewer than two free entries is excluded from ``make coverage`` as unreachable. The reason is an argument over the entry count (274 entries for 272 tags, and an entry is freed before its tag can allocate again). ``make formal`` proves at the reduced size that both candidates are held in every cycle after reset, which implies it there, but the full size rests on the argument.
 - The read reserve bins of the top bench count the read lines a port holds from its AR handshakes. ``read_reserve`` reaches them only with lines that still wait in the intake, because at weights 15:1 the share is exactly 120 and the lines sent to the controller never pass it.
 - ``key_late_admission`` catches the planted fault ``epoch_at_admission`` of ``dv/mutants/rmw_faults/`` (the key epoch taken at a line's admission instead of at its handshake) only through an RTL assertion. On seed 1 the key store's epoch count underflows at cycle 2,411, and ``a_no_underflow`` stops the run before the test's own data checks see the wrong key. The test passes on the RTL (seeds 1 to 3). The planted-fault table of ``dv/mutants/rmw_faults/`` is run by hand and not by a make target. Its checks rest on the reference model, whose self-test fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
+- The mutant ``m33`` (a flipped check bit taken as uncorrectable) survived the full run of release 1.3, because ``ks_ecc`` seed 1 no longer flipped a check bit after its stimulus moved. The test now forces check-bit flips and requires a corrected one, and it kills ``m33``. The other rows of random tests can lose their fault in the same way when a stimulus moves, and only the full run of the table shows it.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutant ``m44`` (one pass too many in the CAM tag table's link loop) reads link 3 of a 3-link port, which Verilator returns as a random value. It was caught on release 1.0, and with the 272 tags of this release seed 1 of ``cam_rand_few_lines`` misses it. Of seeds 1 to 8 only seed 2 catches it, through the CAM's assertion at ``ime_hazard_cam.sv`` line 709 (the tag link invariant) at cycle 2,825, so its row now runs seed 2. The bench itself has not been shown to catch it.
 - The mutants ``m14``, ``m37`` and ``m41`` survive their tests because they are equivalent. ``m14`` (one pass too many over the key store's banks) was killed in release 1.0 and survives with six banks. ``dv/mutants/equiv.sh`` proves it with eqy at full size (15,154 partitions). ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full array (242 entries in release 1.0, 274 now) was not run, because at one partition per bit it needs over 12,000 partitions and the 32-entry run took a quarter of an hour.
