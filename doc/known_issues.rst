@@ -11,7 +11,7 @@ Missed targets
 - The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out, on this release's RTL, after four attempts on earlier releases were killed for memory (see the README).
 - The hazard CAM is laid out only at a reduced size of 16 tags (8 read tags), where it routes with 0 violations and positive setup and hold slack at both corners (``make pnr``). Two runs at 32 tags did not finish. Both reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack. The first was stopped in pin access of detailed route to leave the memory to the key unit, and the second was killed for memory at 9.2 GB early in the third pass of detailed route. The full CAM of 272 tags is not laid out.
 - The encrypt and inverse AES rounds are laid out only as leaves, round 2 of each between two flops of its pipe, timed by the leaf SDC. The whole pipes are not laid out. The first run of the inverse round in release 1.1 and the first run of the CAM at 16 tags were killed for memory by the kernel in detailed route while the machine was shared with CI and mutant runs, and their second runs finished.
-- The CSR block's layout is from release 1.2's RTL. Release 1.3 added FWD_CTRL and the PORTn_RD_FWD counters to it, and it was not laid out again. The units that forwarding changed (the tracker, the write and read lanes) are beyond the layout budget, and their timing rests on ``make synth``.
+- The units that forwarding changed other than the CSR block (the tracker, the write and read lanes) are beyond the layout budget, and their timing rests on ``make synth``.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part, and ``make gls`` was not run again on release 1.3, whose CSR block gained FWD_CTRL and the PORTn_RD_FWD counters. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.2 six top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm``, ``mac_mixed`` and ``rekey_basic``) pass on the synthesized netlists of the four units with both flop starts, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The six tests also pass with the re-key engine's gates as a fifth unit, which replays them in the same way, but the engine is left out of the default units, because a top test then takes 2.9 to 3.3 times the CPU time of its RTL run against 2.2 to 2.8 times without it (3.5 times in one ``rmw_storm`` run). Every unit ran as a synthesized netlist. The routed regulator and key unit of this release were laid out after these runs and were not run on gates. The four-unit top run stopped on a shell syntax error after its last test, because its script was edited while it ran, so its results were read from its logs and not from the script's summary (see the README). The whole synthesized top, about 1.99 million cells, is too large to simulate here.

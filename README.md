@@ -106,7 +106,7 @@ This is release 1.3 of Guiro-IME. It adds read-after-write forwarding to release
 | Program and zeroize of a key ID outside the RAW stream, during it | the stream's reads stay forwarded, their worst R latency at most 4 cycles above the rest of the stream | every read forwarded, worst 16 cycles during the commands and 16 otherwise | `make test TEST=raw_isolation` |
 | Every figure above with forwarding off (FWD_CTRL.ENABLE cleared before any traffic) | still meets its target, idle read latency unchanged at 24 / 32 | every target met, idle read latency 24 / 32, and no read forwarded (PORTn_RD_FWD 0) | the `*_fwd_off` runs of `make coverage` |
 | One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`) and by the linked top (+72.7 ps) | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit and the regulator of this release and the CSR block of release 1.2 are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit, the CSR block and the regulator of this release are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part, on release 1.2's RTL, and not run again on this release. Six top tests, `mac_mixed` and `rekey_basic` among them, passed with the synthesized gates of the regulator, the CSR block, the downstream port and the key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The same six passed with the re-key engine's gates added as a fifth unit. The regulator and the key unit also passed their own bench tests on gates. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units, `ime_rekey` and the units of forwarding at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
@@ -118,7 +118,7 @@ Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished at full size for `ime_rekey`, the key unit and the regulator on RTL that this release did not change, for the CSR block on release 1.2's RTL, before FWD_CTRL and the PORTn_RD_FWD counters, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- Layout is finished at full size for the CSR block on this release's RTL, for `ime_rekey`, the key unit and the regulator on RTL that this release did not change, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist, and were not run again on this release, whose CSR block gained FWD_CTRL and the PORTn_RD_FWD counters. On release 1.2's RTL the top tests passed with the synthesized regulator, CSR block, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The re-key engine passed as a fifth unit but is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `2960137`, where 76 of its 77 rows passed and `m33` survived until its test was changed.
@@ -300,7 +300,7 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Five units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The rows of `ime_rekey`, the key unit, the regulator and the CSR block are from release 1.2's RTL, which this release changed only in the CSR block (FWD_CTRL and the PORTn_RD_FWD counters, not laid out), and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
+Five units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The first CSR row is from this release's RTL, with FWD_CTRL and the PORTn_RD_FWD counters, as one run of `make pnr PNR_UNITS=ime_csr` with three threads beside a full mutant run and CI. The rows of `ime_rekey`, the key unit, the regulator and the CSR block of release 1.2 are from release 1.2's RTL, which this release did not change but for the CSR block, and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
@@ -309,7 +309,8 @@ Five units and one GHASH multiply are laid out at full size, and the hazard CAM 
 | `ime_key_unit` | 18,599 | 8,803 | 24.9% | +479.8 | 0 | +53.4 | 0 | 137,385 | 54 min, 7.5 GB |
 | `ime_regulator`, release 1.1 | 8,950 | 5,777 | 14.9% | +156.8 | 0 | +43.9 | 0 | 72,252 | 42 min, 4.6 GB |
 | `ime_ds_port` | 14,994 | 6,152 | 33.2% | +477.6 | 0 | +28.0 | 0 | 76,648 | 73 min, 5.8 GB |
-| `ime_csr` | 13,735 | 4,178 | 41.2% | +82.1 | 0 | +47.8 | 0 | 81,543 | 32 min, 5.1 GB |
+| `ime_csr` | 13,926 | 4,290 | 41.3% | +59.0 | 0 | +48.4 | 0 | 82,662 | 35 min, 5.4 GB |
+| `ime_csr`, release 1.2 | 13,735 | 4,178 | 41.2% | +82.1 | 0 | +47.8 | 0 | 81,543 | 32 min, 5.1 GB |
 | `ime_csr`, release 1.1 | 12,418 | 3,877 | 40.7% | +84.3 | 0 | +35.9 | 0 | 70,003 | 102 min, 6.7 GB |
 | `ime_key_unit`, release 1.1 | 18,522 | 8,803 | 24.8% | +559.6 | 0 | +53.6 | 0 | 138,483 | 93 min, 7.6 GB |
 | `ime_ghash_mul` | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
