@@ -300,7 +300,7 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Five units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The first CSR row is from this release's RTL, with FWD_CTRL and the PORTn_RD_FWD counters, as one run of `make pnr PNR_UNITS=ime_csr` with three threads beside a full mutant run and CI. The rows of `ime_rekey`, the key unit, the regulator and the CSR block of release 1.2 are from release 1.2's RTL, which this release did not change but for the CSR block, and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
+Five units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The first CSR row is from this release's RTL, with FWD_CTRL and the PORTn_RD_FWD counters, as one run of `make pnr PNR_UNITS=ime_csr` with three threads beside a full mutant run and CI. The rows of `ime_rekey`, the key unit, the regulator and the CSR block of release 1.2 are from release 1.2's RTL, which this release did not change but for the CSR block, and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The release 1.2 CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
