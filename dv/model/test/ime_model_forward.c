@@ -467,6 +467,21 @@ static void expect_taken_back(const char *name, int port) {
   expect_fault("PORTn_RD_FWD reads 0 after the loan was taken back");
 }
 
+/* Forwarded read first_id, then read first_id + 1 failing after the controller read lent to the first and
+   taking it back, then read first_id + 2, which that controller read can no longer explain */
+static void failing_read_takes_back(uint64_t addr, int first_id, int log_kid, int cause, const uint8_t *plain,
+                                    const char *clean, const char *taken, const char *fault) {
+  uint8_t zero[IME_LINE_BYTES] = {0};
+
+  r_beat(1, first_id, plain, OKAY);
+  r_beat(1, first_id + 1, zero, SLVERR);
+  model_err_entry(addr, log_kid, 1, 0, cause);
+  expect_clean(clean);
+  expect_taken_back(taken, 1);
+  r_beat(1, first_id + 2, plain, OKAY);
+  expect_fault(fault);
+}
+
 /* A read that fails after its own controller read takes that read back from a forwarded read it was lent to */
 static void test_forward_loan_failures(void) {
   fwd_key_t key;
@@ -484,29 +499,22 @@ static void test_forward_loan_failures(void) {
   fresh();
   program(&key, 20, 0, 0);
   random_line(plain);
-  write_begin(0, 1, addr, 20, plain);
-  read_begin(1, 2, addr, 20);
-  tick(12);
+  write_then_reads(1, 1, addr, 20, plain);
   model_key_fault_bank(20, BANK_RK1D);
   write_issue(&key, addr, plain, OKAY, cipher);
   model_b_check(0, 1, OKAY);
   read_begin(1, 3, addr, 20);
   read_begin(1, 4, addr, 20);
   controller_read(addr, cipher, 0);
-  r_beat(1, 2, plain, OKAY);
-  r_beat(1, 3, zero, SLVERR);
-  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
-  expect_clean("forwarded read, then a read that fails on R-K1D after the lent controller read");
-  expect_taken_back("read failing with KEY_UE after R-K1D", 1);
-  r_beat(1, 4, plain, OKAY);
-  expect_fault("a third read answered from the controller read that the KEY_UE read took back");
+  failing_read_takes_back(addr, 2, 20, CAUSE_KEY_UE, plain,
+                          "forwarded read, then a read that fails on R-K1D after the lent controller read",
+                          "read failing with KEY_UE after R-K1D",
+                          "a third read answered from the controller read that the KEY_UE read took back");
 
   /* a bad R-K2 word fails the read before its controller read, so the loan stays */
   fresh();
   program(&key, 20, 0, 0);
-  write_begin(0, 1, addr, 20, plain);
-  read_begin(1, 2, addr, 20);
-  tick(12);
+  write_then_reads(1, 1, addr, 20, plain);
   model_key_fault_bank(20, BANK_RK2);
   write_issue(&key, addr, plain, OKAY, cipher);
   model_b_check(0, 1, OKAY);
@@ -532,21 +540,16 @@ static void test_forward_loan_failures(void) {
   model_csr_read(REKEY_STATUS, 1, 0);
   expect_clean("re-key job over the line started");
   random_line(plain);
-  write_begin(0, 1, addr, 7, plain);
-  read_begin(1, 2, addr, 7);
-  tick(12);
+  write_then_reads(1, 1, addr, 7, plain);
   write_issue(&key, addr, plain, OKAY, cipher);
   model_b_check(0, 1, OKAY);
   read_begin(1, 3, addr, 5);
   read_begin(1, 4, addr, 7);
   controller_read(addr, cipher, 0);
-  r_beat(1, 2, plain, OKAY);
-  r_beat(1, 3, zero, SLVERR);
-  model_err_entry(addr, 5, 1, 0, CAUSE_MAC);
-  expect_clean("forwarded read, then a remapped read that fails the MAC of the lent controller read");
-  expect_taken_back("remapped read failing its MAC", 1);
-  r_beat(1, 4, plain, OKAY);
-  expect_fault("a third read answered from the controller read that the remapped read took back");
+  failing_read_takes_back(addr, 2, 5, CAUSE_MAC, plain,
+                          "forwarded read, then a remapped read that fails the MAC of the lent controller read",
+                          "remapped read failing its MAC",
+                          "a third read answered from the controller read that the remapped read took back");
 
   /* KEY_UE on R-K1D of SRC, which serves the line for both key IDs of the job */
   model_key_fault_bank(5, BANK_RK1D);
@@ -562,13 +565,11 @@ static void test_forward_loan_failures(void) {
   read_begin(1, 8, addr, 5);
   ime_bytes_to_sv(cipher, words, IME_LINE_BYTES);
   controller_read(addr, cipher, model_line_mac(5, addr, words));
-  r_beat(1, 6, plain, OKAY);
-  r_beat(1, 7, zero, SLVERR);
-  model_err_entry(addr, 5, 1, 0, CAUSE_KEY_UE);
-  expect_clean("forwarded read, then a remapped read that fails on R-K1D after the lent controller read");
-  expect_taken_back("remapped read failing with KEY_UE after R-K1D", 1);
-  r_beat(1, 8, plain, OKAY);
-  expect_fault("a third read answered from the controller read that the remapped KEY_UE read took back");
+  failing_read_takes_back(
+      addr, 6, 5, CAUSE_KEY_UE, plain,
+      "forwarded read, then a remapped read that fails on R-K1D after the lent controller read",
+      "remapped read failing with KEY_UE after R-K1D",
+      "a third read answered from the controller read that the remapped KEY_UE read took back");
   fresh();
   report("lent controller reads taken back by failing reads", before);
 }
