@@ -38,7 +38,7 @@ package ime_tb_pkg;
   localparam int REKEY_STATUS_CODE = 8;
   localparam int REKEY_STATUS_HOLES = 16;
   localparam int REKEY_HOLE_VALID = 31;
-  localparam logic [APB_ADDR_W-1:0] FWD_CTRL_ADDR = 12'h01C;  // register map of version 1.2
+  localparam logic [APB_ADDR_W-1:0] FWD_CTRL_ADDR = 12'h01C;  // register map of version 1.3
   localparam logic [APB_ADDR_W-1:0] PORT0_RD_FWD_ADDR = 12'h160;
   localparam logic [APB_ADDR_W-1:0] PORT1_RD_FWD_ADDR = 12'h164;
   localparam bit [3:0] REKEY_CMD_START = 4'b0001;
