@@ -175,7 +175,7 @@ The `secded` test moved from the key store bench to its own bench (`dv/bench/sec
 | two cores (`taskset -c 0,1`), with the CAM's forward decision, its tests and proofs | `2c3aa3f` | 55 min 32 s | 109 | 571 passed, 0 failed |
 | two cores (`taskset -c 0,1`), release 1.3 with forwarding, its tests and the forwarding-off figure runs | `6f8de56` | 65 min 03 s | 128 | 648 passed, 0 failed |
 
-Each run is `.ci/run` on a clean clone with an empty HOME. The run of `6f8de56` shared the machine with a full mutant run, a layout and a gate-level run on the other six cores. Its `make coverage` took 3,244 s (559 runs), `make formal` 1,293 CPU seconds, and the 11 mutant rows of the key store bench, whose testbench changed after the full run of the table, 1,227 CPU seconds (9 killed, 2 proved equivalent). Later commits change only documents. The run of `2c3aa3f` shared the machine with a layout, two synthesis runs and RTL builds, which were not pinned away from its two cores. Its `make formal` took 1,374 CPU seconds, because the CAM's proof task grew with the forward properties and has seven more planted faults, and it ran the 20 mutant rows whose files changed since the last full run of the table (715 CPU seconds, 19 killed and `m41` proved equivalent again). Later commits change only documents. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In the first three runs all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
+Each run is `.ci/run` on a clean clone with an empty HOME. The run of `6f8de56` shared the machine with a full mutant run, a layout and a gate-level run on the other six cores. Its `make coverage` took 3,244 s (559 runs), `make formal` 1,293 CPU seconds, and the 11 mutant rows of the key store bench, whose testbench changed after the full run of the table, 1,227 CPU seconds (9 killed, 2 proved equivalent). Later commits change documents, a comment in the top testbench package and the layout of the model's forwarding self-test, after which `make lint`, the four C model entries and `raw_basic`, `raw_fwd_off` and `latency_idle_fwd_off` were run again and passed. The run of `2c3aa3f` shared the machine with a layout, two synthesis runs and RTL builds, which were not pinned away from its two cores. Its `make formal` took 1,374 CPU seconds, because the CAM's proof task grew with the forward properties and has seven more planted faults, and it ran the 20 mutant rows whose files changed since the last full run of the table (715 CPU seconds, 19 killed and `m41` proved equivalent again). Later commits change only documents. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In the first three runs all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
 
 | Part | CPU seconds before (`4e982cb`, two cores) | After (`8ef4a8a`, two cores) | What changed |
 |---|---|---|---|
