@@ -115,6 +115,7 @@ i_ent_valid    in        1          entropy word valid
 i_ent_data     in        ENT_W      128 random bits
 o_ent_ready    out       1          the engine takes the word in this cycle
 o_irq          out       1          level, registered, see the interrupt timing
+i_test_en      in        1          scan test enable, opens every clock gate, held low in function
 ============== ========= ========== ===============================================
 
 PPROT is not present.
@@ -180,6 +181,7 @@ KEY_CMD           0x010  WO     reads 0
 KEY_STS           0x014  RO     0x0000_0001 until the scrub ends, then 0
 KEY_INFO          0x018  RW     KID 0, VALID 1 (key ID 0)
 FWD_CTRL          0x01C  RW     ENABLE 1
+CG_CTRL           0x020  RW     ENABLE 1
 KEY_DATA0..15     0x040  WO     reads 0, word i at 0x040 + 4i
 PORT0_ALLOW       0x080  RW     KID_LO 0, KID_HI 511
 PORT0_SHARE       0x084  RW     WEIGHT 1, CAP 4096
@@ -235,6 +237,7 @@ KEY_INFO        4       MODE             read only, mode of the key ID in KID, 0
 KEY_INFO        5       INTEGRITY        read only, the key ID in KID has integrity on (0 when not valid)
 KEY_INFO        24:16   KID              key ID to report, written by software
 FWD_CTRL        0       ENABLE           read-after-write forwarding is on
+CG_CTRL         0       ENABLE           clock gating of idle pipe stages is on
 KEY_DATAi       31:0    WORD             key bytes 4i to 4i+3 of the staged key, byte 4i on bits [7:0]
 PORTn_ALLOW     8:0     KID_LO           lowest key ID the port may use
 PORTn_ALLOW     24:16   KID_HI           highest key ID the port may use
@@ -609,6 +612,15 @@ Performance with a job
 - Coherent median read latency at 0.5 and at 0.9 line per cycle, with a job at the defaults: at most 25% above the same run without a job.
 - Both ports saturated at weights 3:1 and 1:1 with a job at the defaults: each port within 5% of its share of the ports' lines in every 4,096-cycle window, and the job still progressing.
 - Key-update isolation of other key IDs while a job runs: at most 4 cycles.
+
+Clock gating
+------------
+
+The engine stops the clock of each pipe stage register in the cycles in which no line enters it. Gating is not seen at the ports. For the same inputs, every output of the block is the same in every cycle whether CG_CTRL.ENABLE is 1 or 0 and whether ``i_test_en`` is high or low, and every figure of the performance targets holds unchanged.
+
+CG_CTRL.ENABLE is 1 after reset. A write that clears it opens every gate in every cycle from a few cycles after its APB access phase, and a write that sets it lets the gates close again from the same point. Either write may be made at any time, including mid-traffic, because an open gate only loads stages that hold no line.
+
+``i_test_en`` opens every gate through the gate cell's test enable, for scan shift. It must be held low in function. It is not registered, and like ENABLE it changes nothing at the other ports in any cycle.
 
 Performance
 -----------

@@ -58,6 +58,9 @@ module ime_csr
     output logic                 o_fwd_enable,
     input  logic [NUM_PORTS-1:0] i_rd_fwd,
 
+    // CLOCK GATING
+    output logic o_cg_enable,  // CG_CTRL.ENABLE, one register behind the field
+
     // RE-KEY JOB
     output rekey_cfg_t                       o_rekey_cfg,
     output rekey_share_t                     o_rekey_share,
@@ -132,6 +135,7 @@ module ime_csr
   localparam int REKEY_HOLES_LSB = 16;
   localparam int REKEY_HOLE_VALID_BIT = 31;
   localparam int FWD_ENABLE_BIT = 0;
+  localparam int CG_ENABLE_BIT = 0;
 
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] ALLOW_ADDR = {REG_PORT1_ALLOW, REG_PORT0_ALLOW};
   localparam logic [NUM_PORTS-1:0][APB_ADDR_W-1:0] SHARE_ADDR = {REG_PORT1_SHARE, REG_PORT0_SHARE};
@@ -193,6 +197,8 @@ module ime_csr
   logic [NUM_PORTS-1:0][CNT_W-1:0] mac_fail_r;
   logic [NUM_PORTS-1:0][CNT_W-1:0] rd_fwd_r;
   logic fwd_enable_r;
+  logic cg_enable_r;
+  logic cg_enable_out_r;
   kid_t info_kid_r;
   logic [NUM_PORTS-1:0][SRC_CNT_W-1:0] port_errors;
   rekey_cfg_t rekey_cfg_r;
@@ -248,6 +254,7 @@ module ime_csr
         read_data[STS_KID_LSB+:KID_W] = i_key_sts.kid;
       end
       REG_FWD_CTRL: read_data[FWD_ENABLE_BIT] = fwd_enable_r;
+      REG_CG_CTRL: read_data[CG_ENABLE_BIT] = cg_enable_r;
       REG_KEY_INFO: begin
         read_data[KINFO_VALID_BIT] = i_info_valid;
         read_data[KINFO_MODE_BIT] = i_info_xts256;
@@ -396,6 +403,7 @@ module ime_csr
   assign o_port_cfg = port_cfg_r;
   assign o_info_kid = info_kid_r;
   assign o_fwd_enable = fwd_enable_r;
+  assign o_cg_enable = cg_enable_out_r;
 
   // ERROR LOG PUSHES
   // A pop in the same cycle frees its place for that cycle's pushes.
@@ -453,6 +461,8 @@ module ime_csr
       end
       info_kid_r <= '0;
       fwd_enable_r <= 1'b1;
+      cg_enable_r <= 1'b1;
+      cg_enable_out_r <= 1'b0;
       rekey_cfg_r <= '0;
       rekey_share_r.weight <= WEIGHT_MIN;
       rekey_share_r.contexts <= CONTEXTS_RESET;
@@ -492,6 +502,8 @@ module ime_csr
       end
       if (write_ok && (i_paddr == REG_KEY_INFO)) info_kid_r <= i_pwdata[KINFO_KID_LSB+:KID_W];
       if (write_ok && (i_paddr == REG_FWD_CTRL)) fwd_enable_r <= i_pwdata[FWD_ENABLE_BIT];
+      if (write_ok && (i_paddr == REG_CG_CTRL)) cg_enable_r <= i_pwdata[CG_ENABLE_BIT];
+      cg_enable_out_r <= cg_enable_r;
 
       if (write_ok && !i_rekey_held) begin
         if (i_paddr == REG_REKEY_SRC) rekey_cfg_r.src <= i_pwdata[KID_W-1:0];

@@ -6,6 +6,10 @@ module ime_key_unit
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_cg_enable,  // CG_CTRL.ENABLE, registered here
+    input logic i_test_en,
+
     // REGISTER ACCESS
     input  logic            i_kd_we,
     input  logic     [ 3:0] i_kd_idx,

@@ -5,6 +5,10 @@ module ime_mac_check
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_cg_enable,  // CG_CTRL.ENABLE, registered here
+    input logic i_test_en,
+
     // CAPTURED R BEAT
     input logic                   i_beat_valid,
     input logic                   i_beat_fetch,      // RMW fetch, the tag is the RMW tag

@@ -5,6 +5,10 @@ module ime_mac_gen
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_cg_enable,  // CG_CTRL.ENABLE, registered here
+    input logic i_test_en,
+
     // MAC KEYS FROM THE W-MAC LOOKUP AT LANE ENTRY
     input logic    i_key_we,
     input wr_tag_t i_key_tag,

@@ -291,6 +291,7 @@ package ime_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_STS = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_INFO = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_FWD_CTRL = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_CG_CTRL = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_DATA0 = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_ALLOW = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_PORT0_SHARE = 12'h084;

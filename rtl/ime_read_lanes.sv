@@ -6,6 +6,10 @@ module ime_read_lanes
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_cg_enable,  // CG_CTRL.ENABLE, registered here
+    input logic i_test_en,
+
     // READ ADMISSION (every admitted read, failed ones included)
     input logic      i_adm_valid,
     input rd_tag_t   i_adm_tag,

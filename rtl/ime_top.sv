@@ -4,6 +4,7 @@ module ime_top
 (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
+  input  logic                   i_test_en,  // scan shift, opens every clock gate
 
   // UPSTREAM PORT 0 (coherent)
   input  up_id_t                 i_s0_awid,
@@ -130,6 +131,9 @@ module ime_top
     if (kid == '0) return CIPH_BYPASS;
     return xts256 ? CIPH_XTS256 : CIPH_XTS128;
   endfunction
+
+  // CLOCK GATING
+  logic                              cg_enable;
 
   // KEY STORE AND FLAGS
   logic                              scrub_done;
@@ -752,6 +756,8 @@ module ime_top
   ime_tweak_engine u_tweak_engine (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cg_enable(cg_enable),
+    .i_test_en(i_test_en),
     .i_rd_valid(rd_adm_live),
     .i_rd_tag(rd_adm_tag),
     .i_rd_kid(rd_adm_line.kid),
@@ -800,6 +806,8 @@ module ime_top
   ime_write_lanes u_write_lanes (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cg_enable(cg_enable),
+    .i_test_en(i_test_en),
     .i_adm_valid(wr_adm_live),
     .i_adm_rmw(wr_adm_line.rmw),
     .i_adm_tag(wr_adm_tag),
@@ -873,6 +881,8 @@ module ime_top
   ime_mac_gen u_mac_gen (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cg_enable(cg_enable),
+    .i_test_en(i_test_en),
     .i_key_we(mkey_we),
     .i_key_tag(mkey_tag),
     .i_key(lk_key[BANK_WMAC]),
@@ -891,6 +901,8 @@ module ime_top
   ime_read_lanes u_read_lanes (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cg_enable(cg_enable),
+    .i_test_en(i_test_en),
     .i_adm_valid(rd_adm_valid),
     .i_adm_tag(rd_adm_tag),
     .i_adm_port(rd_adm_port),
@@ -969,6 +981,8 @@ module ime_top
   ime_mac_check u_mac_check (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cg_enable(cg_enable),
+    .i_test_en(i_test_en),
     .i_beat_valid(beat_valid),
     .i_beat_fetch(beat_fetch),
     .i_beat_tag(beat_tag),
@@ -1134,6 +1148,8 @@ module ime_top
   ime_key_unit u_key_unit (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cg_enable(cg_enable),
+    .i_test_en(i_test_en),
     .i_kd_we(kd_we),
     .i_kd_idx(kd_idx),
     .i_kd_wdata(kd_wdata),
@@ -1205,6 +1221,7 @@ module ime_top
     .i_wr_line(wr_grant),
     .i_mac_fail(mac_fail),
     .o_fwd_enable(fwd_enable),
+    .o_cg_enable(cg_enable),
     .i_rd_fwd(rd_fwd),
     .o_rekey_cfg(rekey_cfg),
     .o_rekey_share(rekey_share),

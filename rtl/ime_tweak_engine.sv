@@ -6,6 +6,10 @@ module ime_tweak_engine
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_cg_enable,  // CG_CTRL.ENABLE, registered here
+    input logic i_test_en,
+
     // READ ADMISSION (admission cycle, failed ops excluded)
     input logic      i_rd_valid,
     input rd_tag_t   i_rd_tag,

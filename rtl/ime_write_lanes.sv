@@ -6,6 +6,10 @@ module ime_write_lanes
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_cg_enable,  // CG_CTRL.ENABLE, registered here
+    input logic i_test_en,
+
     // WRITE ADMISSION (write-side index, plaintext into the write data buffer unless RMW)
     input logic       i_adm_valid,
     input logic       i_adm_rmw,

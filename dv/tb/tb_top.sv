@@ -34,6 +34,7 @@ module tb_top;
   ime_top dut (
     .i_clk       (clk),
     .i_rst_n     (ctrl.rst_n),
+    .i_test_en   (1'b0),
     .i_s0_awid   (up0.awid),
     .i_s0_awaddr (up0.awaddr),
     .i_s0_awlen  (up0.awlen),
