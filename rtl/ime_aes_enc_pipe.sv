@@ -10,6 +10,10 @@ module ime_aes_enc_pipe
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_gate_open,  // every gate open: reset or gating disabled
+    input logic i_test_en,
+
     // ENTRY (state already whitened with round key 0, round 1 runs in this cycle)
     input logic                i_valid,
     input logic                i_xts256,

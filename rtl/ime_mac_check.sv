@@ -128,6 +128,8 @@ module ime_mac_check
   ) u_core (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(i_test_en),
       .i_valid(c3_valid_r),
       .i_line (c3_data_r),
       .i_h    (i_rmac_key.h),

@@ -8,6 +8,10 @@ module ime_mac_core
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_gate_open,  // every gate open: reset or gating disabled
+    input logic i_test_en,
+
     // LINE IN (every input from flops or a RAM output)
     input logic                    i_valid,
     input line_data_t              i_line,   // ciphertext
@@ -167,6 +171,8 @@ module ime_mac_core
   ) u_aes (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_gate_open(i_gate_open),
+      .i_test_en(i_test_en),
       .i_valid(folded_valid_r),
       .i_xts256(1'b0),
       .i_bypass(1'b0),

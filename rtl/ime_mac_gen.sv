@@ -59,6 +59,8 @@ module ime_mac_gen
   ) u_core (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(i_test_en),
       .i_valid(i_valid),
       .i_line (i_text),
       .i_h    (key.h),

@@ -344,6 +344,8 @@ module ime_read_lanes
   ime_read_pipe u_pipe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(i_test_en),
       .i_valid(c3_ctrl_r.valid),
       .i_tag(c3_ctrl_r.tag),
       .i_err(c3_fail),

@@ -6,6 +6,10 @@ module ime_read_pipe
     input logic i_clk,
     input logic i_rst_n,
 
+    // CLOCK GATING
+    input logic i_gate_open,  // every gate open: reset or gating disabled
+    input logic i_test_en,
+
     // LINE IN, KEY AND TWEAK ALIGNED
     input logic       i_valid,
     input rd_tag_t    i_tag,

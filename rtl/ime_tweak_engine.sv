@@ -215,6 +215,8 @@ module ime_tweak_engine
   ) u_rd_pipe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(i_test_en),
       .i_valid(rd_enter),
       .i_xts256(rd_op.cipher == CIPH_XTS256),
       .i_bypass(rd_op.cipher == CIPH_BYPASS),
@@ -239,6 +241,8 @@ module ime_tweak_engine
   ) u_wr_pipe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(i_test_en),
       .i_valid(wr_enter),
       .i_xts256(wr_op.cipher == CIPH_XTS256),
       .i_bypass(wr_op.cipher == CIPH_BYPASS),

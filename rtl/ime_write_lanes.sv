@@ -497,6 +497,8 @@ module ime_write_lanes
   ) u_lanes (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(i_test_en),
       .i_valid(entry_valid_r),
       .i_xts256(entry_xts256_r),
       .i_bypass(entry_bypass_r),

@@ -43,6 +43,8 @@ module tb_aes;
   ) u_pipe128 (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(1'b0),
       .i_valid(pipe_valid),
       .i_xts256(1'b0),
       .i_bypass(pipe_bypass),

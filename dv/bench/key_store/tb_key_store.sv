@@ -236,6 +236,8 @@ module tb_key_store;
   ime_key_unit u_key_unit (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_cg_enable(1'b0),
+      .i_test_en(1'b0),
       .i_kd_we        (kd_we),
       .i_kd_idx       (kd_idx),
       .i_kd_wdata     (kd_wdata),

@@ -69,6 +69,8 @@ module tb_mac;
   ) u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_gate_open(1'b1),
+      .i_test_en(1'b0),
       .i_valid(in_valid),
       .i_line (in_line),
       .i_h    (in_h),

@@ -148,6 +148,8 @@ module tb_read_lanes;
   ime_read_lanes u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cg_enable(1'b0),
+      .i_test_en(1'b0),
       .i_adm_valid(adm_valid),
       .i_adm_tag(adm_tag),
       .i_adm_port(adm_port),
@@ -225,6 +227,8 @@ module tb_read_lanes;
   ime_mac_check u_check (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cg_enable(1'b0),
+      .i_test_en(1'b0),
       .i_beat_valid(beat_valid),
       .i_beat_fetch(beat_fetch),
       .i_beat_tag(beat_tag),

@@ -124,6 +124,8 @@ module tb_tweak_engine;
   ime_tweak_engine u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cg_enable(1'b0),
+      .i_test_en(1'b0),
       .i_rd_valid(rd_valid),
       .i_rd_tag(rd_tag),
       .i_rd_kid(rd_kid),

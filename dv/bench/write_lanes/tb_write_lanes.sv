@@ -222,6 +222,8 @@ module tb_write_lanes;
   ime_tweak_engine u_tweak_engine (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cg_enable(1'b0),
+      .i_test_en(1'b0),
       .i_rd_valid(1'b0),
       .i_rd_tag('0),
       .i_rd_kid('0),
@@ -268,6 +270,8 @@ module tb_write_lanes;
   ime_write_lanes u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cg_enable(1'b0),
+      .i_test_en(1'b0),
       .i_adm_valid(adm_valid),
       .i_adm_rmw(adm_rmw),
       .i_adm_tag(adm_tag),
@@ -335,6 +339,8 @@ module tb_write_lanes;
   ime_mac_gen u_mac_gen (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cg_enable(1'b0),
+      .i_test_en(1'b0),
       .i_key_we(mkey_we),
       .i_key_tag(mkey_tag),
       .i_key(wmac_key),
