@@ -31,7 +31,7 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
-- CI meets its time only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, the package ``ime_pkg``, its bench folder, the model, its table row or its test changes, not when another RTL file that its bench builds changes (``ime_secded_pkg``, for one).
+- CI meets its time only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, its table row, its test's list line or an input of its bench changes (``rtl/ime.f``, ``ime_pkg``, the bench's file list and what it names, and the model's C for the benches that link the model), not when another RTL file that its bench builds changes (``ime_secded_pkg`` or a submodule of the row's unit, for example). A landing that changes ``ime_pkg`` or ``rtl/ime.f`` runs every row, and it lands with a full ``make mutants`` on its landing commit and the table's header moved to it.
 - The top bench's hazard coverage treats every AxBURST other than INCR as a failure at the handshake on both ports, while the coherent port does not check AxBURST. Coherent one-beat FIXED, WRAP and reserved-value requests that succeed are therefore left out of the ``cg_hazard`` samples. The scoreboard and the model predict their outcome and data as for any request.
 - ``pnr/report.py`` checks the router's DRC count and the slacks, but not that every net is routed. For the regulator and the downstream port of release 1.1, a check outside the flow found the pins of every net joined by its resistors in the extracted parasitics. The other layout rows rest on the router's DRC count alone.
 - The GHASH multiply's layout row is not from one plain ``make pnr`` run. Its first detailed route was stopped for memory, the flow was resumed by hand from the global route result, and the time and status files that ``pnr/report.py`` reads were written by hand. The time (84 minutes) is the sum of the flow steps of the completed pass. Every net being routed rests on the router's 0 violations and 0 antenna nets, with no separate open-net check.

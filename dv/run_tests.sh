@@ -87,7 +87,8 @@ mapfile -t order < <(printf '%s\n' "${order[@]}" | sort -t'|' -k1,1nr -s | cut -
 # compile starts. Slow-path code (initial settle, constructors) is compiled without optimisation
 # because it runs once.
 benches=$(printf '%s\n' "${runs[@]}" | cut -d'|' -f2 | sort -u)
-csrc=$(ls dv/model/*.c 2>/dev/null | tr '\n' ' ')
+# Only the benches whose file list names a file of dv/model/ link the reference model's C
+model_csrc=$(ls dv/model/*.c 2>/dev/null | tr '\n' ' ')
 {
   echo "all:"
   for run in "${order[@]}"; do
@@ -110,6 +111,8 @@ csrc=$(ls dv/model/*.c 2>/dev/null | tr '\n' ' ')
     timed="/usr/bin/time -a -o $build/logs/build_times.txt -f '$bench %e %U %S'"
     printf '\t@%s verilator --cc --exe --main --timing --assert %s-Wno-fatal -Wno-lint -Wno-style \\\n' "$timed" "$coverage_flags"
     printf '\t  --x-initial unique --x-assign unique -j %s -LDFLAGS -lcrypto -Idv/model \\\n' "$jobs"
+    csrc=""
+    grep -q '^dv/model/' "dv/bench/$bench/$bench.f" && csrc=$model_csrc
     printf '\t  -f rtl/ime.f -f dv/bench/%s/%s.f %s \\\n' "$bench" "$bench" "$csrc"
     printf '\t  --top tb_%s -Mdir %s/%s -o Vtb_%s >%s 2>&1\n' "$bench" "$build" "$bench" "$bench" "$log"
     printf '\t@%s $(MAKE) -s -C %s/%s -f Vtb_%s.mk OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 Vtb_%s >>%s 2>&1\n' \

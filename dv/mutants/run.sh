@@ -8,10 +8,14 @@ build_jobs=${BUILD_JOBS:-1}
 cpu_limit=${CPU_LIMIT:-1800}
 want_id=${1:-}
 mkdir -p "$build"
-csrc=$(ls dv/model/*.c 2>/dev/null || true)
+model_csrc=$(ls dv/model/*.c 2>/dev/null || true)
+
+# A bench links the reference model's C when its file list names a file of dv/model/
+links_model() { grep -q '^dv/model/' "dv/bench/$1/$1.f"; }
 
 verilate() {
-  local bench=$1 dir=$2
+  local bench=$1 dir=$2 csrc=""
+  links_model "$bench" && csrc=$model_csrc
   # shellcheck disable=SC2086
   (cd "$dir" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique -j "$build_jobs" \
@@ -104,8 +108,10 @@ run_row() {
 
 # CHANGED ROWS
 # With MUTANTS=changed only the rows that may differ from the last full run are run: those whose
-# RTL file, package, bench folder, model, table row or test list line changed since the commit
-# that the table's header gives. Without a usable commit every row runs.
+# RTL file, bench inputs or table row or test list line changed since the commit that the table's
+# header gives. A bench's inputs are rtl/ime.f and rtl/ime_pkg.sv, which every bench builds, its
+# file list and the files and include folders it names, and the model's C where it links the
+# model. Without a usable commit every row runs. MUTANTS_DRY=1 only prints the selection.
 since=""
 if [[ "${MUTANTS:-all}" == changed ]]; then
   since=$(sed -n 's/^# Last full run: commit \([0-9a-f]\{7,40\}\).*/\1/p' "$table" | head -n 1)
@@ -115,10 +121,17 @@ if [[ "${MUTANTS:-all}" == changed ]]; then
   fi
   [[ -n "$since" ]] && since_table=$(git show "$since:$table")
 fi
+bench_inputs() {
+  local bench=$1 list="dv/bench/$1/$1.f"
+  echo rtl/ime.f rtl/ime_pkg.sv "$list"
+  sed -e 's/^+incdir+//' "$list"
+  links_model "$bench" && echo dv/model/*.c dv/model/*.h
+}
 row_changed() {
   local id=$1 file=$2 bench=$3 test=$4
   [[ -z "$since" ]] && return 0
-  git diff --quiet "$since" -- "$file" rtl/ime_pkg.sv "dv/bench/$bench" dv/model || return 0
+  # shellcheck disable=SC2046
+  git diff --quiet "$since" -- "$file" $(bench_inputs "$bench") || return 0
   [[ "$(awk -F'\t' -v id="$id" '$1 == id' <<<"$since_table")" == \
     "$(awk -F'\t' -v id="$id" '$1 == id' "$table")" ]] || return 0
   [[ "$(git grep -h -e "^$test[[:space:]]" "$since" -- 'dv/tests/*.list')" == \
@@ -138,6 +151,11 @@ while IFS=$'\t' read -r id file line class operator old new bench test seed waiv
     skipped+=("$id")
     continue
   fi
+  if [[ -n "${MUTANTS_DRY:-}" ]]; then
+    echo "$id  SELECTED ($file, $bench)"
+    rows+=("$id")
+    continue
+  fi
   rows+=("$id")
   rm -f "$build/$id/result" "$build/$id/note"
   (
@@ -152,6 +170,10 @@ if [[ ${#rows[@]} -eq 0 && ${#skipped[@]} -eq 0 ]]; then
   echo "no row matches '$want_id'"
   echo "mutants: 0 passed, 1 failed"
   exit 1
+fi
+if [[ -n "${MUTANTS_DRY:-}" ]]; then
+  echo "${#rows[@]} selected, ${#skipped[@]} skipped since ${since:-no full run}"
+  exit 0
 fi
 [[ ${#rows[@]} -gt 0 ]] && mapfile -t rows < <(printf '%s\n' "${rows[@]}" | sort)
 

@@ -194,7 +194,7 @@ Release 1.0 took 35 min 52 s and 186 CPU minutes for its checks (388 of them), a
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 77 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 40 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run. Draw 6 took its 12 lines from `ime_rekey` and from the lines that the re-key engine added or changed in the units it extends, and it was committed before any of its rows ran. Rows whose unit's default test runs no job point at a job test of the same bench, as the table's comment lists. Draw 7 took its 12 lines, 7 in control logic, from the lines that forwarding added or changed outside the hazard CAM and the key store (the tracker and its forwarding and completion parts, the write lanes and the write data buffer, the read lanes, the CSR block and the intake's R path), and it was committed before any of its rows ran. Its rows run the forwarding test of their bench, as the table's comment says. `m80` (the RMW releases of a port counted to the other port) survived its first run, because `trk_mixed` checked only their sum, and the tracker bench now checks each port's RMW releases at the end of every test.
 
-The whole table takes about 100 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, `rtl/ime_pkg.sv`, its bench folder, `dv/model/`, its own table row or its test's list line differs from the commit that the table's header gives. Without a commit that git knows every row runs. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` on a clean clone of commit `2960137` on 2026-12-23, which holds this release's RTL. Of its 77 rows 71 were killed, 3 proved equivalent and 2 waived, and `m33` survived, in 6,380 CPU seconds on a loaded machine. `m33` makes the SECDED decoder treat a flipped check bit as uncorrectable. It had been killed on release 1.0, and its test `ks_ecc` no longer flipped a check bit on seed 1 after the stimulus moved. `ks_ecc` now puts the single flip of every fourth round into a check bit and fails unless some lookup corrects one, and `m33` is killed on the next commit. The key store bench changed with it, so its 11 rows run again in CI (`MUTANTS=changed`).
+The whole table takes about 100 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, its own table row, its test's list line or an input of its bench differs from the commit that the table's header gives. A bench's inputs are the files that every bench builds (`rtl/ime.f` and `rtl/ime_pkg.sv`), its file list and the files and include folders that the list names, and the reference model's C (`dv/model/*.c`, `*.h`) for the benches whose list names a file of `dv/model/`, which are the only ones that link it. A change of the model's self-test therefore runs no row, and a change of `ime_model.c` runs the rows of the key store, read lanes, tweak engine and write lanes benches (21 rows), as `MUTANTS=changed MUTANTS_DRY=1 make mutants` shows without running them. Without a commit that git knows every row runs. A landing that changes a file which runs every row (`rtl/ime_pkg.sv` or `rtl/ime.f`) lands with a full `make mutants` run on its landing commit and the table's header moved to that commit, because CI could not run every row within its time. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` on a clean clone of commit `2960137` on 2026-12-23, which holds this release's RTL. Of its 77 rows 71 were killed, 3 proved equivalent and 2 waived, and `m33` survived, in 6,380 CPU seconds on a loaded machine. `m33` makes the SECDED decoder treat a flipped check bit as uncorrectable. It had been killed on release 1.0, and its test `ks_ecc` no longer flipped a check bit on seed 1 after the stimulus moved. `ks_ecc` now puts the single flip of every fourth round into a check bit and fails unless some lookup corrects one, and `m33` is killed on the next commit. The key store bench changed with it, so its 11 rows run again in CI (`MUTANTS=changed`).
 
 | Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
 |---|---|---|---|---|---|
