@@ -12,6 +12,7 @@
 #define IME_KEY_STS_OFS          0x014u
 #define IME_KEY_INFO_OFS         0x018u
 #define IME_FWD_CTRL_OFS         0x01Cu
+#define IME_CG_CTRL_OFS          0x020u
 #define IME_KEY_DATA_OFS(w)      (0x040u + 4u * (uint32_t)(w))
 #define IME_PORT_ALLOW_OFS(p)    (0x080u + 8u * (uint32_t)(p))
 #define IME_PORT_SHARE_OFS(p)    (0x084u + 8u * (uint32_t)(p))
@@ -108,6 +109,9 @@
 
 /* FWD_CTRL */
 #define IME_FWD_CTRL_ENABLE (1u << 0)
+
+/* CG_CTRL */
+#define IME_CG_CTRL_ENABLE (1u << 0)
 
 /* PORTn_ALLOW */
 #define IME_ALLOW_KID_LO_SHIFT 0
@@ -251,21 +255,19 @@ struct ime_rekey_end {
   uint64_t ptr;
 };
 
+/* KEY SEQUENCE RESULTS */
+/* Kept above the 4-bit KEY_STS CODE to avoid a clash with a command's code */
+#define IME_KEY_RESULT_BAD_KID 0x10u  /* key ID 0 or above 511, nothing written */
+#define IME_KEY_RESULT_BUSY    0x11u  /* an earlier command still ran, nothing written */
+#define IME_KEY_RESULT_REFUSED 0x12u  /* KEY_CMD write not taken */
+#define IME_KEY_RESULT_TIMEOUT 0x13u  /* command taken and still running */
+
+/* KEY_STS reads per poll. A driver may set its own bound before including this header. */
+#ifndef IME_KEY_POLL_LIMIT
+#define IME_KEY_POLL_LIMIT 1000000u
+#endif
+
 /* FIRMWARE SEQUENCES */
-static inline uint32_t ime_key_wait(volatile void *base)
-{
-  uint32_t sts;
-
-  do {
-    sts = IME_READ32(base, IME_KEY_STS_OFS);
-  } while ((sts & IME_KEY_STS_BUSY) != 0u);
-
-  if ((sts & IME_KEY_STS_ERROR) == 0u) {
-    return IME_KEY_ERR_NONE;
-  }
-  return (sts & IME_KEY_STS_CODE_MASK) >> IME_KEY_STS_CODE_SHIFT;
-}
-
 static inline uint32_t ime_key_cmd_word(uint32_t op, uint32_t kid, uint32_t mode,
                                         uint32_t integrity)
 {
@@ -275,13 +277,80 @@ static inline uint32_t ime_key_cmd_word(uint32_t op, uint32_t kid, uint32_t mode
       | ((kid << IME_KEY_CMD_KID_SHIFT) & IME_KEY_CMD_KID_MASK);
 }
 
+/* Returns 1 once KEY_STS shows no command running, 0 at the poll bound */
+static inline int ime_key_idle(volatile void *base)
+{
+  uint32_t polls;
+
+  for (polls = 0u; polls < IME_KEY_POLL_LIMIT; polls++) {
+    if ((IME_READ32(base, IME_KEY_STS_OFS) & IME_KEY_STS_BUSY) == 0u) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* A KEY_CMD or KEY_DATA write during a command gets PSLVERR, which the write hook cannot
+   report, so every sequence waits for an idle unit first. KEY_DONE is then cleared and read
+   back at the end to tell a taken command from a refused write. An interrupt handler must
+   leave KEY_DONE alone while a sequence runs. */
+static inline uint32_t ime_key_begin(volatile void *base, uint32_t kid)
+{
+  if (kid == 0u || kid > (IME_KEY_CMD_KID_MASK >> IME_KEY_CMD_KID_SHIFT)) {
+    return IME_KEY_RESULT_BAD_KID;
+  }
+  if (!ime_key_idle(base)) {
+    return IME_KEY_RESULT_BUSY;
+  }
+  IME_WRITE32(base, IME_IRQ_STATUS_OFS, IME_IRQ_KEY_DONE);
+  return IME_KEY_ERR_NONE;
+}
+
+static inline uint32_t ime_key_end(volatile void *base, uint32_t kid)
+{
+  uint32_t sts = 0u;
+  uint32_t polls;
+  int seen_busy = 0;
+
+  for (polls = 0u; polls < IME_KEY_POLL_LIMIT; polls++) {
+    sts = IME_READ32(base, IME_KEY_STS_OFS);
+    if ((sts & IME_KEY_STS_BUSY) == 0u) {
+      break;
+    }
+    seen_busy = 1;
+  }
+  if (polls == IME_KEY_POLL_LIMIT) {
+    return IME_KEY_RESULT_TIMEOUT;
+  }
+
+  /* A refused write leaves KEY_STS on the previous command, which may show the same key ID
+     and outcome. Only KEY_DONE tells them apart when no BUSY was seen. It rises the cycle
+     after BUSY falls, so it is read after KEY_STS. */
+  if (!seen_busy && (IME_READ32(base, IME_IRQ_STATUS_OFS) & IME_IRQ_KEY_DONE) == 0u) {
+    return IME_KEY_RESULT_REFUSED;
+  }
+  if (((sts & IME_KEY_STS_KID_MASK) >> IME_KEY_STS_KID_SHIFT) != kid) {
+    return IME_KEY_RESULT_REFUSED;
+  }
+
+  if ((sts & IME_KEY_STS_ERROR) == 0u) {
+    return IME_KEY_ERR_NONE;
+  }
+  return (sts & IME_KEY_STS_CODE_MASK) >> IME_KEY_STS_CODE_SHIFT;
+}
+
 /* k1 and k2 hold 4 words for XTS-128 or 8 for XTS-256, key byte 4w on bits [7:0] of word w. */
 static inline uint32_t ime_key_program(volatile void *base, uint32_t kid, uint32_t mode,
                                        const uint32_t *k1, const uint32_t *k2,
                                        uint32_t integrity)
 {
   uint32_t words = (mode == IME_MODE_XTS256) ? 8u : 4u;
+  uint32_t result = ime_key_begin(base, kid);
   uint32_t w;
+
+  if (result != IME_KEY_ERR_NONE) {
+    return result;
+  }
 
   for (w = 0u; w < words; w++) {
     IME_WRITE32(base, IME_KEY_DATA_OFS(w), k1[w]);
@@ -289,21 +358,35 @@ static inline uint32_t ime_key_program(volatile void *base, uint32_t kid, uint32
   }
   IME_WRITE32(base, IME_KEY_CMD_OFS,
               ime_key_cmd_word(IME_KEY_OP_PROGRAM, kid, mode, integrity));
-  return ime_key_wait(base);
+  return ime_key_end(base, kid);
 }
 
 static inline uint32_t ime_key_random(volatile void *base, uint32_t kid, uint32_t mode,
                                       uint32_t integrity)
 {
+  uint32_t result = ime_key_begin(base, kid);
+
+  if (result != IME_KEY_ERR_NONE) {
+    return result;
+  }
+
   IME_WRITE32(base, IME_KEY_CMD_OFS,
               ime_key_cmd_word(IME_KEY_OP_RANDOM, kid, mode, integrity));
-  return ime_key_wait(base);
+  return ime_key_end(base, kid);
 }
 
+/* Waits for a running command like the other sequences, so it does not cancel a RANDOM that
+   waits for entropy. Cancelling one takes a plain KEY_CMD write. */
 static inline uint32_t ime_key_zeroize(volatile void *base, uint32_t kid)
 {
+  uint32_t result = ime_key_begin(base, kid);
+
+  if (result != IME_KEY_ERR_NONE) {
+    return result;
+  }
+
   IME_WRITE32(base, IME_KEY_CMD_OFS, ime_key_cmd_word(IME_KEY_OP_ZEROIZE, kid, 0u, 0u));
-  return ime_key_wait(base);
+  return ime_key_end(base, kid);
 }
 
 static inline struct ime_key_flags ime_key_info(volatile void *base, uint32_t kid)

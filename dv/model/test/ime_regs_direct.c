@@ -51,14 +51,37 @@ int run_regs_direct(void) {
   ime_port_share(space, 1, 2, 77);
   expect_word("ime_port_share port 1", 0x08C, 2u | 77u << 16);
 
-  /* KEY_STS already DONE with CODE K1_EQ_K2 */
+  /* KEY_STS already DONE with CODE K1_EQ_K2. The KEY_DONE clear lands in plain memory as a 1,
+     which the sequence then reads back as the end of its command. */
   memset(space, 0, sizeof(space));
   space[0x014 / 4] = 1u << 2 | 1u << 3 | 1u << 4 | 77u << 16;
   uint32_t code = ime_key_zeroize(space, 77);
   space[0x014 / 4] = 0;
-  expect_word("ime_key_zeroize", 0x010, 3u | 77u << 16);
+  const uint32_t zeroize_words[][2] = {{0x008, 1u << 1}, {0x010, 3u | 77u << 16}};
+  expect_words("ime_key_zeroize", zeroize_words, 2);
   if (code != 1) {
     printf("FAIL default hooks, ime_key_zeroize returns %u, expected 1\n", code);
+    direct_failures++;
+  }
+
+  /* key ID 0 touches nothing */
+  memset(space, 0, sizeof(space));
+  code = ime_key_random(space, 0, 1, 1);
+  expect_words("ime_key_random kid 0", NULL, 0);
+  if (code != IME_KEY_RESULT_BAD_KID) {
+    printf("FAIL default hooks, ime_key_random kid 0 returns %u, expected IME_KEY_RESULT_BAD_KID\n", code);
+    direct_failures++;
+  }
+
+  /* KEY_STS stuck at BUSY, with the header's own poll bound */
+  memset(space, 0, sizeof(space));
+  space[0x014 / 4] = 1u;
+  const uint32_t key[8] = {1, 2, 3, 4, 5, 6, 7, 8};
+  code = ime_key_program(space, 9, 0, key, key + 4, 0);
+  const uint32_t busy_words[][2] = {{0x014, 1u}};
+  expect_words("ime_key_program behind BUSY", busy_words, 1);
+  if (code != IME_KEY_RESULT_BUSY) {
+    printf("FAIL default hooks, ime_key_program behind BUSY returns %u, expected IME_KEY_RESULT_BUSY\n", code);
     direct_failures++;
   }
 

@@ -7,6 +7,7 @@
 
 #define TRACE_SIZE    256
 #define KEY_STS_LIMIT 64
+#define POLL_LIMIT    24  /* poll bound handed to the header, well under KEY_STS_LIMIT / 2 */
 
 enum { RO, WO, RW, W1C };
 
@@ -23,9 +24,20 @@ static volatile void *const block = &block_token;
 static access_t trace[TRACE_SIZE];
 static int trace_count;
 
-static int busy_reads;         /* KEY_STS reads that still show BUSY */
 static int key_sts_reads;
-static uint32_t key_sts_final;
+static uint32_t key_sts_now;   /* KEY_STS while no command runs */
+static int running;
+static int busy_left;          /* KEY_STS reads that still show the running command BUSY */
+static int busy_total;
+static uint32_t running_end;   /* KEY_STS when the running command ends */
+static int command_busy;       /* BUSY reads of the next command taken */
+static uint32_t command_end;
+static int refuse_next;        /* next KEY_CMD write dropped with PSLVERR */
+static int intruder_busy;      /* another writer's command taken just ahead of KEY_CMD */
+static uint32_t intruder_end;
+static int commands_taken;
+static int pslverr_count;
+static uint32_t irq_status;
 static uint32_t key_info_flags;
 static uint32_t key_info_kid;
 static uint32_t err_info;
@@ -44,6 +56,7 @@ static void fake_write(volatile void *base, uint32_t offset, uint32_t value);
 
 #define IME_READ32(base, ofs)         fake_read((base), (ofs))
 #define IME_WRITE32(base, ofs, value) fake_write((base), (ofs), (value))
+#define IME_KEY_POLL_LIMIT            ((uint32_t)POLL_LIMIT)
 #include "ime_regs.h"
 
 /* INTERFACE REGISTER MAP */
@@ -67,6 +80,7 @@ static const map_row_t map[] = {
   ROW("KEY_STS", IME_KEY_STS_OFS, 0x014, RO),
   ROW("KEY_INFO", IME_KEY_INFO_OFS, 0x018, RW),
   ROW("FWD_CTRL", IME_FWD_CTRL_OFS, 0x01C, RW),
+  ROW("CG_CTRL", IME_CG_CTRL_OFS, 0x020, RW),
   ROW("KEY_DATA0", IME_KEY_DATA_OFS(0), 0x040, WO),
   ROW("KEY_DATA1", IME_KEY_DATA_OFS(1), 0x044, WO),
   ROW("KEY_DATA2", IME_KEY_DATA_OFS(2), 0x048, WO),
@@ -125,6 +139,7 @@ static const map_row_t map[] = {
 #define MAP_ROWS ((int)(sizeof(map) / sizeof(map[0])))
 
 /* Offsets the sequences use, as the interface gives them */
+#define IRQ_STATUS  0x008u
 #define KEY_CMD     0x010u
 #define KEY_STS     0x014u
 #define KEY_INFO    0x018u
@@ -183,6 +198,50 @@ static void record(int write, uint32_t offset, uint32_t value) {
   trace_count++;
 }
 
+/* FAKE KEY UNIT */
+
+static void start_command(int busy, uint32_t end) {
+  running = 1;
+  busy_left = busy;
+  busy_total = busy;
+  running_end = end;
+}
+
+static void end_command(void) {
+  running = 0;
+  key_sts_now = running_end;
+  irq_status |= bit(1);
+}
+
+static uint32_t read_key_sts(void) {
+  if (running && busy_left == 0) end_command();
+  if (!running) return key_sts_now;
+
+  /* SWITCHED rises halfway, so that only BUSY can end the poll */
+  uint32_t busy = bit(0) | (running_end & field(24, 16));
+  busy_left--;
+  return busy_total - busy_left > busy_total / 2 ? busy | bit(1) : busy;
+}
+
+/* KEY_CMD and KEY_DATA follow the interface's PSLVERR rules. A refusal is counted and has no
+   other effect. */
+static void write_key_unit(uint32_t offset, uint32_t value) {
+  if (offset == KEY_CMD) {
+    if (intruder_busy >= 0) start_command(intruder_busy, intruder_end);
+    intruder_busy = -1;
+    if ((value & 3u) == 0 || (value & field(24, 16)) == 0 || running || refuse_next) {
+      pslverr_count++;
+      refuse_next = 0;
+    } else {
+      commands_taken++;
+      start_command(command_busy, command_end);
+    }
+    if (running && busy_left == 0) end_command();
+  }
+  if (offset >= KEY_DATA0 && offset < KEY_DATA0 + 64 && running) pslverr_count++;
+  if (offset == IRQ_STATUS) irq_status &= ~value;
+}
+
 static uint32_t fake_read(volatile void *base, uint32_t offset) {
   const map_row_t *row = map_row(offset);
 
@@ -198,12 +257,9 @@ static uint32_t fake_read(volatile void *base, uint32_t offset) {
         printf("FAIL KEY_STS polled %d times without leaving the loop\n", KEY_STS_LIMIT);
         exit(1);
       }
-      if (key_sts_reads <= busy_reads) {
-        /* SWITCHED rises halfway, so that only BUSY can end the poll */
-        uint32_t busy = bit(0) | (key_sts_final & field(24, 16));
-        return key_sts_reads > busy_reads / 2 ? busy | bit(1) : busy;
-      }
-      return key_sts_final;
+      return read_key_sts();
+    case IRQ_STATUS:
+      return irq_status;
     case KEY_INFO:
       return key_info_flags | key_info_kid << 16;
     case ERR_INFO:
@@ -242,10 +298,16 @@ static void fake_write(volatile void *base, uint32_t offset, uint32_t value) {
   else if (row->access == RO) bad_access("write of a read-only register", offset);
 
   if (offset == KEY_INFO) key_info_kid = (value >> 16) & 0x1FFu;
+  write_key_unit(offset, value);
 }
 
 static void reset_trace(void) {
   trace_count = 0;
+  running = 0;
+  refuse_next = 0;
+  intruder_busy = -1;
+  commands_taken = 0;
+  pslverr_count = 0;
   key_sts_reads = 0;
   rekey_status_reads = 0;
   running_reads = 0;
@@ -283,12 +345,12 @@ static void expect_trace(const char *name, int from, const access_t *expected, i
 }
 
 /* The table names the KEY_DATA words and not their order, so the group is compared as a set */
-static int expect_key_data(const char *name, int words, const uint32_t *k1, const uint32_t *k2) {
+static int expect_key_data(const char *name, int from, int words, const uint32_t *k1, const uint32_t *k2) {
   int seen[16] = {0};
   int ok = 1;
 
-  if (trace_count < 2 * words) ok = 0;
-  for (int i = 0; ok && i < 2 * words; i++) {
+  if (trace_count < from + 2 * words) ok = 0;
+  for (int i = from; ok && i < from + 2 * words; i++) {
     uint32_t word = (trace[i].offset - KEY_DATA0) / 4;
     int in_use = word < (uint32_t)words || (word >= 8 && word < 8u + (uint32_t)words);
     if (!trace[i].write || trace[i].offset < KEY_DATA0 || (trace[i].offset & 3u) || word > 15 || !in_use ||
@@ -304,7 +366,7 @@ static int expect_key_data(const char *name, int words, const uint32_t *k1, cons
     print_trace();
     failures++;
   }
-  return 2 * words;
+  return from + 2 * words;
 }
 
 /* MACROS AGAINST THE INTERFACE TABLES */
@@ -410,8 +472,9 @@ static void test_fields(void) {
   CHECK_MACRO(IME_KEY_INFO_KID_SHIFT, 16);
   CHECK_MACRO(IME_KEY_INFO_KID_MASK, field(24, 16));
 
-  /* FWD_CTRL */
+  /* FWD_CTRL and CG_CTRL */
   CHECK_MACRO(IME_FWD_CTRL_ENABLE, bit(0));
+  CHECK_MACRO(IME_CG_CTRL_ENABLE, bit(0));
 
   /* PORTn_ALLOW and PORTn_SHARE */
   CHECK_MACRO(IME_ALLOW_KID_LO_SHIFT, 0);
@@ -494,10 +557,10 @@ static void test_fields(void) {
   report("every field, encoding and constant of the header", before);
 }
 
-/* Every IME_ macro the header defines must be one checked above. The include guard and the
-   access hooks are exercised by the sequences instead. */
+/* Every IME_ macro the header defines must be one checked above. The include guard, the
+   access hooks and the poll bound are exercised by the sequences instead. */
 static void test_header_scan(const char *path) {
-  static const char *const exercised[] = {"IME_REGS_H", "IME_READ32", "IME_WRITE32"};
+  static const char *const exercised[] = {"IME_REGS_H", "IME_READ32", "IME_WRITE32", "IME_KEY_POLL_LIMIT"};
   int before = failures;
   int found[MAX_CHECKED] = {0};
   char line[512];
@@ -517,7 +580,7 @@ static void test_header_scan(const char *path) {
       known = strcmp(checked[i], name) == 0;
       found[i] |= known;
     }
-    for (int i = 0; i < 3 && !known; i++) known = strcmp(exercised[i], name) == 0;
+    for (int i = 0; i < 4 && !known; i++) known = strcmp(exercised[i], name) == 0;
     if (!known) {
       printf("FAIL header macro %s has no check against the interface\n", name);
       failures++;
@@ -550,105 +613,269 @@ static uint32_t key_sts_end(uint32_t kid, uint32_t code) {
   return value;
 }
 
-static void arm_command(int busy, uint32_t kid, uint32_t code) {
+/* An earlier command runs for `earlier` KEY_STS reads and leaves `prior` behind. IRQ_STATUS
+   starts with ERR_LOG, ECC_CE and a stale KEY_DONE. */
+static void arm_command(int earlier, uint32_t prior, int busy, uint32_t end) {
   reset_trace();
-  busy_reads = busy;
-  key_sts_final = key_sts_end(kid, code);
+  key_sts_now = prior;
+  command_busy = busy;
+  command_end = end;
+  irq_status = bit(0) | bit(1) | bit(2);
+  if (earlier > 0) start_command(earlier, prior);
 }
 
-/* The expected tail of a key command: the KEY_CMD write and the KEY_STS poll */
-static int command_tail(access_t *expected, uint32_t command, int busy) {
-  int count = 0;
+static uint32_t call_sequence(uint32_t op, uint32_t kid, uint32_t mode, uint32_t integrity, const uint32_t *k1,
+                              const uint32_t *k2) {
+  if (op == 1) return ime_key_program(block, kid, mode, k1, k2, integrity);
+  if (op == 2) return ime_key_random(block, kid, mode, integrity);
+  return ime_key_zeroize(block, kid);
+}
 
-  expected[count++] = (access_t){1, KEY_CMD, command};
-  for (int i = 0; i <= busy; i++) expected[count++] = (access_t){0, KEY_STS, 0};
-  return count;
+static const char *const sequence_names[4] = {"", "ime_key_program", "ime_key_random", "ime_key_zeroize"};
+
+/* Every sequence polls KEY_STS until no command runs and clears KEY_DONE before it stages
+   anything. After KEY_CMD it polls KEY_STS until BUSY is clear, at most POLL_LIMIT reads,
+   and reads IRQ_STATUS when it saw no BUSY, because only KEY_DONE then shows that the write
+   was taken. */
+static void expect_command(const char *name, uint32_t op, uint32_t kid, uint32_t mode, uint32_t integrity,
+                           int earlier, int busy, const uint32_t *k1, const uint32_t *k2) {
+  access_t expected[2 * POLL_LIMIT + 8];
+  int count = 0;
+  int ok = 1;
+
+  for (int i = 0; i <= earlier; i++) expected[count++] = (access_t){0, KEY_STS, 0};
+  expected[count++] = (access_t){1, IRQ_STATUS, bit(1)};
+  for (int i = 0; ok && i < count; i++) {
+    ok = i < trace_count && trace[i].write == expected[i].write && trace[i].offset == expected[i].offset &&
+         (!trace[i].write || trace[i].value == expected[i].value);
+  }
+  if (!ok) {
+    expect_trace(name, 0, expected, count);
+    return;
+  }
+
+  int from = count;
+  if (op == 1) from = expect_key_data(name, from, mode ? 8 : 4, k1, k2);
+
+  count = 0;
+  expected[count++] = (access_t){1, KEY_CMD, key_cmd(op, op == 3 ? 0 : mode, op == 3 ? 0 : integrity, kid)};
+  for (int i = 0; i <= busy && i < POLL_LIMIT; i++) expected[count++] = (access_t){0, KEY_STS, 0};
+  if (busy == 0) expected[count++] = (access_t){0, IRQ_STATUS, 0};
+  expect_trace(name, from, expected, count);
+}
+
+static void expect_fake(const char *name, int taken, int refused) {
+  char what[160];
+
+  snprintf(what, sizeof(what), "%s, KEY_CMD writes taken", name);
+  check_value(what, (uint32_t)commands_taken, (uint32_t)taken);
+  snprintf(what, sizeof(what), "%s, writes refused with PSLVERR", name);
+  check_value(what, (uint32_t)pslverr_count, (uint32_t)refused);
+}
+
+static void fill_key(int run, uint32_t *k1, uint32_t *k2) {
+  for (int w = 0; w < 8; w++) {
+    k1[w] = 0x03020100u + 0x04040404u * (uint32_t)w + (uint32_t)run;
+    k2[w] = ~k1[w] ^ (uint32_t)(w << 24);
+  }
 }
 
 static const uint32_t kids[] = {1, 2, 0x0AA, 0x155, 256, 510, 511};
 static const int busy_counts[] = {0, 1, 5};
+static const int earlier_counts[] = {0, 1, 4};
 
 #define KIDS        ((int)(sizeof(kids) / sizeof(kids[0])))
 #define BUSY_COUNTS ((int)(sizeof(busy_counts) / sizeof(busy_counts[0])))
 
-static void test_key_program(void) {
+static uint32_t other_kid(uint32_t kid) { return kid == 511 ? 1 : kid + 1; }
+
+/* KEY_STS of the previous command: none since the scrub, another key ID with an error, or
+   exactly what the new command will leave */
+static uint32_t prior_sts(int run, uint32_t kid, uint32_t code) {
+  if (run % 3 == 0) return 0;
+  if (run % 3 == 1) return key_sts_end(other_kid(kid), 2);
+  return key_sts_end(kid, code);
+}
+
+static void test_key_commands(void) {
   int before = failures;
   int run = 0;
 
-  for (uint32_t mode = 0; mode <= 1; mode++) {
-    for (uint32_t integrity = 0; integrity <= 1; integrity++) {
-      for (uint32_t code = 0; code <= 3; code++) {
-        for (int b = 0; b < BUSY_COUNTS; b++, run++) {
-          int words = mode ? 8 : 4;
-          uint32_t kid = kids[run % KIDS];
-          uint32_t k1[8];
-          uint32_t k2[8];
-          access_t expected[16];
-          char name[96];
+  for (uint32_t op = 1; op <= 3; op++) {
+    for (uint32_t mode = 0; mode <= 1; mode++) {
+      for (uint32_t integrity = 0; integrity <= 1; integrity++) {
+        for (uint32_t code = 0; code <= 4; code++) {
+          for (int b = 0; b < BUSY_COUNTS; b++, run++) {
+            uint32_t kid = kids[run % KIDS];
+            int earlier = earlier_counts[(run / 3) % 3];
+            uint32_t k1[8];
+            uint32_t k2[8];
+            char name[128];
 
-          for (int w = 0; w < words; w++) {
-            k1[w] = 0x03020100u + 0x04040404u * (uint32_t)w + (uint32_t)run;
-            k2[w] = ~k1[w] ^ (uint32_t)(w << 24);
+            snprintf(name, sizeof(name), "%s XTS-%d integrity %u code %u earlier %d busy %d kid %u prior %d",
+                     sequence_names[op], mode ? 256 : 128, integrity, code, earlier, busy_counts[b], kid, run % 3);
+            fill_key(run, k1, k2);
+            arm_command(earlier, prior_sts(run, kid, code), busy_counts[b], key_sts_end(kid, code));
+            uint32_t result = call_sequence(op, kid, mode, integrity, k1, k2);
+            expect_command(name, op, kid, mode, integrity, earlier, busy_counts[b], k1, k2);
+            check_value(name, result, code);
+            expect_fake(name, 1, 0);
           }
-          snprintf(name, sizeof(name), "ime_key_program XTS-%d integrity %u code %u busy %d kid %u",
-                   mode ? 256 : 128, integrity, code, busy_counts[b], kid);
-          arm_command(busy_counts[b], kid, code);
-          uint32_t result = ime_key_program(block, kid, mode, k1, k2, integrity);
-          int from = expect_key_data(name, words, k1, k2);
-          int count = command_tail(expected, key_cmd(1, mode, integrity, kid), busy_counts[b]);
-          expect_trace(name, from, expected, count);
-          check_value(name, result, code);
         }
       }
     }
   }
-  report("ime_key_program for XTS-128 and XTS-256, with and without integrity", before);
+  report("key sequences after an idle or a busy unit, XTS-128 and XTS-256, with and without integrity, every code",
+         before);
 }
 
-static void test_key_random(void) {
+/* Key ID 0 is refused by the unit and a value beyond the 9-bit field would name another key ID */
+static void test_key_bad_kid(void) {
+  static const uint32_t bad[] = {0, 512, 517, 0x10000, 0xFFFFFFFFu};
   int before = failures;
-  int run = 0;
+  uint32_t k1[8];
+  uint32_t k2[8];
 
-  for (uint32_t mode = 0; mode <= 1; mode++) {
-    for (uint32_t integrity = 0; integrity <= 1; integrity++) {
-      for (uint32_t code = 0; code <= 3; code++) {
-        for (int b = 0; b < BUSY_COUNTS; b++, run++) {
-          uint32_t kid = kids[(run + 3) % KIDS];
-          access_t expected[16];
-          char name[96];
-
-          snprintf(name, sizeof(name), "ime_key_random XTS-%d integrity %u code %u busy %d kid %u",
-                   mode ? 256 : 128, integrity, code, busy_counts[b], kid);
-          arm_command(busy_counts[b], kid, code);
-          uint32_t result = ime_key_random(block, kid, mode, integrity);
-          int count = command_tail(expected, key_cmd(2, mode, integrity, kid), busy_counts[b]);
-          expect_trace(name, 0, expected, count);
-          check_value(name, result, code);
-        }
-      }
-    }
-  }
-  report("ime_key_random", before);
-}
-
-static void test_key_zeroize(void) {
-  int before = failures;
-
-  for (int k = 0; k < KIDS; k++) {
-    for (uint32_t code = 0; code <= 3; code++) {
-      int busy = busy_counts[(k + (int)code) % BUSY_COUNTS];
-      access_t expected[16];
+  fill_key(0, k1, k2);
+  for (uint32_t op = 1; op <= 3; op++) {
+    for (int k = 0; k < 5; k++) {
       char name[96];
 
-      snprintf(name, sizeof(name), "ime_key_zeroize code %u busy %d kid %u", code, busy, kids[k]);
-      arm_command(busy, kids[k], code);
-      uint32_t result = ime_key_zeroize(block, kids[k]);
-      int count = command_tail(expected, key_cmd(3, 0, 0, kids[k]), busy);
-      expect_trace(name, 0, expected, count);
-      check_value(name, result, code);
+      snprintf(name, sizeof(name), "%s kid %#x", sequence_names[op], bad[k]);
+      arm_command(0, 0, 0, key_sts_end(bad[k] & 0x1FFu, 0));
+      uint32_t result = call_sequence(op, bad[k], 1, 0, k1, k2);
+      check_value(name, result, IME_KEY_RESULT_BAD_KID);
+      expect_trace(name, 0, NULL, 0);
     }
   }
-  report("ime_key_zeroize", before);
+  report("key sequences refuse a key ID outside 1 to 511 without a register access", before);
+}
+
+/* An earlier command BUSY past the poll bound, and one that ends on the last poll */
+static void test_key_busy(void) {
+  int before = failures;
+  uint32_t k1[8];
+  uint32_t k2[8];
+
+  fill_key(7, k1, k2);
+  for (uint32_t op = 1; op <= 3; op++) {
+    for (int extra = 0; extra <= 6; extra += 6) {
+      access_t expected[POLL_LIMIT];
+      char name[96];
+
+      snprintf(name, sizeof(name), "%s behind a command busy for %d reads", sequence_names[op], POLL_LIMIT + extra);
+      for (int i = 0; i < POLL_LIMIT; i++) expected[i] = (access_t){0, KEY_STS, 0};
+      arm_command(POLL_LIMIT + extra, key_sts_end(0x0AA, 0), 0, key_sts_end(0x155, 0));
+      uint32_t result = call_sequence(op, 0x155, 0, 1, k1, k2);
+      check_value(name, result, IME_KEY_RESULT_BUSY);
+      expect_trace(name, 0, expected, POLL_LIMIT);
+      expect_fake(name, 0, 0);
+    }
+
+    char name[96];
+    snprintf(name, sizeof(name), "%s behind a command busy for %d reads", sequence_names[op], POLL_LIMIT - 1);
+    arm_command(POLL_LIMIT - 1, key_sts_end(0x0AA, 0), 2, key_sts_end(0x155, 3));
+    uint32_t result = call_sequence(op, 0x155, 0, 1, k1, k2);
+    check_value(name, result, 3);
+    expect_command(name, op, 0x155, 0, 1, POLL_LIMIT - 1, 2, k1, k2);
+    expect_fake(name, 1, 0);
+  }
+  report("key sequences give up behind a command that outlasts the poll bound, and write nothing", before);
+}
+
+/* A KEY_CMD write that gets PSLVERR leaves KEY_STS on the previous command. It is dropped on
+   its own, or lost to another writer's command that was taken just ahead of it. */
+static void test_key_refused(void) {
+  int before = failures;
+  int run = 0;
+  uint32_t k1[8];
+  uint32_t k2[8];
+
+  for (uint32_t op = 1; op <= 3; op++) {
+    for (int k = 0; k < KIDS; k++, run++) {
+      uint32_t kid = kids[k];
+      char name[128];
+
+      fill_key(run, k1, k2);
+      for (int p = 0; p < 3; p++) {
+        int earlier = earlier_counts[(k + p) % 3];
+
+        snprintf(name, sizeof(name), "%s kid %u refused, earlier %d prior %d", sequence_names[op], kid, earlier, p);
+        arm_command(earlier, prior_sts(p, kid, 0), 0, key_sts_end(kid, 0));
+        refuse_next = 1;
+        uint32_t result = call_sequence(op, kid, 1, 1, k1, k2);
+        check_value(name, result, IME_KEY_RESULT_REFUSED);
+        expect_command(name, op, kid, 1, 1, earlier, 0, k1, k2);
+        expect_fake(name, 0, 1);
+      }
+
+      for (int b = 0; b < BUSY_COUNTS; b++) {
+        snprintf(name, sizeof(name), "%s kid %u lost to a command of kid %u busy %d", sequence_names[op], kid,
+                 other_kid(kid), busy_counts[b]);
+        arm_command(0, key_sts_end(kid, 0), 0, key_sts_end(kid, 0));
+        intruder_busy = busy_counts[b];
+        intruder_end = key_sts_end(other_kid(kid), 0);
+        uint32_t result = call_sequence(op, kid, 0, 0, k1, k2);
+        check_value(name, result, IME_KEY_RESULT_REFUSED);
+        expect_command(name, op, kid, 0, 0, 0, busy_counts[b], k1, k2);
+        expect_fake(name, 0, 1);
+      }
+    }
+  }
+  report("key sequences tell a refused KEY_CMD write from a command that ended", before);
+}
+
+/* A command taken and still BUSY at the poll bound, and one that ends on the last poll */
+static void test_key_timeout(void) {
+  static const int busy[] = {POLL_LIMIT, POLL_LIMIT + 9, POLL_LIMIT - 1};
+  int before = failures;
+  uint32_t k1[8];
+  uint32_t k2[8];
+
+  fill_key(11, k1, k2);
+  for (uint32_t op = 1; op <= 3; op++) {
+    for (int b = 0; b < 3; b++) {
+      char name[96];
+
+      snprintf(name, sizeof(name), "%s busy for %d reads", sequence_names[op], busy[b]);
+      arm_command(0, 0, busy[b], key_sts_end(510, 4));
+      uint32_t result = call_sequence(op, 510, 1, 0, k1, k2);
+      check_value(name, result, busy[b] < POLL_LIMIT ? 4 : IME_KEY_RESULT_TIMEOUT);
+      expect_command(name, op, 510, 1, 0, 0, busy[b], k1, k2);
+      expect_fake(name, 1, 0);
+    }
+  }
+  report("key sequences stop polling a taken command at the poll bound", before);
+}
+
+/* The header's own result values, which the interface does not give, must stay apart from
+   each other and from the 4-bit KEY_STS CODE */
+static void test_key_results(void) {
+  static const struct {
+    const char *macro;
+    uint32_t value;
+  } results[] = {
+    {"IME_KEY_RESULT_BAD_KID", IME_KEY_RESULT_BAD_KID},
+    {"IME_KEY_RESULT_BUSY", IME_KEY_RESULT_BUSY},
+    {"IME_KEY_RESULT_REFUSED", IME_KEY_RESULT_REFUSED},
+    {"IME_KEY_RESULT_TIMEOUT", IME_KEY_RESULT_TIMEOUT},
+  };
+  int before = failures;
+
+  for (int i = 0; i < 4; i++) {
+    note_checked(results[i].macro);
+    if (results[i].value <= 15) {
+      printf("FAIL %s is %u, a KEY_STS CODE value\n", results[i].macro, results[i].value);
+      failures++;
+    }
+    for (int j = 0; j < i; j++) {
+      if (results[i].value == results[j].value) {
+        printf("FAIL %s equals %s\n", results[i].macro, results[j].macro);
+        failures++;
+      }
+    }
+  }
+  report("key sequence results apart from each other and from every KEY_STS CODE", before);
 }
 
 static void test_key_info(void) {
@@ -1050,10 +1277,13 @@ int run_regs_direct(void);
 int run_regs_tests(const char *header_path) {
   test_offsets();
   test_fields();
+  test_key_results();
   test_header_scan(header_path);
-  test_key_program();
-  test_key_random();
-  test_key_zeroize();
+  test_key_commands();
+  test_key_bad_kid();
+  test_key_busy();
+  test_key_refused();
+  test_key_timeout();
   test_key_info();
   test_port_allow();
   test_port_share();
