@@ -213,6 +213,11 @@ module ime_tracker_fwd
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 
+  // The held release keeps one port bit (held_port_r, at_exit[1]), so only two ports are built
+  if (NUM_PORTS != 2) begin : g_ports_check
+    $error("ime_tracker_fwd is written for two ports, NUM_PORTS is %0d", NUM_PORTS);
+  end
+
 `ifndef SYNTHESIS
   if (WDBF_LATENCY < 2) begin : g_latency_check
     $error("the notice pipe needs WDBF_LATENCY of at least 2");
