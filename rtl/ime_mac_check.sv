@@ -58,6 +58,9 @@ module ime_mac_check
     $error("the MAC outcome would reach its store after the line leaves the lanes");
   end
 
+  logic                   cg_enable_r;
+  logic                   gate_open;
+
   logic                   c3_valid_r;
   logic                   c3_fetch_r;
   rd_tag_t                c3_tag_r;
@@ -85,6 +88,14 @@ module ime_mac_check
   function automatic logic [POS_W-1:0] position(input logic fetch, input rd_tag_t tag);
     return fetch ? POS_W'(RD_TAGS) + POS_W'(rmw_tag_t'(tag)) : POS_W'(tag);
   endfunction
+
+  // CLOCK GATING
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cg_enable_r <= 1'b0;
+    else cg_enable_r <= i_cg_enable;
+  end
+
+  assign gate_open = !i_rst_n || !cg_enable_r;
 
   // CAPTURE
   always_ff @(posedge i_clk) begin
@@ -126,19 +137,20 @@ module ime_mac_check
   ime_mac_core #(
       .SIDE_W(SIDE_W)
   ) u_core (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_gate_open(1'b1),
-      .i_test_en(i_test_en),
-      .i_valid(c3_valid_r),
-      .i_line (c3_data_r),
-      .i_h    (i_rmac_key.h),
-      .i_km   (i_rmac_key.km),
-      .i_bind (c3_bind),
-      .i_side (c3_side),
-      .o_valid(out_valid),
-      .o_mac  (out_mac),
-      .o_side (out_side)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_gate_open(gate_open),
+      .i_test_en  (i_test_en),
+      .i_valid    (c3_valid_r),
+      .i_check    (c3_integrity_r),
+      .i_line     (c3_data_r),
+      .i_h        (i_rmac_key.h),
+      .i_km       (i_rmac_key.km),
+      .i_bind     (c3_bind),
+      .i_side     (c3_side),
+      .o_valid    (out_valid),
+      .o_mac      (out_mac),
+      .o_side     (out_side)
   );
 
   // COMPARE

@@ -14,6 +14,7 @@ module ime_mac_core
 
     // LINE IN (every input from flops or a RAM output)
     input logic                    i_valid,
+    input logic                    i_check,  // line needs its MAC
     input line_data_t              i_line,   // ciphertext
     input block_t                  i_h,
     input block_t                  i_km,
@@ -22,38 +23,44 @@ module ime_mac_core
 
     // MAC OUT, MAC_LATENCY cycles later
     output logic              o_valid,
-    output logic [ MAC_W-1:0] o_mac,
+    output logic [ MAC_W-1:0] o_mac,    // only for a line with i_check
     output logic [SIDE_W-1:0] o_side
 );
 
+  localparam int AES_REGS = NR_XTS128 - 1;
+
+  // Every stage has a side bank, loaded by each line, and a data bank, loaded by a checked line
   typedef struct packed {
-    block_t            c0h;
-    block_t            c1;
-    block_t            c2h;
-    block_t            c3;
-    block_t            h2;
-    block_t            h4;
-    block_t            tail;  // L.H xor B xor Km
-    block_t            km;
+    logic              check;
     logic [SIDE_W-1:0] side;
+  } side_t;
+
+  typedef struct packed {
+    block_t c0h;
+    block_t c1;
+    block_t c2h;
+    block_t c3;
+    block_t h2;
+    block_t h4;
+    block_t tail;  // L.H xor B xor Km
+    block_t km;
   } inner_t;
 
   typedef struct packed {
-    block_t            outer0;
-    block_t            outer1;
-    block_t            tail;
-    block_t            km;
-    logic [SIDE_W-1:0] side;
+    block_t outer0;
+    block_t outer1;
+    block_t tail;
+    block_t km;
   } outer_t;
 
   typedef struct packed {
-    block_t            state;  // S xor B xor Km, AES input after round key 0
-    block_t            km;
-    logic [SIDE_W-1:0] side;
+    block_t state;  // S xor B xor Km, AES input after round key 0
+    block_t km;
   } folded_t;
 
   block_t  [BLOCKS-1:0] blocks;
   logic                 inner_valid_r;
+  side_t                inner_side_r;
   inner_t               inner_r;
   block_t               c0h;
   block_t               c2h;
@@ -61,15 +68,27 @@ module ime_mac_core
   block_t               h4;
   block_t               lh;
   logic                 outer_valid_r;
+  side_t                outer_side_r;
   outer_t               outer_r;
   block_t               outer0;
   block_t               outer1;
   logic                 folded_valid_r;
+  side_t                folded_side_r;
   folded_t              folded_r;
+  logic    [AES_REGS:1] chain_valid_r;
+  side_t   [AES_REGS:1] chain_side;
   logic                 exit_valid;
   logic                 exit_bypass;
   block_t  [       0:0] exit_state;
-  logic    [SIDE_W-1:0] exit_side;
+
+  logic                 inner_side_gclk;
+  logic                 inner_data_gclk;
+  logic                 outer_side_gclk;
+  logic                 outer_data_gclk;
+  logic                 folded_side_gclk;
+  logic                 folded_data_gclk;
+  logic                 output_side_gclk;
+  logic                 output_data_gclk;
 
   assign blocks = i_line;
 
@@ -108,12 +127,31 @@ module ime_mac_core
       .o_value(lh)
   );
 
+  ime_clock_gate u_gate_inner_side (
+      .i_clk(i_clk),
+      .i_en(i_valid || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(inner_side_gclk)
+  );
+
+  ime_clock_gate u_gate_inner_data (
+      .i_clk(i_clk),
+      .i_en((i_valid && i_check) || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(inner_data_gclk)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) inner_valid_r <= 1'b0;
     else inner_valid_r <= i_valid;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge inner_side_gclk) begin
+    inner_side_r.check <= i_check;
+    inner_side_r.side  <= i_side;
+  end
+
+  always_ff @(posedge inner_data_gclk) begin
     inner_r.c0h  <= c0h;
     inner_r.c1   <= blocks[1];
     inner_r.c2h  <= c2h;
@@ -122,7 +160,6 @@ module ime_mac_core
     inner_r.h4   <= h4;
     inner_r.tail <= lh ^ i_bind ^ i_km;
     inner_r.km   <= i_km;
-    inner_r.side <= i_side;
   end
 
   // STAGE 2: OUTER PRODUCTS
@@ -138,67 +175,150 @@ module ime_mac_core
       .o_product(outer1)
   );
 
+  ime_clock_gate u_gate_outer_side (
+      .i_clk(i_clk),
+      .i_en(inner_valid_r || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(outer_side_gclk)
+  );
+
+  ime_clock_gate u_gate_outer_data (
+      .i_clk(i_clk),
+      .i_en((inner_valid_r && inner_side_r.check) || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(outer_data_gclk)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) outer_valid_r <= 1'b0;
     else outer_valid_r <= inner_valid_r;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge outer_side_gclk) begin
+    outer_side_r <= inner_side_r;
+  end
+
+  always_ff @(posedge outer_data_gclk) begin
     outer_r.outer0 <= outer0;
     outer_r.outer1 <= outer1;
     outer_r.tail   <= inner_r.tail;
     outer_r.km     <= inner_r.km;
-    outer_r.side   <= inner_r.side;
   end
 
   // STAGE 3: FOLD, BINDING AND WHITENING
+  ime_clock_gate u_gate_folded_side (
+      .i_clk(i_clk),
+      .i_en(outer_valid_r || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(folded_side_gclk)
+  );
+
+  ime_clock_gate u_gate_folded_data (
+      .i_clk(i_clk),
+      .i_en((outer_valid_r && outer_side_r.check) || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(folded_data_gclk)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) folded_valid_r <= 1'b0;
     else folded_valid_r <= outer_valid_r;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge folded_side_gclk) begin
+    folded_side_r <= outer_side_r;
+  end
+
+  always_ff @(posedge folded_data_gclk) begin
     folded_r.state <= outer_r.outer0 ^ outer_r.outer1 ^ outer_r.tail;
     folded_r.km    <= outer_r.km;
-    folded_r.side  <= outer_r.side;
   end
 
   // AES-128 UNDER Km
+  // Only checked lines enter the AES pipe, so its stage gates stay shut for the others. The side
+  // fields of every line run in a chain of the same depth beside it, which keeps the output
+  // in the cycle MAC_LATENCY after the input for every line.
   ime_aes_enc_pipe #(
       .LANES (1),
-      .SIDE_W(SIDE_W),
+      .SIDE_W(1),
       .AES256(1'b0)
   ) u_aes (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_gate_open(i_gate_open),
       .i_test_en(i_test_en),
-      .i_valid(folded_valid_r),
+      .i_valid(folded_valid_r && folded_side_r.check),
       .i_xts256(1'b0),
       .i_bypass(1'b0),
       .i_state(folded_r.state),
       .i_key({128'h0, folded_r.km}),
-      .i_side(folded_r.side),
+      .i_side(1'b0),
       // verilator lint_off PINCONNECTEMPTY
       .o_soon_valid(),
       .o_soon_side(),
+      .o_exit_side(),
       // verilator lint_on PINCONNECTEMPTY
       .o_exit_valid(exit_valid),
       .o_exit_bypass(exit_bypass),
-      .o_exit_state(exit_state),
-      .o_exit_side(exit_side)
+      .o_exit_state(exit_state)
   );
+
+  // SIDE CHAIN
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chain_valid_r <= '0;
+    else chain_valid_r <= {chain_valid_r[AES_REGS-1:1], folded_valid_r};
+  end
+
+  for (genvar k = 1; k <= AES_REGS; k++) begin : g_chain
+    logic  load;
+    side_t side_in;
+    logic  gclk;
+    side_t side_r;
+
+    assign load    = k == 1 ? folded_valid_r : chain_valid_r[k-1];
+    assign side_in = k == 1 ? folded_side_r : chain_side[k-1];
+
+    ime_clock_gate u_gate_side (
+        .i_clk(i_clk),
+        .i_en(load || i_gate_open),
+        .i_test_en(i_test_en),
+        .o_gclk(gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      side_r <= side_in;
+    end
+
+    assign chain_side[k] = side_r;
+  end
 
   // OUTPUT
   // The MAC is the first four bytes of the AES output.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_valid <= 1'b0;
-    else o_valid <= exit_valid;
-  end
+  ime_clock_gate u_gate_output_side (
+      .i_clk(i_clk),
+      .i_en(chain_valid_r[AES_REGS] || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(output_side_gclk)
+  );
+
+  ime_clock_gate u_gate_output_data (
+      .i_clk(i_clk),
+      .i_en(exit_valid || i_gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(output_data_gclk)
+  );
 
   always_ff @(posedge i_clk) begin
-    o_mac  <= exit_state[0][MAC_W-1:0];
-    o_side <= exit_side;
+    if (!i_rst_n) o_valid <= 1'b0;
+    else o_valid <= chain_valid_r[AES_REGS];
+  end
+
+  always_ff @(posedge output_side_gclk) begin
+    o_side <= chain_side[AES_REGS].side;
+  end
+
+  always_ff @(posedge output_data_gclk) begin
+    o_mac <= exit_state[0][MAC_W-1:0];
   end
 
   // ASSERTIONS
@@ -216,6 +336,10 @@ module ime_mac_core
 
   a_aes_never_bypassed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_valid |-> !exit_bypass);
+
+  a_aes_beside_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exit_valid == (chain_valid_r[AES_REGS] && chain_side[AES_REGS].check));
 `endif
 
 endmodule

@@ -29,9 +29,18 @@ module ime_mac_gen
     output logic      [MAC_W-1:0] o_mac
 );
 
-
+  logic     cg_enable_r;
+  logic     gate_open;
   mac_key_t key;
   block_t   binding;
+
+  // CLOCK GATING
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cg_enable_r <= 1'b0;
+    else cg_enable_r <= i_cg_enable;
+  end
+
+  assign gate_open = !i_rst_n || !cg_enable_r;
 
   // KEY TABLE
   // The enables are gated with reset, because the RAM must see no access before the first reset
@@ -57,19 +66,20 @@ module ime_mac_gen
   ime_mac_core #(
       .SIDE_W(WOB_SLOT_W)
   ) u_core (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_gate_open(1'b1),
-      .i_test_en(i_test_en),
-      .i_valid(i_valid),
-      .i_line (i_text),
-      .i_h    (key.h),
-      .i_km   (key.km),
-      .i_bind (binding),
-      .i_side (i_slot),
-      .o_valid(o_valid),
-      .o_mac  (o_mac),
-      .o_side (o_slot)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_gate_open(gate_open),
+      .i_test_en  (i_test_en),
+      .i_valid    (i_valid),
+      .i_check    (1'b1),
+      .i_line     (i_text),
+      .i_h        (key.h),
+      .i_km       (key.km),
+      .i_bind     (binding),
+      .i_side     (i_slot),
+      .o_valid    (o_valid),
+      .o_mac      (o_mac),
+      .o_side     (o_slot)
   );
 
   // ASSERTIONS

@@ -127,7 +127,6 @@ module ime_read_lanes
 
   // Stage registers ahead of the pipe: c2 holds the captured beat, c3 the whitened line
   typedef struct packed {
-    logic    valid;
     logic    fetch;
     rd_tag_t tag;
     logic    err;
@@ -137,6 +136,11 @@ module ime_read_lanes
   localparam int STAGES = 2 * NR_XTS256;
   localparam int TAP_STAGE = 2 * NR_XTS128;
 
+  logic                        cg_enable_r;
+  logic                        gate_open;
+  logic                        c2_gclk;
+  logic                        c3_gclk;
+
   tag_key_t                    tag_key_r       [ RD_TAGS];
   tag_key_t                    fetch_key_r     [RMW_TAGS];
   logic        [ RMW_TAGS-1:0] fetch_job_r;
@@ -145,6 +149,7 @@ module ime_read_lanes
   logic                        r_read;
   line_idx_t                   c2_read_line;
 
+  logic                        c2_valid_r;
   front_ctrl_t                 c2_ctrl_r;
   kid_t                        c2_kid_r;
   logic                        c2_integrity_r;
@@ -154,6 +159,7 @@ module ime_read_lanes
   block_t                      rtb_t0;
   line_data_t                  c2_whitened;
 
+  logic                        c3_valid_r;
   front_ctrl_t                 c3_ctrl_r;
   line_data_t                  c3_data_r;
   block_t                      c3_t0_r;
@@ -198,6 +204,14 @@ module ime_read_lanes
   logic                        read_forwarded;
   logic                        fdb_sel_r;
   line_data_t                  fdb_line;
+
+  // CLOCK GATING
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cg_enable_r <= 1'b0;
+    else cg_enable_r <= i_cg_enable;
+  end
+
+  assign gate_open = !i_rst_n || !cg_enable_r;
 
   // TAG TABLE
   // Kid, epoch, cipher and the integrity flag sit in flops because the key lookups leave in the
@@ -287,11 +301,18 @@ module ime_read_lanes
 
   // CAPTURE
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) c2_ctrl_r.valid <= 1'b0;
-    else c2_ctrl_r.valid <= i_r_valid;
+    if (!i_rst_n) c2_valid_r <= 1'b0;
+    else c2_valid_r <= i_r_valid;
   end
 
-  always_ff @(posedge i_clk) begin
+  ime_clock_gate u_gate_capture (
+      .i_clk(i_clk),
+      .i_en(i_r_valid || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(c2_gclk)
+  );
+
+  always_ff @(posedge c2_gclk) begin
     c2_ctrl_r.fetch  <= i_r_fetch;
     c2_ctrl_r.tag    <= i_r_tag;
     c2_ctrl_r.err    <= i_r_err;
@@ -303,7 +324,7 @@ module ime_read_lanes
   end
 
   // BEAT TO THE MAC CHECK
-  assign o_beat_valid     = c2_ctrl_r.valid;
+  assign o_beat_valid     = c2_valid_r;
   assign o_beat_fetch     = c2_ctrl_r.fetch;
   assign o_beat_tag       = c2_ctrl_r.tag;
   assign o_beat_err       = c2_ctrl_r.err;
@@ -325,11 +346,18 @@ module ime_read_lanes
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) c3_ctrl_r.valid <= 1'b0;
-    else c3_ctrl_r.valid <= c2_ctrl_r.valid;
+    if (!i_rst_n) c3_valid_r <= 1'b0;
+    else c3_valid_r <= c2_valid_r;
   end
 
-  always_ff @(posedge i_clk) begin
+  ime_clock_gate u_gate_secded (
+      .i_clk(i_clk),
+      .i_en(c2_valid_r || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(c3_gclk)
+  );
+
+  always_ff @(posedge c3_gclk) begin
     c3_ctrl_r.fetch  <= c2_ctrl_r.fetch;
     c3_ctrl_r.tag    <= c2_ctrl_r.tag;
     c3_ctrl_r.err    <= c2_ctrl_r.err;
@@ -344,9 +372,9 @@ module ime_read_lanes
   ime_read_pipe u_pipe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_gate_open(1'b1),
+      .i_gate_open(gate_open),
       .i_test_en(i_test_en),
-      .i_valid(c3_ctrl_r.valid),
+      .i_valid(c3_valid_r),
       .i_tag(c3_ctrl_r.tag),
       .i_err(c3_fail),
       .i_cipher(c3_ctrl_r.cipher),
@@ -364,13 +392,15 @@ module ime_read_lanes
   // FETCH MARK
   // The pipe carries only a read tag, so a copy of its valid, cipher and tap rule runs beside it with
   // one mark bit. Lines leave out of order at the XTS-128 tap, and the copy follows them exactly.
+  // The mark bits stay on the free-running clock and copy c3 even when it holds no line, so every
+  // reader of a mark bit must qualify it with its mark valid.
   assign mark_early = mark_valid_r[TAP_STAGE] && !mark_xts256_r[TAP_STAGE] && !mark_valid_r[STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mark_valid_r <= '0;
     end else begin
-      mark_valid_r <= {mark_valid_r[STAGES-1:1], c3_ctrl_r.valid};
+      mark_valid_r <= {mark_valid_r[STAGES-1:1], c3_valid_r};
       mark_valid_r[TAP_STAGE+1] <= mark_valid_r[TAP_STAGE] && !mark_early;
     end
   end
@@ -549,7 +579,7 @@ module ime_read_lanes
   end
 
   a_key_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rk1d_valid == c3_ctrl_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rk1d_valid == c3_valid_r);
 
   a_tweak_written_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -575,7 +605,7 @@ module ime_read_lanes
   ));
 
   a_rmac_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rmac_valid || c3_ctrl_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rmac_valid || c3_valid_r);
 
   a_cause_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

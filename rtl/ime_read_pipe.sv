@@ -53,16 +53,16 @@ module ime_read_pipe
   logic        next_late;
 
   // INPUT
-  always_comb begin
-    ctrl_q[0].valid  = i_valid;
-    ctrl_q[0].tag    = i_tag;
-    ctrl_q[0].err    = i_err;
-    ctrl_q[0].xts256 = i_cipher == CIPH_XTS256;
-    ctrl_q[0].bypass = i_cipher == CIPH_BYPASS;
-    data_q[0]        = i_data;
-    tweak_q[0]       = i_tweak;
-    key_q[0]         = i_key;
-  end
+  assign ctrl_q[0] = '{
+          valid: i_valid,
+          tag: i_tag,
+          err: i_err,
+          xts256: i_cipher == CIPH_XTS256,
+          bypass: i_cipher == CIPH_BYPASS
+      };
+  assign data_q[0] = i_data;
+  assign tweak_q[0] = i_tweak;
+  assign key_q[0] = i_key;
 
   // ROUNDS
   // Odd stages do InvShiftRows and InvSubBytes and step the key schedule back by four
@@ -89,8 +89,19 @@ module ime_read_pipe
   end
 
   // STAGE REGISTERS
+  // The gate of each stage follows the valid that loads it, so a line that leaves at the tap does
+  // not clock register TAP_STAGE + 1.
   for (genvar s = 1; s <= STAGES; s++) begin : g_stage
     stage_ctrl_t ctrl_in;
+    logic        gclk;
+    logic        valid_r;
+    rd_tag_t     tag_r;
+    logic        err_r;
+    logic        xts256_r;
+    logic        bypass_r;
+    line_data_t  data_r;
+    block_t      tweak_r;
+    key_t        key_r;
 
     // XTS-128 lines that ride past the tap keep their place but are not processed again
     always_comb begin
@@ -98,20 +109,38 @@ module ime_read_pipe
       if (s == TAP_STAGE + 1) ctrl_in.valid = ctrl_q[s-1].valid && !take_early;
     end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) ctrl_q[s].valid <= 1'b0;
-      else ctrl_q[s].valid <= ctrl_in.valid;
-    end
+    ime_clock_gate u_gate (
+        .i_clk(i_clk),
+        .i_en(ctrl_in.valid || i_gate_open),
+        .i_test_en(i_test_en),
+        .o_gclk(gclk)
+    );
 
     always_ff @(posedge i_clk) begin
-      ctrl_q[s].tag    <= ctrl_in.tag;
-      ctrl_q[s].err    <= ctrl_in.err;
-      ctrl_q[s].xts256 <= ctrl_in.xts256;
-      ctrl_q[s].bypass <= ctrl_in.bypass;
-      data_q[s]        <= data_nxt[s];
-      tweak_q[s]       <= tweak_q[s-1];
-      key_q[s]         <= key_nxt[s];
+      if (!i_rst_n) valid_r <= 1'b0;
+      else valid_r <= ctrl_in.valid;
     end
+
+    always_ff @(posedge gclk) begin
+      tag_r    <= ctrl_in.tag;
+      err_r    <= ctrl_in.err;
+      xts256_r <= ctrl_in.xts256;
+      bypass_r <= ctrl_in.bypass;
+      data_r   <= data_nxt[s];
+      tweak_r  <= tweak_q[s-1];
+      key_r    <= key_nxt[s];
+    end
+
+    assign ctrl_q[s] = '{
+            valid: valid_r,
+            tag: tag_r,
+            err: err_r,
+            xts256: xts256_r,
+            bypass: bypass_r
+        };
+    assign data_q[s] = data_r;
+    assign tweak_q[s] = tweak_r;
+    assign key_q[s] = key_r;
   end
 
   // OUTPUT AND EARLY TAP
