@@ -6,6 +6,8 @@ module tb_mac;
 
   localparam int SIDE_W = 16;
   localparam int OPENSSL_LINES = 300;
+  localparam int AES_REGS = NR_XTS128 - 1;
+  localparam int CORE_STAGES = 3 + AES_REGS + 1;  // GHASH, AES rounds 1 to 9, output
 
   import "DPI-C" function int bench_gcm_known_answers();
   import "DPI-C" function int bench_gcm_openssl_line(
@@ -16,6 +18,7 @@ module tb_mac;
 
   typedef struct {
     longint            due;
+    bit                check;
     logic [MAC_W-1:0]  mac;
     logic [SIDE_W-1:0] side;
   } expect_t;
@@ -35,6 +38,9 @@ module tb_mac;
   int                      rate_pct;
   int                      key_count;
   int                      reset_every;
+  int                      check_pct;
+  int                      toggle_every;  // A's gating enable flips about this often, 0 for never
+  bit                      open_by_test;  // the twin is held open by its test enable
   bit                      directed;
 
   // SCOREBOARD
@@ -48,13 +54,25 @@ module tb_mac;
   int                      openssl_count;
   int                      reset_drop_count;
   int                      back_to_back;
+  int                      unchecked_count;
+  int                      toggle_count;
   logic                    last_valid;
   logic       [SIDE_W-1:0] sequence_number;
 
-  // DUT
+  // GATE MODEL
+  int                      side_gate        [CORE_STAGES];
+  int                      data_gate        [CORE_STAGES];
+  longint                  edge_cycle;
+  bit                      twin_armed;
+
+  // DUT AND ITS TWIN WITH EVERY GATE OPEN
   logic                    clk;
   logic                    rst_n;
+  logic                    cg_enable;
+  logic                    cg_enable_r;
+  logic                    gate_open;
   logic                    in_valid;
+  logic                    in_check;
   line_data_t              in_line;
   block_t                  in_h;
   block_t                  in_km;
@@ -63,23 +81,54 @@ module tb_mac;
   logic                    out_valid;
   logic       [ MAC_W-1:0] out_mac;
   logic       [SIDE_W-1:0] out_side;
+  logic                    open_valid;
+  logic       [ MAC_W-1:0] open_mac;
+  logic       [SIDE_W-1:0] open_side;
+
+  // Gating enable registered as the MAC units do
+  always_ff @(posedge clk) begin
+    if (!rst_n) cg_enable_r <= 1'b0;
+    else cg_enable_r <= cg_enable;
+  end
+
+  assign gate_open = !rst_n || !cg_enable_r;
 
   ime_mac_core #(
       .SIDE_W(SIDE_W)
   ) u_dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_gate_open(1'b1),
-      .i_test_en(1'b0),
-      .i_valid(in_valid),
-      .i_line (in_line),
-      .i_h    (in_h),
-      .i_km   (in_km),
-      .i_bind (in_bind),
-      .i_side (in_side),
-      .o_valid(out_valid),
-      .o_mac  (out_mac),
-      .o_side (out_side)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_gate_open(gate_open),
+      .i_test_en  (1'b0),
+      .i_valid    (in_valid),
+      .i_check    (in_check),
+      .i_line     (in_line),
+      .i_h        (in_h),
+      .i_km       (in_km),
+      .i_bind     (in_bind),
+      .i_side     (in_side),
+      .o_valid    (out_valid),
+      .o_mac      (out_mac),
+      .o_side     (out_side)
+  );
+
+  ime_mac_core #(
+      .SIDE_W(SIDE_W)
+  ) u_open (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_gate_open(!open_by_test),
+      .i_test_en  (open_by_test),
+      .i_valid    (in_valid),
+      .i_check    (in_check),
+      .i_line     (in_line),
+      .i_h        (in_h),
+      .i_km       (in_km),
+      .i_bind     (in_bind),
+      .i_side     (in_side),
+      .o_valid    (open_valid),
+      .o_mac      (open_mac),
+      .o_side     (open_side)
   );
 
   task automatic fail(input string reason);
@@ -129,9 +178,15 @@ module tb_mac;
     stimulus_t line;
     logic [MAC_W-1:0] mac;
     bit send;
+    bit check;
     int key;
 
-    send = 1'b0;
+    send  = 1'b0;
+    check = int'($urandom_range(99, 0)) < check_pct;
+    if (toggle_every > 0 && $urandom_range(toggle_every - 1, 0) == 0) begin
+      cg_enable <= !cg_enable;
+      toggle_count++;
+    end
     if (now < cycles) begin
       if (directed && directed_lines.size() != 0) begin
         line = directed_lines.pop_front();
@@ -150,14 +205,16 @@ module tb_mac;
     end
 
     in_valid <= send;
+    in_check <= 1'($urandom());
     in_line  <= random_line();
     in_h     <= random_block();
     in_km    <= random_block();
     in_bind  <= random_block();
     in_side  <= SIDE_W'($urandom());
     if (send) begin
-      mac = MAC_W'(dpi_mac_line(line.h, line.km, 64'(line.line), int'(line.kid), line.text));
-      expected.push_back('{due: now + 1 + MAC_LATENCY, mac: mac, side: sequence_number});
+      mac = check ? MAC_W'(dpi_mac_line(line.h, line.km, 64'(line.line), int'(line.kid), line.text)) : '0;
+      expected.push_back('{due: now + 1 + MAC_LATENCY, check: check, mac: mac, side: sequence_number});
+      in_check <= check;
       in_line <= line.text;
       in_h    <= line.h;
       in_km   <= line.km;
@@ -183,15 +240,70 @@ module tb_mac;
       head = expected.pop_front();
       if (head.due != now) fail($sformatf("MAC out at cycle %0d, due at %0d", now, head.due));
       if (out_side !== head.side) fail($sformatf("side %h, want %h", out_side, head.side));
-      if (out_mac !== head.mac)
+      if (head.check && out_mac !== head.mac)
         fail($sformatf("line %0d: MAC %h, want %h", head.side, out_mac, head.mac));
-      checked_count++;
+      if (head.check) checked_count++;
+      else unchecked_count++;
       if (last_valid) back_to_back++;
     end else if (expected.size() != 0 && expected[0].due <= now) begin
       fail($sformatf("MAC of line %0d not out at cycle %0d", expected[0].side, expected[0].due));
     end
     last_valid = out_valid;
   endtask
+
+  // GATE MODEL
+  // Every line opens the side gate of each stage it enters, and a checked line the data gate too.
+  task automatic add_core_model(input string core);
+    string ghash_stage[3];
+    ghash_stage = '{"inner", "outer", "folded"};
+    for (int k = 0; k < 3; k++) begin
+      side_gate[k] = gate_edge_pkg::add_model($sformatf("%s.u_gate_%s_side", core, ghash_stage[k]));
+      data_gate[k] = gate_edge_pkg::add_model($sformatf("%s.u_gate_%s_data", core, ghash_stage[k]));
+    end
+    // The AES pipe's gates are counted where that pipe has them
+    for (int k = 1; k <= AES_REGS; k++) begin
+      side_gate[2+k] = gate_edge_pkg::add_model($sformatf("%s.g_chain[%0d].u_gate_side", core, k));
+      data_gate[2+k] = gate_edge_pkg::add_model($sformatf("%s.u_aes.g_stage[%0d].u_gate", core, k),
+                                                1'b1);
+    end
+    side_gate[CORE_STAGES-1] = gate_edge_pkg::add_model({core, ".u_gate_output_side"});
+    data_gate[CORE_STAGES-1] = gate_edge_pkg::add_model({core, ".u_gate_output_data"});
+  endtask
+
+  // TWIN COMPARE AND GATE EDGES
+  // Both run in the second half of the cycle, after every edge of the rising clock has counted.
+  task automatic twin_fail(input string what, input logic [SIDE_W-1:0] gated,
+                           input logic [SIDE_W-1:0] open);
+    fail($sformatf("twin differs on %s: gated %h, open %h", what, gated, open));
+  endtask
+
+  always @(negedge clk) begin
+    string error;
+    if (edge_cycle == 0) begin
+      error = gate_edge_pkg::attach("tb_mac", "u_open.");
+      if (error != "") fail(error);
+    end
+
+    if (rst_n) twin_armed = 1'b1;
+    if (twin_armed) begin
+      if (out_valid !== open_valid) twin_fail("o_valid", SIDE_W'(out_valid), SIDE_W'(open_valid));
+      if (out_valid && out_side !== open_side) twin_fail("o_side", out_side, open_side);
+      if (out_valid && expected.size() != 0 && expected[0].check && out_mac !== open_mac) begin
+        twin_fail("o_mac", SIDE_W'(out_mac), SIDE_W'(open_mac));
+      end
+    end
+
+    if (rst_n && in_valid) begin
+      for (int k = 0; k < CORE_STAGES; k++) begin
+        gate_edge_pkg::schedule(edge_cycle + k, side_gate[k]);
+        if (in_check) gate_edge_pkg::schedule(edge_cycle + k, data_gate[k]);
+      end
+    end
+    if (!rst_n) gate_edge_pkg::drop_lines();
+    error = gate_edge_pkg::step(edge_cycle, gate_open);
+    if (error != "") fail(error);
+    edge_cycle++;
+  end
 
   // RESET IN MID-TRAFFIC
   task automatic mid_reset();
@@ -224,10 +336,19 @@ module tb_mac;
     if (!$value$plusargs("RATE=%d", rate_pct)) rate_pct = 60;
     if (!$value$plusargs("KEYS=%d", key_count)) key_count = 4;
     if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
+    if (!$value$plusargs("CHECK=%d", check_pct)) check_pct = 100;
+    if (!$value$plusargs("CG_TOGGLE=%d", toggle_every)) toggle_every = 0;
     directed = $test$plusargs("DIRECTED");
+    open_by_test = seed % 2 == 1;
     void'($urandom(seed));
-    $display("%s: seed %0d, %0d cycles, rate %0d%%, %0d keys%s", test_name, seed, cycles, rate_pct,
-             key_count, directed ? ", directed lines first" : "");
+    $display("%s: seed %0d, %0d cycles, rate %0d%%, %0d keys, %0d%% checked%s", test_name, seed,
+             cycles, rate_pct, key_count, check_pct, directed ? ", directed lines first" : "");
+    if (open_by_test) $display("  twin held open by its test enable");
+    else $display("  twin held open by a clear gating enable");
+    add_core_model("u_dut");
+    edge_cycle = 0;
+    twin_armed = 1'b0;
+    cg_enable = 1'b1;
 
     failures = bench_gcm_known_answers();
     if (failures != 0) fail($sformatf("%0d GCM known answers differ", failures));
@@ -246,6 +367,7 @@ module tb_mac;
     last_valid = 1'b0;
     rst_n = 1'b0;
     in_valid = 1'b0;
+    in_check = 1'b0;
     repeat (4) @(posedge clk);
 
     // The first line enters in the first cycle after reset
@@ -270,8 +392,17 @@ module tb_mac;
     $display("%0d lines sent, %0d MACs checked, %0d dropped by reset, %0d back to back",
              sent_count, checked_count, reset_drop_count, back_to_back);
     $display("  %0d lines also checked against OpenSSL GCM", openssl_count);
-    if (checked_count + reset_drop_count != sent_count) fail("line counts do not add up");
-    if (checked_count < cycles * rate_pct / 200) fail("too few MACs checked");
+    $display("  %0d lines without a MAC check, gating enable written %0d times", unchecked_count,
+             toggle_count);
+    $display("  %s", gate_edge_pkg::summary());
+    if (checked_count + unchecked_count + reset_drop_count != sent_count) begin
+      fail("line counts do not add up");
+    end
+    if (checked_count + unchecked_count < cycles * rate_pct / 200) fail("too few MACs checked");
+    if (check_pct > 0 && check_pct < 100 && (checked_count == 0 || unchecked_count == 0)) begin
+      fail("checked and unchecked lines not both seen");
+    end
+    if (toggle_every > 0 && toggle_count < 4) fail("gating enable hardly written");
     $display("TEST PASSED");
     $finish;
   end
