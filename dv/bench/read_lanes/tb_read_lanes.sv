@@ -15,6 +15,8 @@ module tb_read_lanes;
   localparam int FRONT_CYCLES = 2;  // R beat to key and tweaks
   localparam int TAP_EXIT = FRONT_CYCLES + 2 * NR_XTS128;
   localparam int END_EXIT = FRONT_CYCLES + 2 * NR_XTS256;
+  localparam int AES_REGS = NR_XTS128 - 1;
+  localparam int CORE_STAGES = 3 + AES_REGS + 1;  // MAC core: GHASH, AES rounds 1 to 9, output
 
   typedef enum int {
     TAG_FREE,
@@ -145,10 +147,50 @@ module tb_read_lanes;
   rd_tag_t                    fwd_tag;
   line_data_t                 fwd_data;
 
+  logic                       cg_enable;
+  logic                       open_cg_enable;
+  logic                       open_test_en;
+  logic                       rk1d_req_open;
+  kid_t                       rk1d_kid_open;
+  logic                       rk1d_epoch_open;
+  logic                       rk1d_close_open;
+  logic                       rmac_req_open;
+  kid_t                       rmac_kid_open;
+  logic                       rmac_epoch_open;
+  logic                       t0_req_open;
+  rmw_tag_t                   t0_tag_open;
+  logic                       beat_valid_open;
+  logic                       beat_fetch_open;
+  rd_tag_t                    beat_tag_open;
+  logic                       beat_err_open;
+  logic                       beat_integrity_open;
+  kid_t                       beat_kid_open;
+  line_idx_t                  beat_line_open;
+  line_data_t                 beat_data_open;
+  logic       [    MAC_W-1:0] beat_user_open;
+  logic                       query_valid_open;
+  logic                       query_fetch_open;
+  rd_tag_t                    query_tag_open;
+  logic                       fetch_valid_open;
+  rmw_tag_t                   fetch_tag_open;
+  logic                       fetch_err_open;
+  err_cause_e                 fetch_cause_open;
+  line_data_t                 fetch_data_open;
+  logic                       done_valid_open;
+  rd_tag_t                    done_tag_open;
+  logic                       done_err_open;
+  line_data_t                 done_data_open;
+  logic       [NUM_PORTS-1:0] rdb_gnt_open;
+  line_data_t                 rdb_data_open;
+  logic                       err_valid_open;
+  err_entry_t                 err_open;
+  logic       [NUM_PORTS-1:0] mac_fail_open;
+  err_cause_e                 exit_cause_open;
+
   ime_read_lanes u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_cg_enable(1'b0),
+      .i_cg_enable(cg_enable),
       .i_test_en(1'b0),
       .i_adm_valid(adm_valid),
       .i_adm_tag(adm_tag),
@@ -227,7 +269,7 @@ module tb_read_lanes;
   ime_mac_check u_check (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_cg_enable(1'b0),
+      .i_cg_enable(cg_enable),
       .i_test_en(1'b0),
       .i_beat_valid(beat_valid),
       .i_beat_fetch(beat_fetch),
@@ -247,6 +289,111 @@ module tb_read_lanes;
       .i_query_fetch(query_fetch),
       .i_query_tag(query_tag),
       .o_cause(exit_cause)
+  );
+
+  // TWIN WITH EVERY GATE OPEN
+  ime_read_lanes u_dut_open (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cg_enable(open_cg_enable),
+      .i_test_en(open_test_en),
+      .i_adm_valid(adm_valid),
+      .i_adm_tag(adm_tag),
+      .i_adm_port(adm_port),
+      .i_adm_kid(adm_kid),
+      .i_adm_epoch(adm_epoch),
+      .i_adm_cipher(adm_cipher),
+      .i_adm_integrity(adm_integrity),
+      .i_adm_line(adm_line),
+      .i_rt_valid(rt_valid),
+      .i_rt_tag(rt_tag),
+      .i_rt_t0(rt_t0),
+      .i_fwd_valid(fwd_valid),
+      .i_fwd_tag(fwd_tag),
+      .i_fwd_data(fwd_data),
+      .i_rmw_adm_valid(fadm_valid),
+      .i_rmw_adm_tag(fadm_tag),
+      .i_rmw_adm_job(fadm_job),
+      .i_rmw_adm_kid(fadm_kid),
+      .i_rmw_adm_epoch(fadm_epoch),
+      .i_rmw_adm_cipher(fadm_cipher),
+      .i_rmw_adm_integrity(fadm_integrity),
+      .i_r_valid(r_valid),
+      .i_r_fetch(r_fetch),
+      .i_r_tag(r_tag),
+      .i_r_data(r_data),
+      .i_r_mac(r_user),
+      .i_r_err(r_err),
+      .o_rk1d_req(rk1d_req_open),
+      .o_rk1d_kid(rk1d_kid_open),
+      .o_rk1d_epoch(rk1d_epoch_open),
+      .o_rk1d_close(rk1d_close_open),
+      .i_rk1d_valid(rk1d_valid),
+      .i_rk1d_key(rk1d_key),
+      .i_rk1d_ue(rk1d_ue),
+      .o_rmac_req(rmac_req_open),
+      .o_rmac_kid(rmac_kid_open),
+      .o_rmac_epoch(rmac_epoch_open),
+      .i_rmac_valid(rmac_valid),
+      .i_rmac_ue(rmac_ue),
+      .o_t0_req(t0_req_open),
+      .o_t0_tag(t0_tag_open),
+      .i_fetch_t0(fetch_t0),
+      .i_fetch_line(fetch_line),
+      .o_beat_valid(beat_valid_open),
+      .o_beat_fetch(beat_fetch_open),
+      .o_beat_tag(beat_tag_open),
+      .o_beat_err(beat_err_open),
+      .o_beat_integrity(beat_integrity_open),
+      .o_beat_kid(beat_kid_open),
+      .o_beat_line(beat_line_open),
+      .o_beat_data(beat_data_open),
+      .o_beat_mac(beat_user_open),
+      .o_query_valid(query_valid_open),
+      .o_query_fetch(query_fetch_open),
+      .o_query_tag(query_tag_open),
+      .i_cause(exit_cause_open),
+      .o_fetch_valid(fetch_valid_open),
+      .o_fetch_tag(fetch_tag_open),
+      .o_fetch_err(fetch_err_open),
+      .o_fetch_cause(fetch_cause_open),
+      .o_fetch_data(fetch_data_open),
+      .o_done_valid(done_valid_open),
+      .o_done_tag(done_tag_open),
+      .o_done_err(done_err_open),
+      .o_done_data(done_data_open),
+      .i_rdb_req(rdb_req),
+      .i_rdb_tag(rdb_tag),
+      .o_rdb_gnt(rdb_gnt_open),
+      .o_rdb_data(rdb_data_open),
+      .o_err_valid(err_valid_open),
+      .o_err(err_open),
+      .o_mac_fail(mac_fail_open)
+  );
+
+  ime_mac_check u_check_open (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cg_enable(open_cg_enable),
+      .i_test_en(open_test_en),
+      .i_beat_valid(beat_valid_open),
+      .i_beat_fetch(beat_fetch_open),
+      .i_beat_tag(beat_tag_open),
+      .i_beat_err(beat_err_open),
+      .i_beat_integrity(beat_integrity_open),
+      .i_beat_kid(beat_kid_open),
+      .i_beat_line(beat_line_open),
+      .i_beat_data(beat_data_open),
+      .i_beat_mac(beat_user_open),
+      .i_rk1d_valid(rk1d_valid),
+      .i_rk1d_ue(rk1d_ue),
+      .i_rmac_valid(rmac_valid),
+      .i_rmac_key(rmac_key),
+      .i_rmac_ue(rmac_ue),
+      .i_query_valid(query_valid_open),
+      .i_query_fetch(query_fetch_open),
+      .i_query_tag(query_tag_open),
+      .o_cause(exit_cause_open)
   );
 
   // TEST STATE
@@ -322,6 +469,28 @@ module tb_read_lanes;
   int          fdb_last_grant;  // cycle and buffer of the last grant
   bit          fdb_last_fwd;
   bit          tag_last_fwd [RD_TAGS];
+
+  // OUTCOMES AT REUSED STORE POSITIONS
+  outcome_e    last_outcome    [      int];  // read tag, or RD_TAGS + RMW tag
+  int          outcome_table   [        2] [2] [4];  // integrity, fetch, outcome
+  int          plain_after_mac [        2];  // by fetch
+  int          plain_changed   [        2] [4];  // plain line, outcome other than the last one
+
+  // GATES AND TWIN
+  int          capture_gate;
+  int          secded_gate;
+  int          stage_gate      [1:2*NR_XTS256];
+  int          side_gate       [CORE_STAGES];
+  int          data_gate       [CORE_STAGES];
+  int          toggle_every;  // A's gating enable flips about this often, 0 for never
+  int          toggle_count;
+  bit          open_by_test;  // the twin is held open by its test enable
+  bit          twin_armed;
+  bit          gates_attached;
+  bit          query_last;
+  bit          granted_last;
+  bit          prev_rst_n;
+  bit          prev_cg_enable;
 
   // CHECKING
   task automatic fail(input string reason);
@@ -511,6 +680,58 @@ module tb_read_lanes;
     return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
+  // GATE MODEL
+  task automatic add_gate_model();
+    string ghash_stage[3];
+    capture_gate = gate_edge_pkg::add_model("u_dut.u_gate_capture");
+    secded_gate  = gate_edge_pkg::add_model("u_dut.u_gate_secded");
+    for (int s = 1; s <= 2 * NR_XTS256; s++) begin
+      stage_gate[s] = gate_edge_pkg::add_model($sformatf("u_dut.u_pipe.g_stage[%0d].u_gate", s));
+    end
+    ghash_stage = '{"inner", "outer", "folded"};
+    for (int k = 0; k < 3; k++) begin
+      side_gate[k] = gate_edge_pkg::add_model($sformatf("u_check.u_core.u_gate_%s_side", ghash_stage[k]));
+      data_gate[k] = gate_edge_pkg::add_model($sformatf("u_check.u_core.u_gate_%s_data", ghash_stage[k]));
+    end
+    // The AES pipe's gates are counted where that pipe has them
+    for (int k = 1; k <= AES_REGS; k++) begin
+      side_gate[2+k] = gate_edge_pkg::add_model($sformatf("u_check.u_core.g_chain[%0d].u_gate_side", k));
+      data_gate[2+k] = gate_edge_pkg::add_model(
+          $sformatf("u_check.u_core.u_aes.g_stage[%0d].u_gate", k), 1'b1);
+    end
+    side_gate[CORE_STAGES-1] = gate_edge_pkg::add_model("u_check.u_core.u_gate_output_side");
+    data_gate[CORE_STAGES-1] = gate_edge_pkg::add_model("u_check.u_core.u_gate_output_data");
+  endtask
+
+  // Gates opened by a line whose R beat is in cycle c: the capture, the SECDED stage, inverse
+  // stages 1 to 20 or all 28 when it rides past the tap, and in the MAC check every side gate and,
+  // with integrity, every data gate
+  task automatic schedule_gates(input int c, input bit rides, input bit integrity);
+    gate_edge_pkg::schedule(c, capture_gate);
+    gate_edge_pkg::schedule(c + 1, secded_gate);
+    for (int s = 1; s <= 2 * (rides ? NR_XTS256 : NR_XTS128); s++) begin
+      gate_edge_pkg::schedule(c + 1 + s, stage_gate[s]);
+    end
+    for (int k = 0; k < CORE_STAGES; k++) begin
+      gate_edge_pkg::schedule(c + 2 + k, side_gate[k]);
+      if (integrity) gate_edge_pkg::schedule(c + 2 + k, data_gate[k]);
+    end
+  endtask
+
+  // Outcome statistics of a line, against the last line at its store position
+  task automatic note_outcome(input tag_rec_t rec, input bit fetch, input int tag);
+    outcome_e result;
+    int       position;
+    result   = outcome_of(rec);
+    position = fetch ? RD_TAGS + tag : tag;
+    outcome_table[rec.integrity][fetch][int'(result)]++;
+    if (!rec.integrity && last_outcome.exists(position)) begin
+      if (last_outcome[position] == OUT_MAC) plain_after_mac[fetch]++;
+      if (last_outcome[position] != result) plain_changed[fetch][int'(result)]++;
+    end
+    last_outcome[position] = result;
+  endtask
+
   // DRIVERS
   task automatic idle_inputs();
     adm_valid  <= 1'b0;
@@ -671,6 +892,8 @@ module tb_read_lanes;
       long_exit[next_cycle+END_EXIT] = 1'b1;
     end
     count_entry(tags[t], 1'b0);
+    note_outcome(tags[t], 1'b0, t);
+    schedule_gates(next_cycle, tags[t].exit_cycle == next_cycle + END_EXIT, tags[t].integrity);
     if (t < RMW_TAGS && fetches[t].state == TAG_IN_PIPE && mac_differs(tags[t], fetches[t])) begin
       alias_fetch_first++;
     end
@@ -701,6 +924,8 @@ module tb_read_lanes;
       long_exit[next_cycle+END_EXIT] = 1'b1;
     end
     count_entry(fetches[f], 1'b1);
+    note_outcome(fetches[f], 1'b1, f);
+    schedule_gates(next_cycle, fetches[f].exit_cycle == next_cycle + END_EXIT, fetches[f].integrity);
     if (tags[f].state == TAG_IN_PIPE && mac_differs(tags[f], fetches[f])) alias_read_first++;
     r_valid <= 1'b1;
     r_fetch <= 1'b1;
@@ -785,10 +1010,9 @@ module tb_read_lanes;
       expect_eq(512'(cycle), 512'(rec.exit_cycle), $sformatf("exit cycle of fetch %0d", fetch_tag));
       expect_eq(512'(fetch_err), 512'(outcome_of(rec) != OUT_PASS), $sformatf(
                 "error flag of fetch %0d", fetch_tag));
-      if (outcome_of(rec) != OUT_PASS) begin
-        expect_eq(512'(fetch_cause), 512'(cause_of(rec, 1'b1)), "fetch cause");
-        fetch_fail_count++;
-      end
+      expect_eq(512'(fetch_cause), 512'(cause_of(rec, 1'b1)), $sformatf("outcome of fetch %0d",
+                                                                         fetch_tag));
+      if (outcome_of(rec) != OUT_PASS) fetch_fail_count++;
       expect_eq(fetch_data, (outcome_of(rec) != OUT_PASS) ? '0 : rec.plain, $sformatf(
                 "plaintext of fetch %0d", fetch_tag));
       fetch_count++;
@@ -814,6 +1038,8 @@ module tb_read_lanes;
                 "error flag of tag %0d", done_tag));
       expect_eq(done_data, (outcome_of(rec) != OUT_PASS) ? '0 : rec.plain, $sformatf(
                 "plaintext of tag %0d", done_tag));
+      expect_eq(512'(exit_cause), 512'(cause_of(rec, 1'b0)), $sformatf("outcome of tag %0d",
+                                                                       done_tag));
       m = int'(kid_cipher[rec.kid]);
       mode_count[m]++;
       if (cycle - rec.stamp < latency_min[m]) latency_min[m] = cycle - rec.stamp;
@@ -952,6 +1178,89 @@ module tb_read_lanes;
     rst_n <= 1'b1;
   endtask
 
+  // TWIN COMPARE
+  task automatic same(input string what, input logic [511:0] gated, input logic [511:0] open);
+    if (gated !== open) fail($sformatf("twin differs on %s: gated %h, open %h", what, gated, open));
+  endtask
+
+  task automatic compare_twin();
+    same("o_rk1d_req", 512'(rk1d_req), 512'(rk1d_req_open));
+    same("o_rk1d_close", 512'(rk1d_close), 512'(rk1d_close_open));
+    same("o_rmac_req", 512'(rmac_req), 512'(rmac_req_open));
+    same("o_t0_req", 512'(t0_req), 512'(t0_req_open));
+    same("o_beat_valid", 512'(beat_valid), 512'(beat_valid_open));
+    same("o_query_valid", 512'(query_valid), 512'(query_valid_open));
+    same("o_fetch_valid", 512'(fetch_valid), 512'(fetch_valid_open));
+    same("o_done_valid", 512'(done_valid), 512'(done_valid_open));
+    same("o_rdb_gnt", 512'(rdb_gnt), 512'(rdb_gnt_open));
+    same("o_err_valid", 512'(err_valid), 512'(err_valid_open));
+    same("o_mac_fail", 512'(mac_fail), 512'(mac_fail_open));
+
+    if (rk1d_req) begin
+      same("o_rk1d_kid", 512'(rk1d_kid), 512'(rk1d_kid_open));
+      same("o_rk1d_epoch", 512'(rk1d_epoch), 512'(rk1d_epoch_open));
+    end
+    if (rmac_req) begin
+      same("o_rmac_kid", 512'(rmac_kid), 512'(rmac_kid_open));
+      same("o_rmac_epoch", 512'(rmac_epoch), 512'(rmac_epoch_open));
+    end
+    if (t0_req) same("o_t0_tag", 512'(t0_tag), 512'(t0_tag_open));
+    if (beat_valid) begin
+      same("o_beat_fetch", 512'(beat_fetch), 512'(beat_fetch_open));
+      same("o_beat_tag", 512'(beat_tag), 512'(beat_tag_open));
+      same("o_beat_err", 512'(beat_err), 512'(beat_err_open));
+      same("o_beat_integrity", 512'(beat_integrity), 512'(beat_integrity_open));
+      same("o_beat_kid", 512'(beat_kid), 512'(beat_kid_open));
+      same("o_beat_data", beat_data, beat_data_open);
+      same("o_beat_mac", 512'(beat_user), 512'(beat_user_open));
+      // A read without integrity does not read the line RAM, which holds its last output
+      if (beat_integrity || beat_fetch) same("o_beat_line", 512'(beat_line), 512'(beat_line_open));
+    end
+    if (query_valid) begin
+      same("o_query_fetch", 512'(query_fetch), 512'(query_fetch_open));
+      same("o_query_tag", 512'(query_tag), 512'(query_tag_open));
+    end
+    if (query_last) same("MAC check o_cause", 512'(exit_cause), 512'(exit_cause_open));
+    if (fetch_valid) begin
+      same("o_fetch_tag", 512'(fetch_tag), 512'(fetch_tag_open));
+      same("o_fetch_err", 512'(fetch_err), 512'(fetch_err_open));
+      same("o_fetch_cause", 512'(fetch_cause), 512'(fetch_cause_open));
+      same("o_fetch_data", fetch_data, fetch_data_open);
+    end
+    if (done_valid) begin
+      same("o_done_tag", 512'(done_tag), 512'(done_tag_open));
+      same("o_done_err", 512'(done_err), 512'(done_err_open));
+      same("o_done_data", done_data, done_data_open);
+    end
+    if (granted_last) same("o_rdb_data", rdb_data, rdb_data_open);
+    if (err_valid) same("o_err", 512'(err), 512'(err_open));
+    query_last   = query_valid;
+    granted_last = rdb_gnt != '0;
+  endtask
+
+  // GATE EDGES AND TWIN
+  // Both run in the second half of the cycle, after every edge of the rising clock has counted. The
+  // enable model copies the unit's register of CG_CTRL.ENABLE, cleared in reset.
+  always @(negedge clk) begin
+    string error;
+    bit    cg_enable_r;
+    if (!gates_attached) begin
+      error = gate_edge_pkg::attach("tb_read_lanes", "u_dut_open.", "u_check_open.");
+      if (error != "") fail(error);
+      gates_attached = 1'b1;
+    end
+
+    if (rst_n) twin_armed = 1'b1;
+    if (twin_armed) compare_twin();
+
+    cg_enable_r = prev_rst_n && prev_cg_enable;
+    if (!rst_n) gate_edge_pkg::drop_lines();
+    error = gate_edge_pkg::step(cycle, !rst_n || !cg_enable_r);
+    if (error != "") fail(error);
+    prev_rst_n     = rst_n;
+    prev_cg_enable = cg_enable;
+  end
+
   // CLOCK
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -979,6 +1288,7 @@ module tb_read_lanes;
     alias_mode = 1'b0;
     job_percent = 0;
     fwd_percent = 0;
+    toggle_every = 0;
     case (test_name)
       "read_lanes_random": ;
       "read_lanes_bursty": begin
@@ -1031,6 +1341,23 @@ module tb_read_lanes;
         lines_wanted = 2000;
         reset_at = $urandom_range(300, 900);
       end
+      "read_lanes_outcome_reuse": begin
+        lines_wanted = 3000;
+        alias_mode = 1'b1;
+        integrity_percent = 50;
+        tamper_percent = 40;
+        r_err_percent = 15;
+        ue_percent = 15;
+        rmac_ue_percent = 10;
+        fetch_percent = 50;
+      end
+      "read_lanes_cg_toggle": begin
+        lines_wanted = 3000;
+        r_percent = 70;
+        fetch_percent = 20;
+        toggle_every = 100;
+        reset_at = $urandom_range(300, 900);
+      end
       "read_lanes_idle": begin
         lines_wanted = 60;
         idle_mode = 1'b1;
@@ -1044,6 +1371,14 @@ module tb_read_lanes;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     void'($value$plusargs("LINES=%d", lines_wanted));
+    void'($value$plusargs("CG_TOGGLE=%d", toggle_every));
+
+    // The twin alternates by seed between a clear gating enable and a high test enable
+    open_by_test   = seed % 2 == 1;
+    open_cg_enable = open_by_test;
+    open_test_en   = open_by_test;
+    cg_enable      = 1'b1;
+    add_gate_model();
 
     make_keys();
     foreach (tags[t]) begin
@@ -1110,6 +1445,10 @@ module tb_read_lanes;
       if (cycle > WATCHDOG_CYCLES) fail("watchdog");
       if (lines_freed + dropped == lines_wanted) break;
       if (cycle == reset_at) reset_in_traffic();
+      if (toggle_every > 0 && $urandom_range(toggle_every - 1, 0) == 0) begin
+        cg_enable <= !cg_enable;
+        toggle_count++;
+      end
       drive_admission(cycle);
       drive_fetch_admission(cycle);
       drive_tweak(cycle);
@@ -1172,6 +1511,29 @@ module tb_read_lanes;
       fail("forwarded lines did not mix with the RDB lines");
     end
     if (test_name == "read_lanes_errors" && fetch_fail_count == 0) fail("no fetch failed");
+    $display("reused positions, line without integrity after a MAC failure: read %0d, fetch %0d",
+             plain_after_mac[0], plain_after_mac[1]);
+    $display("reused positions, line without integrity changing to a controller error: read %0d, fetch %0d, to a key error: read %0d, fetch %0d",
+             plain_changed[0][OUT_DS], plain_changed[1][OUT_DS], plain_changed[0][OUT_UE],
+             plain_changed[1][OUT_UE]);
+    if (test_name == "read_lanes_outcome_reuse") begin
+      for (int f = 0; f < 2; f++) begin
+        if (plain_after_mac[f] == 0 || plain_changed[f][OUT_DS] == 0 || plain_changed[f][OUT_UE] == 0) begin
+          fail("reuse of a store position by a line without integrity not reached");
+        end
+        for (int i = 0; i < 2; i++) begin
+          if (outcome_table[i][f][OUT_PASS] == 0 || outcome_table[i][f][OUT_DS] == 0 ||
+              outcome_table[i][f][OUT_UE] == 0 || (i == 1 && outcome_table[i][f][OUT_MAC] == 0)) begin
+            fail("outcomes of lines with and without integrity not all reached");
+          end
+        end
+      end
+    end
+    if (open_by_test) $display("twin held open by its test enable");
+    else $display("twin held open by a clear gating enable");
+    $display("gating enable written %0d times", toggle_count);
+    $display("%s", gate_edge_pkg::summary());
+    if (toggle_every > 0 && toggle_count < 4) fail("gating enable hardly written");
     $display("%0d checks", checks);
     $display("TEST PASSED");
     $finish;
