@@ -144,6 +144,9 @@ typedef struct {
   int write_fault;
   int rmw_fault; /* R-K1D, or a read-side bank that was not named */
   unsigned bank_faults; /* banks with an uncorrectable word, one bit per bank */
+  unsigned bank_named;  /* of those, banks the test named */
+  uint64_t fault_seq[BANK_WMAC + 1]; /* when a named bank went bad */
+  uint64_t retire;      /* a key command on the key ID was taken, so lookups may come from the shadow */
   int integrity;
   uint8_t k1[IME_KEY_BYTES];
   uint8_t k2[IME_KEY_BYTES];
@@ -202,6 +205,8 @@ typedef struct {
   int error;
   int loaned;    /* taken by a read that may have been forwarded instead, so another read may reclaim it */
   int loan_port;
+  uint64_t swap;      /* held: its failed read might have taken back this lent read instead, 0 when not held */
+  uint64_t swap_from; /* handshake of that failed read */
   uint32_t mac;
   uint8_t data[IME_LINE_BYTES];
 } ds_read_t;
@@ -524,6 +529,7 @@ static int new_version(int valid, int cipher) {
   version->valid = valid;
   version->cipher = cipher;
   version->owner = -1;
+  version->retire = NEVER;
   return versions.count - 1;
 }
 
@@ -644,6 +650,18 @@ static uint32_t stored_mac(uint64_t line) {
 static void drop_reads(line_t *entry, int index) {
   memmove(&entry->reads[index], &entry->reads[index + 1], (size_t)(entry->read_count - index - 1) * sizeof(ds_read_t));
   entry->read_count--;
+}
+
+#define READ_FREE 0
+#define READ_LENT 1
+#define READ_HELD 2
+
+static int read_class(const ds_read_t *read) { return read->loaned ? READ_LENT : read->swap ? READ_HELD : READ_FREE; }
+
+static int read_index(const line_t *entry, uint64_t seq) {
+  for (int r = 0; r < entry->read_count; r++)
+    if (entry->reads[r].seq == seq) return r;
+  return -1;
 }
 
 /* REQUESTS */
@@ -1390,7 +1408,7 @@ int model_final_check(void) {
   for (int i = 0; i < lines.count; i++) {
     const line_t *entry = line_at(i);
     for (int r = 0; r < entry->read_count; r++)
-      if (!entry->reads[r].loaned)
+      if (read_class(&entry->reads[r]) == READ_FREE)
         fault("controller %s of line %09llx was used by no request",
             entry->reads[r].kind == KIND_RMW ? "merge fetch" : "read", (unsigned long long)entry->line);
   }
@@ -1422,6 +1440,7 @@ int model_key_data(int word, int value) {
 /* Only requests handshaken from here on may take the new key. One handshaken earlier latched the old
    key, and it keeps it however late its lines are admitted. */
 static void open_window(int version) {
+  if (version_at(kid_version[command.kid])->retire == NEVER) version_at(kid_version[command.kid])->retire = now;
   command.version = version;
   command.window = 1;
 }
@@ -1690,7 +1709,11 @@ void model_key_fault_bank(int kid, int bank) {
   version_t *version = version_at(kid_version[kid & (KIDS - 1)]);
 
   step();
-  if (bank >= 0 && bank <= BANK_WMAC) version->bank_faults |= 1u << bank;
+  if (bank >= 0 && bank <= BANK_WMAC && !((version->bank_named >> bank) & 1)) {
+    version->bank_faults |= 1u << bank;
+    version->bank_named |= 1u << bank;
+    version->fault_seq[bank] = now;
+  }
   if (bank == BANK_WK2 || bank == BANK_WK1 || bank == BANK_WMAC) {
     version->write_fault = 1;
   } else {
@@ -1816,29 +1839,89 @@ static int find_forward(const line_t *entry, const request_t *request, int versi
 
 static int read_mac_ok(const line_t *entry, const ds_read_t *read, const request_t *request, int version);
 
-/* A controller read lent to a read that may have been forwarded, taken back by a read that needs it */
-static int find_loaned(const line_t *entry, const request_t *request, int version, const uint8_t *data) {
+static int k1d_failed(int version, const ds_read_t *read);
+
+/* A controller read lent to a read that may have been forwarded, taken back by a read that needs it, or
+   one held by a failed read that could have taken back a lent read instead */
+static int find_loaned(const line_t *entry, const request_t *request, int version, const uint8_t *data, int wanted) {
   uint8_t plain[IME_LINE_BYTES];
 
   for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (!read->loaned || read->seq <= request->seq || !read_mac_ok(entry, read, request, version)) continue;
+    if (read_class(read) != wanted || read->seq <= request->seq || !read_mac_ok(entry, read, request, version) ||
+        k1d_failed(version, read))
+      continue;
     line_crypt(version, entry->line, read->data, plain, 1);
     if (memcmp(plain, data, IME_LINE_BYTES) == 0) return r;
   }
   return -1;
 }
 
-/* Earliest lent controller read after the handshake, for a read that failed after its controller read */
-static int find_loaned_any(const line_t *entry, const request_t *request) {
-  for (int r = 0; entry && r < entry->read_count; r++)
-    if (entry->reads[r].loaned && entry->reads[r].seq > request->seq) return r;
-  return -1;
+/* R-K2 went bad before the handshake, so a read that fails with KEY_UE failed at admission and made no
+   controller read */
+static int rk2_failed(int version, const request_t *request) {
+  const version_t *state = version_at(version);
+
+  return ((state->bank_named >> BANK_RK2) & 1) && state->fault_seq[BANK_RK2] < request->seq;
 }
 
-/* A read that fails with KEY_UE has read the controller unless its R-K2 word may be the bad one */
-static int key_ue_after_read(int version) { return !((version_at(version)->bank_faults >> BANK_RK2) & 1); }
+/* R-K2 is good, so a read that fails with KEY_UE has read the controller */
+static int rk2_passed(int version) { return !((version_at(version)->bank_faults >> BANK_RK2) & 1); }
+
+/* R-K1D, or R-MAC with integrity, went bad before the controller read came back, so the lookup after it
+   failed. A key command taken since may have moved the key to the shadow, which reads no bank. */
+static int k1d_failed(int version, const ds_read_t *read) {
+  const version_t *state = version_at(version);
+  unsigned banks = 1u << BANK_RK1D | (mac_checked(version) ? 1u << BANK_RMAC : 0u);
+
+  if (state->retire < now) return 0;
+  for (int bank = BANK_RK2; bank <= BANK_WMAC; bank++)
+    if ((banks >> bank & state->bank_named >> bank & 1) && state->fault_seq[bank] < read->seq) return 1;
+  return 0;
+}
+
+/* Controller read of a read that failed after it, with no data to match: the earliest free one after the
+   handshake. When a lent one is there too, the failed read may have used either, so the free one is held
+   and a later read that needs it may swap. Without a free one the earliest lent one is taken back. */
+static int pick_after_read(const line_t *entry, const request_t *request, int take_back, int *hold) {
+  int free_read = -1;
+  int lent = -1;
+
+  *hold = -1;
+  for (int r = 0; entry && r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error) continue;
+    if (read_class(read) == READ_FREE && free_read < 0) free_read = r;
+    if (read_class(read) == READ_LENT && lent < 0) lent = r;
+  }
+  if (free_read >= 0) {
+    if (take_back) *hold = lent;
+    return free_read;
+  }
+  return take_back ? lent : -1;
+}
+
+/* A port is credited with a forwarded read only when every loan the read could have taken back is of
+   that port */
+static void credit_take_back(const line_t *entry, uint64_t from, int r) {
+  int port = entry->reads[r].loan_port;
+
+  for (int e = 0; e < entry->read_count; e++)
+    if (entry->reads[e].loaned && entry->reads[e].seq > from && entry->reads[e].loan_port != port) return;
+  fwd_low[port]++;
+}
+
+/* Read r is used up. Reads held against it as the lent one belonged to their own failed reads. */
+static void use_read(line_t *entry, int r) {
+  uint64_t seq = entry->reads[r].seq;
+  int lent = entry->reads[r].loaned;
+
+  drop_reads(entry, r);
+  for (int h = entry->read_count - 1; lent && h >= 0; h--)
+    if (entry->reads[h].swap == seq) drop_reads(entry, h);
+}
 
 /* An earlier lent controller read after the handshake that is equal to read r in every field the
    checks use, or -1 */
@@ -1855,12 +1938,19 @@ static int earlier_equal_loan(const line_t *entry, const request_t *request, int
   return -1;
 }
 
-/* Lent controller reads that no open request can take back any more */
+/* Lent and held controller reads that no open request can take any more. A lent read stays while a held
+   one may still swap with it. */
 static void prune_loans(line_t *entry) {
   uint64_t oldest = oldest_open_seq();
 
   for (int r = entry->read_count - 1; r >= 0; r--)
-    if (entry->reads[r].loaned && entry->reads[r].seq <= oldest) drop_reads(entry, r);
+    if (read_class(&entry->reads[r]) == READ_HELD && entry->reads[r].seq <= oldest) drop_reads(entry, r);
+  for (int r = entry->read_count - 1; r >= 0; r--) {
+    int partner = 0;
+
+    for (int h = 0; h < entry->read_count; h++) partner |= entry->reads[h].swap == entry->reads[r].seq;
+    if (entry->reads[r].loaned && entry->reads[r].seq <= oldest && !partner) drop_reads(entry, r);
+  }
 }
 
 /* A write of the line is in the engine or waits for its data, so a read of it may skip R-K1D and R-MAC */
@@ -2133,6 +2223,8 @@ typedef struct {
   int source;  /* write in flight whose data the beat may carry, or -1 */
   int forward_sure; /* no controller read explains the beat, so it was forwarded */
   int reclaim;      /* the controller read was lent to a read that was forwarded after all */
+  int hold;         /* lent read that the failed read may have taken back instead of record, or -1 */
+  int swap;         /* record was held by a failed read, which took back its lent read after all */
   int handshake;
   line_op_t log; /* key ID and cause pairs of a remapped line's log entry */
 } outcome_t;
@@ -2152,13 +2244,13 @@ static int find_read(const line_t *entry, const request_t *request, int version,
   for (int r = 0; r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->loaned) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read_class(read) != READ_FREE) continue;
     if (any) return r;
     if (want_error) {
       if (read->error) return r;
       continue;
     }
-    if (read->error || !read_mac_ok(entry, read, request, version)) continue;
+    if (read->error || !read_mac_ok(entry, read, request, version) || k1d_failed(version, read)) continue;
     line_crypt(version, entry->line, read->data, plain, 1);
     if (memcmp(plain, data, IME_LINE_BYTES) == 0) return r;
   }
@@ -2172,7 +2264,7 @@ static int find_read_mac_fail(const line_t *entry, const request_t *request, int
   for (int r = 0; r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned != lent) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read_class(read) != lent) continue;
     if (!read_mac_ok(entry, read, request, version)) return r;
   }
   return -1;
@@ -2214,10 +2306,10 @@ static void describe_expected(const request_t *request, int version, uint64_t li
 
 /* First beat of a line the remap may serve: the key IDs that may serve it are judged at the time of
    each controller read, and a failure may carry any of them in its log entry. */
-/* Earliest good controller read after the handshake that a key state serving the remapped line at the
-   read decrypts to the data, among the lent reads when lent is set and among the others when not */
+/* Earliest good controller read after the handshake of one class that a key state serving the remapped
+   line at the read decrypts to the data */
 static int remap_find_read(const request_t *request, int base, const line_t *entry, uint64_t line,
-                           const uint8_t *data, int lent) {
+                           const uint8_t *data, int wanted) {
   choice_t choices[MAX_CHOICES];
   uint8_t plain[IME_LINE_BYTES];
   int count;
@@ -2225,10 +2317,12 @@ static int remap_find_read(const request_t *request, int base, const line_t *ent
   for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned != lent) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read_class(read) != wanted) continue;
     count = line_choices(request, line, base, read->seq, read->seq, choices);
     for (int c = 0; c < count; c++) {
-      if (!choices[c].inside || !read_mac_ok(entry, read, request, choices[c].version)) continue;
+      if (!choices[c].inside || !read_mac_ok(entry, read, request, choices[c].version) ||
+          k1d_failed(choices[c].version, read))
+        continue;
       line_crypt(choices[c].version, line, read->data, plain, 1);
       if (memcmp(plain, data, IME_LINE_BYTES) == 0) return r;
     }
@@ -2240,18 +2334,22 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
                        int resp, outcome_t *outcome) {
   choice_t choices[MAX_CHOICES];
   int count;
-  int lent_mac;
+  int lent_mac = -1;
 
   /* a controller read that a forward also explains is lent, as for a line served without the remap */
   if (resp == RESP_OKAY) {
-    outcome->record = remap_find_read(request, base, entry, line, data, 0);
+    outcome->record = remap_find_read(request, base, entry, line, data, READ_FREE);
     count = line_choices(request, line, base, now, 0, choices);
     for (int c = 0; c < count && outcome->source < 0; c++)
       if (choices[c].inside) outcome->source = find_forward(entry, request, choices[c].version, data);
     outcome->forward_sure = outcome->record < 0 && outcome->source >= 0;
     if (outcome->record < 0 && outcome->source < 0) {
-      outcome->record = remap_find_read(request, base, entry, line, data, 1);
+      outcome->record = remap_find_read(request, base, entry, line, data, READ_LENT);
       outcome->reclaim = outcome->record >= 0;
+    }
+    if (outcome->record < 0 && outcome->source < 0) {
+      outcome->record = remap_find_read(request, base, entry, line, data, READ_HELD);
+      outcome->swap = outcome->record >= 0;
     }
     outcome->ok = outcome->record >= 0 || outcome->source >= 0;
     return;
@@ -2260,10 +2358,11 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
   for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->loaned || !read->error) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read_class(read) != READ_FREE || !read->error)
+      continue;
     count = line_choices(request, line, base, read->seq, read->seq, choices);
     for (int c = 0; c < count; c++) {
-      if (!choices[c].inside) continue;
+      if (!choices[c].inside || rk2_failed(choices[c].version, request)) continue;
       log_option(&outcome->log, version_kid(request, choices[c].version), CAUSE_DS_RD);
       if (outcome->record < 0) outcome->record = r;
     }
@@ -2272,16 +2371,30 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
   /* precedence: controller error, bad key word, MAC, and a served key ID outside ALLOW never issues */
   count = line_choices(request, line, base, now, 0, choices);
   for (int c = 0; c < count; c++) {
-    if (!choices[c].inside || !version_at(choices[c].version)->read_fault) continue;
-    log_option(&outcome->log, version_kid(request, choices[c].version), CAUSE_KEY_UE);
-    if (outcome->record < 0) outcome->record = find_read(entry, request, choices[c].version, data, 0, 1);
+    int version = choices[c].version;
+    int hold;
+    int record;
+
+    if (!choices[c].inside || !version_at(version)->read_fault) continue;
+    if (rk2_failed(version, request)) {
+      log_option(&outcome->log, version_kid(request, version), CAUSE_KEY_UE);
+      continue;
+    }
+    record = pick_after_read(entry, request, rk2_passed(version), &hold);
+    if (record < 0 && rk2_passed(version)) continue;
+    log_option(&outcome->log, version_kid(request, version), CAUSE_KEY_UE);
+    if (outcome->record < 0) {
+      outcome->record = record;
+      outcome->hold = hold;
+    }
   }
   for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
     choice_t at_read[MAX_CHOICES];
     int read_count;
 
-    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read->loaned) continue;
+    if (read->kind != KIND_READ || read->seq <= request->seq || read->error || read_class(read) != READ_FREE)
+      continue;
     read_count = line_choices(request, line, base, read->seq, read->seq, at_read);
     for (int c = 0; c < read_count; c++) {
       if (!at_read[c].inside || read_mac_ok(entry, read, request, at_read[c].version)) continue;
@@ -2290,24 +2403,25 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
     }
   }
 
-  /* a lent controller read is taken back only when no other read explains the line */
-  lent_mac = !outcome->log.log_count;
-  for (int c = 0; c < count && outcome->record < 0; c++)
-    if (choices[c].inside && version_at(choices[c].version)->read_fault && key_ue_after_read(choices[c].version))
-      outcome->record = find_loaned_any(entry, request);
-  for (int r = 0; entry && lent_mac && r < entry->read_count; r++) {
+  /* A lent controller read that fails its MAC is always a possible cause, but it is taken back only when
+     no free read explains the line. Otherwise the free one is held against it. */
+  for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
     choice_t at_read[MAX_CHOICES];
     int read_count;
 
-    if (!read->loaned || read->seq <= request->seq) continue;
+    if (!read->loaned || read->seq <= request->seq || read->error) continue;
     read_count = line_choices(request, line, base, read->seq, read->seq, at_read);
     for (int c = 0; c < read_count; c++) {
       if (!at_read[c].inside || read_mac_ok(entry, read, request, at_read[c].version)) continue;
       log_option(&outcome->log, version_kid(request, at_read[c].version), CAUSE_MAC);
-      if (outcome->record < 0) outcome->record = r;
+      if (lent_mac < 0) lent_mac = r;
     }
   }
+  if (outcome->record < 0)
+    outcome->record = lent_mac;
+  else if (outcome->hold < 0 && !entry->reads[outcome->record].error && !entry->reads[outcome->record].loaned)
+    outcome->hold = lent_mac;
   outcome->reclaim = outcome->record >= 0 && entry->reads[outcome->record].loaned;
 
   for (int c = 0; c < count; c++)
@@ -2383,6 +2497,7 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     outcome->version = list[c];
     outcome->record = -1;
     outcome->source = -1;
+    outcome->hold = -1;
     if (cause != CAUSE_NONE) {
       outcome->ok = resp == RESP_SLVERR;
       outcome->cause = cause;
@@ -2394,22 +2509,26 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       outcome->source = find_forward(entry, request, list[c], data);
       outcome->forward_sure = outcome->record < 0 && outcome->source >= 0;
       if (outcome->record < 0 && outcome->source < 0) {
-        outcome->record = find_loaned(entry, request, list[c], data);
+        outcome->record = find_loaned(entry, request, list[c], data, READ_LENT);
         outcome->reclaim = outcome->record >= 0;
       }
+      if (outcome->record < 0 && outcome->source < 0) {
+        outcome->record = find_loaned(entry, request, list[c], data, READ_HELD);
+        outcome->swap = outcome->record >= 0;
+      }
       outcome->ok = outcome->record >= 0 || outcome->source >= 0;
+    } else if (version_at(list[c])->read_fault && rk2_failed(list[c], request)) {
+      /* a k2 error is found before the controller read, a k1 error after it */
+      outcome->ok = 1;
+      outcome->cause = CAUSE_KEY_UE;
     } else if ((outcome->record = find_read(entry, request, list[c], data, 1, 0)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_DS_RD;
     } else if (version_at(list[c])->read_fault) {
-      /* a k1 error is found after the controller read, a k2 error before it */
-      outcome->ok = 1;
       outcome->cause = CAUSE_KEY_UE;
-      outcome->record = find_read(entry, request, list[c], data, 0, 1);
-      if (outcome->record < 0 && key_ue_after_read(list[c])) {
-        outcome->record = find_loaned_any(entry, request);
-        outcome->reclaim = outcome->record >= 0;
-      }
+      outcome->record = pick_after_read(entry, request, rk2_passed(list[c]), &outcome->hold);
+      outcome->reclaim = outcome->record >= 0 && entry->reads[outcome->record].loaned;
+      outcome->ok = outcome->record >= 0 || !rk2_passed(list[c]);
     } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], 0)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_MAC;
@@ -2464,12 +2583,23 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     const outcome_t *outcome = &outcomes[chosen];
 
     if (explained == 1) request->pinned = outcome->version;
-    if (outcome->reclaim) fwd_low[entry->reads[outcome->record].loan_port]++;
+    if (outcome->reclaim) credit_take_back(entry, request->seq, outcome->record);
 
     /* a controller read that a forward also explains is lent, not used up */
     if (outcome->record >= 0 && outcome->source >= 0) {
       entry->reads[outcome->record].loaned = 1;
       entry->reads[outcome->record].loan_port = port;
+    } else if (outcome->swap) {
+      uint64_t partner = entry->reads[outcome->record].swap;
+      uint64_t from = entry->reads[outcome->record].swap_from;
+      int lent;
+
+      drop_reads(entry, outcome->record);
+      lent = read_index(entry, partner);
+      if (lent >= 0 && entry->reads[lent].loaned) {
+        credit_take_back(entry, from, lent);
+        use_read(entry, lent);
+      }
     } else if (outcome->record >= 0) {
       int lent = outcome->reclaim ? -1 : earlier_equal_loan(entry, request, outcome->record);
 
@@ -2478,9 +2608,14 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       if (lent >= 0) {
         entry->reads[outcome->record].loaned = 1;
         entry->reads[outcome->record].loan_port = entry->reads[lent].loan_port;
+        for (int h = 0; h < entry->read_count; h++)
+          if (entry->reads[h].swap == entry->reads[lent].seq) entry->reads[h].swap = entry->reads[outcome->record].seq;
         drop_reads(entry, lent);
+      } else if (outcome->hold >= 0) {
+        entry->reads[outcome->record].swap = entry->reads[outcome->hold].seq;
+        entry->reads[outcome->record].swap_from = request->seq;
       } else {
-        drop_reads(entry, outcome->record);
+        use_read(entry, outcome->record);
       }
     }
     if (outcome->source >= 0) {
@@ -2731,6 +2866,8 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   read->kind = kind;
   read->error = resp != RESP_OKAY;
   read->loaned = 0;
+  read->swap = 0;
+  read->swap_from = 0;
   read->mac = (uint32_t)ruser;
   memcpy(read->data, data, IME_LINE_BYTES);
 
@@ -2748,7 +2885,7 @@ int model_ds_read(int id, unsigned long long addr, const uint32_t *data_words, i
   }
   if (kind == KIND_RMW && job_in_flight(entry) && entry->job.write == NEVER) waiting++;
   for (int r = 0; r < entry->read_count; r++)
-    if (entry->reads[r].kind == kind && !entry->reads[r].loaned) unmatched++;
+    if (entry->reads[r].kind == kind && read_class(&entry->reads[r]) == READ_FREE) unmatched++;
   if (unmatched > waiting)
     fault("controller %s of line %09llx: %d at the controller, %d requests may issue one",
           kind == KIND_RMW ? "merge fetch" : "read", (unsigned long long)line, unmatched, waiting);

@@ -11,11 +11,13 @@
 #define FULL   (~0ull)
 
 #define CAUSE_KEY_UE 3
+#define CAUSE_DS_RD  4
 #define CAUSE_DS_WR  5
 #define CAUSE_MAC    9
 #define BANK_RK2     0
 #define BANK_RK1D    1
 #define BANK_WK1     3
+#define BANK_RMAC    4
 
 #define FWD_CTRL     0x01C
 #define PORT0_RD_FWD 0x160
@@ -574,6 +576,156 @@ static void test_forward_loan_failures(void) {
   report("lent controller reads taken back by failing reads", before);
 }
 
+/* Controller read that came back with an error */
+static void controller_read_error(uint64_t addr) {
+  uint32_t words[16] = {0};
+
+  model_ds_read(next_tag++ % 128, addr, words, SLVERR, 0);
+}
+
+/* KEY WORDS AND LENT READS */
+
+static void test_key_words(void) {
+  fwd_key_t key20;
+  fwd_key_t key21;
+  uint8_t plain[IME_LINE_BYTES];
+  uint8_t other[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint8_t other_cipher[IME_LINE_BYTES];
+  uint8_t zero[IME_LINE_BYTES] = {0};
+  uint64_t addr = 0x1c0000;
+  int low;
+  int high;
+  int before = failures;
+
+  /* a bad R-K2 word fails the read before issue, so the controller read is the other key ID's */
+  fresh();
+  program(&key20, 20, 0, 0);
+  program(&key21, 21, 1, 0);
+  model_key_fault_bank(20, BANK_RK2);
+  initial_cipher(addr, cipher);
+  decrypt(&key21, addr, cipher, plain);
+  read_begin(1, 2, addr, 20);
+  read_begin(1, 3, addr, 21);
+  tick(20);
+  controller_read(addr, cipher, model_initial_mac(addr));
+  r_beat(1, 2, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  r_beat(1, 3, plain, OKAY);
+  model_final_check();
+  expect_clean("read failing on R-K2 leaves the controller read to the read of another key ID");
+
+  fresh();
+  program(&key20, 20, 0, 0);
+  program(&key21, 21, 1, 0);
+  model_key_fault_bank(20, BANK_RK2);
+  read_begin(1, 2, addr, 20);
+  read_begin(1, 3, addr, 21);
+  tick(20);
+  controller_read_error(addr);
+  r_beat(1, 2, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  r_beat(1, 3, zero, SLVERR);
+  model_err_entry(addr, 21, 1, 0, CAUSE_DS_RD);
+  model_final_check();
+  expect_clean("read failing on R-K2 beside a read whose controller read came back with an error");
+
+  /* a bad R-K1D word is found after the controller read, so there must be one */
+  fresh();
+  program(&key20, 20, 0, 0);
+  model_key_fault_bank(20, BANK_RK1D);
+  read_begin(1, 2, addr, 20);
+  tick(20);
+  r_beat(1, 2, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  expect_fault("read fails on R-K1D without a controller read of its line");
+
+  /* an OKAY line from the controller needs good R-K1D and R-MAC words after the controller read */
+  fresh();
+  program(&key20, 20, 0, 1);
+  initial_cipher(addr, cipher);
+  decrypt(&key20, addr, cipher, plain);
+  read_begin(1, 2, addr, 20);
+  read_begin(1, 3, addr, 20);
+  tick(20);
+  controller_read(addr, cipher, model_initial_mac(addr));
+  model_key_fault_bank(20, BANK_RMAC);
+  r_beat(1, 2, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  expect_clean("read failing on R-MAC that went bad after its controller read");
+  fresh();
+  program(&key20, 20, 0, 0);
+  initial_cipher(addr, cipher);
+  decrypt(&key20, addr, cipher, plain);
+  read_begin(1, 2, addr, 20);
+  tick(20);
+  controller_read(addr, cipher, model_initial_mac(addr));
+  model_key_fault_bank(20, BANK_RK1D);
+  r_beat(1, 2, plain, OKAY);
+  model_final_check();
+  expect_clean("OKAY read whose R-K1D word went bad after its controller read");
+  fresh();
+  program(&key20, 20, 0, 0);
+  decrypt(&key20, addr, cipher, plain);
+  model_key_fault_bank(20, BANK_RK1D);
+  read_begin(1, 2, addr, 20);
+  tick(20);
+  controller_read(addr, cipher, model_initial_mac(addr));
+  r_beat(1, 2, plain, OKAY);
+  expect_fault("OKAY read from the controller with an R-K1D word that was bad before the controller read");
+
+  /* the failed read's own controller read was the lent one, and a later read needs the free one */
+  fresh();
+  program(&key20, 20, 0, 0);
+  program(&key21, 21, 1, 0);
+  random_line(plain);
+  random_line(other);
+  write_then_reads(1, 2, addr, 20, plain);
+  write_issue(&key20, addr, plain, OKAY, cipher);
+  model_b_check(0, 1, OKAY);
+  controller_read(addr, cipher, 0);
+  model_key_fault_bank(20, BANK_RK1D);
+  write_begin(0, 5, addr, 21, other);
+  write_issue(&key21, addr, other, OKAY, other_cipher);
+  model_b_check(0, 5, OKAY);
+  read_begin(1, 4, addr, 21);
+  controller_read(addr, other_cipher, 0);
+  r_beat(1, 2, plain, OKAY);
+  r_beat(1, 3, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  r_beat(1, 4, other, OKAY);
+  model_final_check();
+  expect_clean("KEY_UE read took its own lent controller read, the free one belongs to a later read");
+  if (!model_fwd_bounds(1, &low, &high) || low != 1) {
+    printf("FAIL PORT1_RD_FWD lower bound %d once the lent read was taken back, expected 1\n", low);
+    failures++;
+  }
+
+  /* a take-back that could be of either port's loan credits neither */
+  fresh();
+  program(&key20, 20, 0, 0);
+  random_line(plain);
+  write_begin(0, 1, addr, 20, plain);
+  read_begin(0, 2, addr, 20);
+  read_begin(1, 3, addr, 20);
+  tick(12);
+  write_issue(&key20, addr, plain, OKAY, cipher);
+  model_b_check(0, 1, OKAY);
+  read_begin(1, 4, addr, 20);
+  controller_read(addr, cipher, 0);
+  controller_read(addr, cipher, 0);
+  r_beat(0, 2, plain, OKAY);
+  r_beat(1, 3, plain, OKAY);
+  r_beat(1, 4, plain, OKAY);
+  model_final_check();
+  model_csr_read(PORT0_RD_FWD, 0, 0);
+  expect_clean("PORT0_RD_FWD reads 0 when the port 1 read may be the forwarded one");
+  model_csr_read(PORT0_RD_FWD + 4, 0, 0);
+  expect_clean("PORT1_RD_FWD reads 0 when the port 0 read may be the forwarded one");
+  fresh();
+  report("key words and lent controller reads", before);
+}
+
 int run_model_forward(void) {
   printf("NOTE the model errors printed below are provoked on purpose\n");
   test_forward_basic();
@@ -582,5 +734,6 @@ int run_model_forward(void) {
   test_forward_outcomes();
   test_forward_loan();
   test_forward_loan_failures();
+  test_key_words();
   return failures;
 }
