@@ -1883,24 +1883,26 @@ static int k1d_failed(int version, const ds_read_t *read) {
 
 /* Controller read of a read that failed after it, with no data to match: the earliest free one after the
    handshake. When a lent one is there too, the failed read may have used either, so the free one is held
-   and a later read that needs it may swap. Without a free one the earliest lent one is taken back. */
-static int pick_after_read(const line_t *entry, const request_t *request, int take_back, int *hold) {
-  int free_read = -1;
-  int lent = -1;
+   and a later read that needs it may swap. Without a free one the earliest lent one is taken back, and
+   without either a held one is swapped. */
+static int pick_after_read(const line_t *entry, const request_t *request, int take_back, int *hold, int *swap) {
+  int found[3] = {-1, -1, -1};
 
   *hold = -1;
+  *swap = 0;
   for (int r = 0; entry && r < entry->read_count; r++) {
     const ds_read_t *read = &entry->reads[r];
 
     if (read->kind != KIND_READ || read->seq <= request->seq || read->error) continue;
-    if (read_class(read) == READ_FREE && free_read < 0) free_read = r;
-    if (read_class(read) == READ_LENT && lent < 0) lent = r;
+    if (found[read_class(read)] < 0) found[read_class(read)] = r;
   }
-  if (free_read >= 0) {
-    if (take_back) *hold = lent;
-    return free_read;
+  if (found[READ_FREE] >= 0) {
+    if (take_back) *hold = found[READ_LENT];
+    return found[READ_FREE];
   }
-  return take_back ? lent : -1;
+  if (!take_back) return -1;
+  *swap = found[READ_LENT] < 0 && found[READ_HELD] >= 0;
+  return found[READ_LENT] >= 0 ? found[READ_LENT] : found[READ_HELD];
 }
 
 /* A port is credited with a forwarded read only when every loan the read could have taken back is of
@@ -2373,6 +2375,7 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
   for (int c = 0; c < count; c++) {
     int version = choices[c].version;
     int hold;
+    int swap;
     int record;
 
     if (!choices[c].inside || !version_at(version)->read_fault) continue;
@@ -2380,12 +2383,13 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
       log_option(&outcome->log, version_kid(request, version), CAUSE_KEY_UE);
       continue;
     }
-    record = pick_after_read(entry, request, rk2_passed(version), &hold);
+    record = pick_after_read(entry, request, rk2_passed(version), &hold, &swap);
     if (record < 0 && rk2_passed(version)) continue;
     log_option(&outcome->log, version_kid(request, version), CAUSE_KEY_UE);
     if (outcome->record < 0) {
       outcome->record = record;
       outcome->hold = hold;
+      outcome->swap = swap;
     }
   }
   for (int r = 0; entry && r < entry->read_count; r++) {
@@ -2420,8 +2424,25 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
   }
   if (outcome->record < 0)
     outcome->record = lent_mac;
-  else if (outcome->hold < 0 && !entry->reads[outcome->record].error && !entry->reads[outcome->record].loaned)
+  else if (outcome->hold < 0 && !outcome->swap && !entry->reads[outcome->record].error &&
+           !entry->reads[outcome->record].loaned)
     outcome->hold = lent_mac;
+
+  /* a held read fails the line only when nothing else does */
+  for (int r = 0; entry && outcome->record < 0 && !outcome->log.log_count && r < entry->read_count; r++) {
+    const ds_read_t *read = &entry->reads[r];
+    choice_t at_read[MAX_CHOICES];
+    int read_count;
+
+    if (read_class(read) != READ_HELD || read->seq <= request->seq) continue;
+    read_count = line_choices(request, line, base, read->seq, read->seq, at_read);
+    for (int c = 0; c < read_count; c++) {
+      if (!at_read[c].inside || read_mac_ok(entry, read, request, at_read[c].version)) continue;
+      log_option(&outcome->log, version_kid(request, at_read[c].version), CAUSE_MAC);
+      outcome->record = r;
+      outcome->swap = 1;
+    }
+  }
   outcome->reclaim = outcome->record >= 0 && entry->reads[outcome->record].loaned;
 
   for (int c = 0; c < count; c++)
@@ -2526,16 +2547,20 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       outcome->cause = CAUSE_DS_RD;
     } else if (version_at(list[c])->read_fault) {
       outcome->cause = CAUSE_KEY_UE;
-      outcome->record = pick_after_read(entry, request, rk2_passed(list[c]), &outcome->hold);
+      outcome->record = pick_after_read(entry, request, rk2_passed(list[c]), &outcome->hold, &outcome->swap);
       outcome->reclaim = outcome->record >= 0 && entry->reads[outcome->record].loaned;
       outcome->ok = outcome->record >= 0 || !rk2_passed(list[c]);
     } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], 0)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_MAC;
-    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], 1)) >= 0) {
+    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], READ_LENT)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_MAC;
       outcome->reclaim = 1;
+    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], READ_HELD)) >= 0) {
+      outcome->ok = 1;
+      outcome->cause = CAUSE_MAC;
+      outcome->swap = 1;
     }
     if (outcome->ok) {
       explained++;

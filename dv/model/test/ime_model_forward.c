@@ -726,6 +726,83 @@ static void test_key_words(void) {
   report("key words and lent controller reads", before);
 }
 
+/* A remapped read whose lent controller read failed under SRC, while a free one fails under DST */
+static void test_remap_lent_mac(void) {
+  fwd_key_t src;
+  fwd_key_t dst;
+  fwd_key_t key;
+  uint8_t plain[IME_LINE_BYTES];
+  uint8_t src_plain[IME_LINE_BYTES];
+  uint8_t cipher[IME_LINE_BYTES];
+  uint8_t src_cipher[IME_LINE_BYTES];
+  uint8_t dst_cipher[IME_LINE_BYTES];
+  uint8_t zero[IME_LINE_BYTES] = {0};
+  uint32_t words[16];
+  uint64_t base = 0x200000;
+  int dst_mac;
+  int low;
+  int high;
+  int before = failures;
+
+  fresh();
+  program(&src, 5, 0, 1);
+  program(&dst, 6, 1, 1);
+  program(&key, 7, 0, 0);
+  model_csr_write(REKEY_SRC, 5, 15, 0);
+  model_csr_write(REKEY_DST, 6, 15, 0);
+  model_csr_write(REKEY_BASE, (int)(base >> 6), 15, 0);
+  model_csr_write(REKEY_LINES, 4, 15, 0);
+  model_csr_write(REKEY_CTRL, 1, 15, 0);
+  tick(1);
+  model_csr_read(REKEY_STATUS, 1, 0);
+
+  /* a kid 7 write with a forwarded read, and a read of SRC that may be admitted ahead of the job line */
+  random_line(plain);
+  write_begin(0, 1, base, 7, plain);
+  read_begin(1, 2, base, 7);
+  read_begin(1, 3, base, 5);
+  tick(12);
+  write_issue(&key, base, plain, OKAY, cipher);
+  model_b_check(0, 1, OKAY);
+  controller_read(base, cipher, 0);
+
+  /* a write of SRC, then the job line moves the line to DST, and the stored MAC is spoilt */
+  random_line(src_plain);
+  write_begin(0, 4, base, 5, src_plain);
+  write_issue(&src, base, src_plain, OKAY, src_cipher);
+  model_b_check(0, 4, OKAY);
+  tick(1);
+  model_rekey_admit(base >> 6);
+  ime_bytes_to_sv(src_cipher, words, IME_LINE_BYTES);
+  model_ds_read(2 << 7 | 120, base, words, OKAY, model_line_mac(5, base, words));
+  encrypt(&dst, base, src_plain, dst_cipher);
+  ime_bytes_to_sv(dst_cipher, words, IME_LINE_BYTES);
+  dst_mac = model_line_mac(6, base, words);
+  model_ds_write(2 << 7 | 121, base, words, OKAY, dst_mac);
+  model_ds_b(2 << 7 | 121);
+  tick(1);
+  model_rekey_line_end(base >> 6, 1);
+  model_ds_store(base, words, dst_mac ^ 1);
+  read_begin(1, 5, base, 6);
+  tick(4);
+  controller_read(base, dst_cipher, dst_mac ^ 1);
+  expect_clean("job line over a line with a lent controller read");
+
+  r_beat(1, 2, plain, OKAY);
+  r_beat(1, 3, zero, SLVERR);
+  model_err_entry(base, 5, 1, 0, CAUSE_MAC);
+  r_beat(1, 5, zero, SLVERR);
+  model_err_entry(base, 6, 1, 0, CAUSE_MAC);
+  model_final_check();
+  expect_clean("remapped read fails the MAC of its lent controller read under SRC, the free one is DST's");
+  if (!model_fwd_bounds(1, &low, &high) || low != 1) {
+    printf("FAIL PORT1_RD_FWD lower bound %d once the DST read needed the free controller read, expected 1\n", low);
+    failures++;
+  }
+  fresh();
+  report("MAC failures of lent controller reads on a remapped line", before);
+}
+
 int run_model_forward(void) {
   printf("NOTE the model errors printed below are provoked on purpose\n");
   test_forward_basic();
@@ -735,5 +812,6 @@ int run_model_forward(void) {
   test_forward_loan();
   test_forward_loan_failures();
   test_key_words();
+  test_remap_lent_mac();
   return failures;
 }
