@@ -1869,6 +1869,15 @@ static int rk2_failed(int version, const request_t *request) {
 /* R-K2 is good, so a read that fails with KEY_UE has read the controller */
 static int rk2_passed(int version) { return !((version_at(version)->bank_faults >> BANK_RK2) & 1); }
 
+/* A bank read after the controller read may be bad: R-K1D, and R-MAC with integrity */
+static int k1d_may_fail(int version) {
+  unsigned banks = 1u << BANK_RK1D | (mac_checked(version) ? 1u << BANK_RMAC : 0u);
+
+  return (version_at(version)->bank_faults & banks) != 0;
+}
+
+static int key_ue_possible(int version) { return !rk2_passed(version) || k1d_may_fail(version); }
+
 /* R-K1D, or R-MAC with integrity, went bad before the controller read came back, so the lookup after it
    failed. A key command taken since may have moved the key to the shadow, which reads no bank. */
 static int k1d_failed(int version, const ds_read_t *read) {
@@ -2378,8 +2387,8 @@ static void remap_read(const request_t *request, int base, const line_t *entry, 
     int swap;
     int record;
 
-    if (!choices[c].inside || !version_at(version)->read_fault) continue;
-    if (rk2_failed(version, request)) {
+    if (!choices[c].inside || !version_at(version)->read_fault || !key_ue_possible(version)) continue;
+    if (rk2_failed(version, request) || !k1d_may_fail(version)) {
       log_option(&outcome->log, version_kid(request, version), CAUSE_KEY_UE);
       continue;
     }
@@ -2545,7 +2554,10 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
     } else if ((outcome->record = find_read(entry, request, list[c], data, 1, 0)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_DS_RD;
-    } else if (version_at(list[c])->read_fault) {
+    } else if (version_at(list[c])->read_fault && key_ue_possible(list[c]) && !k1d_may_fail(list[c])) {
+      outcome->ok = 1;
+      outcome->cause = CAUSE_KEY_UE;
+    } else if (version_at(list[c])->read_fault && key_ue_possible(list[c])) {
       outcome->cause = CAUSE_KEY_UE;
       outcome->record = pick_after_read(entry, request, rk2_passed(list[c]), &outcome->hold, &outcome->swap);
       outcome->reclaim = outcome->record >= 0 && entry->reads[outcome->record].loaned;

@@ -630,6 +630,34 @@ static void test_key_words(void) {
   model_final_check();
   expect_clean("read failing on R-K2 beside a read whose controller read came back with an error");
 
+  /* R-K2 alone went bad after the handshake, so a KEY_UE can only have come from it */
+  fresh();
+  program(&key20, 20, 0, 0);
+  program(&key21, 21, 1, 0);
+  initial_cipher(addr, cipher);
+  decrypt(&key21, addr, cipher, plain);
+  read_begin(1, 2, addr, 20);
+  read_begin(1, 3, addr, 21);
+  model_key_fault_bank(20, BANK_RK2);
+  tick(20);
+  controller_read(addr, cipher, model_initial_mac(addr));
+  r_beat(1, 2, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  r_beat(1, 3, plain, OKAY);
+  model_final_check();
+  expect_clean("read failing on an R-K2 word that went bad after its handshake made no controller read");
+
+  /* R-MAC is never read without integrity */
+  fresh();
+  program(&key20, 20, 0, 0);
+  model_key_fault_bank(20, BANK_RMAC);
+  read_begin(1, 2, addr, 20);
+  tick(20);
+  controller_read(addr, cipher, model_initial_mac(addr));
+  r_beat(1, 2, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  expect_fault("read without integrity fails with KEY_UE on a bad R-MAC word");
+
   /* a bad R-K1D word is found after the controller read, so there must be one */
   fresh();
   program(&key20, 20, 0, 0);
@@ -700,6 +728,29 @@ static void test_key_words(void) {
     printf("FAIL PORT1_RD_FWD lower bound %d once the lent read was taken back, expected 1\n", low);
     failures++;
   }
+  read_begin(1, 6, addr, 21);
+  r_beat(1, 6, other, OKAY);
+  expect_fault("a read after the swap with no controller read left");
+
+  /* the same without the later read: the failed read keeps the free one and nothing was forwarded for certain */
+  fresh();
+  program(&key20, 20, 0, 0);
+  program(&key21, 21, 1, 0);
+  write_then_reads(1, 2, addr, 20, plain);
+  write_issue(&key20, addr, plain, OKAY, cipher);
+  model_b_check(0, 1, OKAY);
+  controller_read(addr, cipher, 0);
+  model_key_fault_bank(20, BANK_RK1D);
+  write_begin(0, 5, addr, 21, other);
+  write_issue(&key21, addr, other, OKAY, other_cipher);
+  model_b_check(0, 5, OKAY);
+  controller_read(addr, other_cipher, 0);
+  r_beat(1, 2, plain, OKAY);
+  r_beat(1, 3, zero, SLVERR);
+  model_err_entry(addr, 20, 1, 0, CAUSE_KEY_UE);
+  model_final_check();
+  model_csr_read(PORT0_RD_FWD + 4, 0, 0);
+  expect_clean("KEY_UE read used the free controller read and the lent one stays with the forwardable read");
 
   /* a take-back that could be of either port's loan credits neither */
   fresh();
