@@ -2562,9 +2562,10 @@ int model_r_check(int port, int id, const uint32_t *data_words, int resp, int la
       outcome->record = pick_after_read(entry, request, rk2_passed(list[c]), &outcome->hold, &outcome->swap);
       outcome->reclaim = outcome->record >= 0 && entry->reads[outcome->record].loaned;
       outcome->ok = outcome->record >= 0 || !rk2_passed(list[c]);
-    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], 0)) >= 0) {
+    } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], READ_FREE)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_MAC;
+      outcome->hold = find_read_mac_fail(entry, request, list[c], READ_LENT);
     } else if ((outcome->record = find_read_mac_fail(entry, request, list[c], READ_LENT)) >= 0) {
       outcome->ok = 1;
       outcome->cause = CAUSE_MAC;
