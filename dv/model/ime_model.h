@@ -41,7 +41,9 @@ int model_key_info(int kid, int value);
 void model_port_allow(int port, int kid_lo, int kid_hi);
 /* Test has put an uncorrectable error into a key word of the key ID (side 0 read banks, 1 write banks) */
 void model_key_fault(int kid, int side);
-/* Same, for one bank (0 R-K2, 1 R-K1D, 2 W-K2, 3 W-K1, 4 R-MAC, 5 W-MAC); R-K2 alone fails no merge */
+/* Same, for one bank (0 R-K2, 1 R-K1D, 2 W-K2, 3 W-K1, 4 R-MAC, 5 W-MAC); R-K2 alone fails no merge. Call it in
+   the cycle of the flip, because a read is judged by whether its words went bad before its handshake or
+   its controller read. */
 void model_key_fault_bank(int kid, int bank);
 /* Entry popped by ime_err_pop, ERR_INFO.REKEY clear */
 int model_err_entry(unsigned long long addr, int kid, int port, int write, int cause);
