@@ -68,11 +68,12 @@ Weaknesses found by probes and by reasoning
 - The interface leaves some behaviour of the firmware sequences open, so ``regs_header`` does not judge it. The order of the KEY_DATA writes and of the two error address reads is not given, and the test accepts any order (the header writes k1 and k2 words in turn and reads ERR_ADDR_LO first). What ``ime_port_share`` writes for a cap beyond the 13-bit field or a weight beyond the 4-bit field is not given either. The header writes a cap of 4,096 there, but it keeps only the low four bits of the weight, so a weight of 16 is written as 0 and stored as 1. The test prints these values and does not check them. ``ime_err_pop`` returns 0 for an empty log and 1 otherwise, and the test checks only that the two differ.
 - Whether a read that meets a write in flight is forwarded depends on cycle timing that the ports do not show, so the reference model cannot always tell a forwarded read from one that was served by the controller. It then lends the controller read to that read, and a later read that needs it takes it back. A read that fails after its controller read, with no data to match, may have used a free controller read or one that was lent. The model keeps the free one for it as held, and a later read that needs the held one makes the failed read take back the lent one instead. PORTn_RD_FWD is checked against the bounds that follow, exact only where the interface leaves no choice. The model accepts these outcomes, because the timing that would decide them is not visible at the ports:
 
-  - A take-back that could be of a loan of either port raises neither port's lower bound, since either port's read may be the forwarded one. No bound is kept on the sum of the two counters, so a pair of counts one short of the reads known to be forwarded is accepted.
-  - R-K1D and R-MAC are read after the controller read comes back and before the R beat, and a retiring key is read from its shadow, which reads no bank. A read whose R-K1D or R-MAC word went bad after its controller read came back, or whose key ID had a key command taken since, may return OKAY from that controller read or fail with KEY_UE.
+  - A take-back that could be of a loan of either port raises neither port's lower bound, since either port's read may be the forwarded one. No bound is kept on the sum of the two counters, so after such a take-back a pair of counts whose sum is one short of the reads known to be forwarded is accepted.
+  - R-K1D and R-MAC are read after the controller read comes back and before the R beat, and a retiring key is read from its shadow, which reads no bank. A read whose R-K1D or R-MAC word went bad after its controller read came back, or whose key ID had a key command taken before its R beat (one later refused included), may return OKAY from that controller read or fail with KEY_UE.
   - R-K2 is read at admission. A read whose R-K2 word went bad after its handshake, while its R-K1D or R-MAC word is bad too, may fail with KEY_UE before or after a controller read. The model then uses up a free controller read of the line if there is one and takes back no lent one. A key fault that a test passes without its bank is judged in the same way.
 
-  Reads are matched to controller reads earliest first, and a match that only a later read shows to be wrong is repaired only through a held read.
+  Reads are matched to controller reads earliest first, and a match that only a later read shows to be wrong is repaired only through a held read. A legal sequence that needs any other repair is reported as a fault.
+
 - Verilator 5.052 does not short-circuit ``&&`` inside a function that calls ``$urandom`` on its right side, so a random draw there runs even when the left side is false and shifts a testbench's stimulus. The tracker testbench draws in its own ``if`` for that reason. Inside an ``always`` block the operator behaves as the language defines.
 - ``m14`` is proved equivalent on the key store before its shadow test became the package function ``uses_shadow``. The loop that the row changes now reads the function's result, and the proof was not run again.
 - The forwarding tests count a read as forwarded only from the controller's AR count and the R latency at the ports. ``raw_latency`` measures the forwarded read with the engine idle, and ``raw_thru`` and ``raw_isolation`` with one 20,000-cycle stream on seed 1.
