@@ -5,6 +5,7 @@ module ime_key_expander
 (
     input  logic i_clk,
     input  logic i_rst_n,
+    input  logic i_window_clk,  // gated, must rise in reset and while i_start, i_clear or o_busy
     input  logic i_start,
     input  logic i_clear,   // wipe every key bit held
     input  key_t i_key,     // key byte b on bits [8b+7:8b]
@@ -70,20 +71,26 @@ module ime_key_expander
   end
 
   // REGISTERS
+  always_ff @(posedge i_window_clk) begin
+    if (!i_rst_n) begin
+      window_r <= '0;
+      xts256_r <= 1'b0;
+      rotate_r <= 1'b0;
+      rcon_r   <= '0;
+    end else begin
+      window_r <= window_nxt;
+      xts256_r <= xts256_nxt;
+      rotate_r <= rotate_nxt;
+      rcon_r   <= rcon_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      window_r     <= '0;
-      xts256_r     <= 1'b0;
-      rotate_r     <= 1'b0;
-      rcon_r       <= '0;
       steps_left_r <= '0;
       busy_r       <= 1'b0;
       done_r       <= 1'b0;
     end else begin
-      window_r     <= window_nxt;
-      xts256_r     <= xts256_nxt;
-      rotate_r     <= rotate_nxt;
-      rcon_r       <= rcon_nxt;
       steps_left_r <= steps_left_nxt;
       busy_r       <= busy_nxt;
       done_r       <= done_nxt;

@@ -68,6 +68,12 @@ module ime_key_unit
     KU_FINISH
   } ku_state_e;
 
+  // CLOCK GATING
+  logic                                       cg_enable_r;
+  logic                                       gate_open;
+  logic                                       staging_clk;  // KEY_DATA staging words
+  logic                                       command_clk;  // expander window and AES state
+
   // COMMAND
   ku_state_e                                  state_r;
   ku_state_e                                  state_nxt;
@@ -84,6 +90,8 @@ module ime_key_unit
   // STAGING
   logic      [KEY_DATA_WORDS-1:0][WORD_W-1:0] kd_r;
   logic      [KEY_DATA_WORDS-1:0]             written_r;
+  logic                                       kd_take;
+  logic                                       staging_clear;
   logic      [KEY_DATA_WORDS-1:0]             used;
   logic      [               1:0]             draw_idx_r;
   logic      [               1:0]             draw_last;
@@ -127,6 +135,31 @@ module ime_key_unit
   assign o_cmd_allowed = (i_cmd_kid != '0) && (i_cmd_op != KEY_OP_NONE) && (!busy || cancel);
   assign accept = i_cmd_we && o_cmd_allowed;
   assign o_kd_allowed = !busy;
+  assign kd_take = i_kd_we && o_kd_allowed;
+
+  // CLOCK GATES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cg_enable_r <= 1'b0;
+    else cg_enable_r <= i_cg_enable;
+  end
+
+  assign gate_open = !i_rst_n || !cg_enable_r;
+
+  // The entropy draw and the wipe at the end or cancel of a command also write the staging
+  // words. Its gate is therefore open in every state but idle.
+  ime_clock_gate u_gate_staging (
+      .i_clk    (i_clk),
+      .i_en     (kd_take || busy || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk   (staging_clk)
+  );
+
+  ime_clock_gate u_gate_command (
+      .i_clk    (i_clk),
+      .i_en     (busy || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk   (command_clk)
+  );
 
   // KEY WORDS
   assign used = xts256_r ? USED_XTS256 : USED_XTS128;
@@ -223,15 +256,23 @@ module ime_key_unit
   // STAGING REGISTER
   // Entropy is drawn into the staging words, so the staging register is the
   // only copy of k1 and k2. It is wiped when a command ends or is cancelled.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == KU_FINISH || (accept && cancel)) begin
-      kd_r      <= '0;
-      written_r <= '0;
-    end else if (i_kd_we && o_kd_allowed) begin
-      kd_r[i_kd_idx]      <= i_kd_wdata;
-      written_r[i_kd_idx] <= 1'b1;
+  assign staging_clear = (state_r == KU_FINISH) || (accept && cancel);
+
+  always_ff @(posedge staging_clk) begin
+    if (!i_rst_n || staging_clear) begin
+      kd_r <= '0;
+    end else if (kd_take) begin
+      kd_r[i_kd_idx] <= i_kd_wdata;
     end else if (draw_take) begin
       for (int w = 0; w < ENT_WORDS; w++) kd_r[draw_base+4'(w)] <= i_ent_data[w*WORD_W+:WORD_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || staging_clear) begin
+      written_r <= '0;
+    end else if (kd_take) begin
+      written_r[i_kd_idx] <= 1'b1;
     end
   end
 
@@ -244,15 +285,16 @@ module ime_key_unit
   assign exp_key = (state_r == KU_CHECK) ? k2 : k1;
 
   ime_key_expander u_key_expander (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (exp_start),
-      .i_clear  (exp_clear),
-      .i_key    (exp_key),
-      .i_xts256 (xts256_r),
-      .o_busy   (exp_busy),
-      .o_done   (exp_done),
-      .o_dec_key(exp_dec_key)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_window_clk(command_clk),
+      .i_start     (exp_start),
+      .i_clear     (exp_clear),
+      .i_key       (exp_key),
+      .i_xts256    (xts256_r),
+      .o_busy      (exp_busy),
+      .o_done      (exp_done),
+      .o_dec_key   (exp_dec_key)
   );
 
   // MAC KEY DERIVATION
@@ -278,17 +320,21 @@ module ime_key_unit
       derive_k1_r <= 1'b0;
       aes_busy_r  <= 1'b0;
       aes_round_r <= '0;
+    end else if (exp_start) begin
+      derive_k1_r <= (state_r == KU_EXPAND);
+      aes_busy_r  <= 1'b1;
+      aes_round_r <= '0;
+    end else if (aes_busy_r) begin
+      aes_busy_r  <= !aes_last;
+      aes_round_r <= aes_round_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge command_clk) begin
+    if (!i_rst_n || exp_clear) begin
       aes_state_r <= '0;
       mac_h_r     <= '0;
     end else begin
-      if (exp_start) begin
-        derive_k1_r <= (state_r == KU_EXPAND);
-        aes_busy_r  <= 1'b1;
-        aes_round_r <= '0;
-      end else if (aes_busy_r) begin
-        aes_busy_r  <= !aes_last;
-        aes_round_r <= aes_round_r + 1'b1;
-      end
       if (aes_busy_r) aes_state_r <= aes_state_nxt;
       if (pass_done && !derive_k1_r) mac_h_r <= aes_state_nxt;
     end

@@ -8,6 +8,7 @@ module tb_key_expander;
 
   logic  clk;
   logic  rst_n;
+  logic  window_clk;
   logic  start;
   logic  clear;
   key_t  key;
@@ -21,9 +22,18 @@ module tb_key_expander;
   int    checks;
   int    cycle;
 
+  // The window clock rises only in the edges the expander asks for
+  ime_clock_gate u_gate (
+      .i_clk(clk),
+      .i_en(!rst_n || start || clear || busy),
+      .i_test_en(1'b0),
+      .o_gclk(window_clk)
+  );
+
   ime_key_expander u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_window_clk(window_clk),
       .i_start(start),
       .i_clear(clear),
       .i_key(key),
