@@ -462,7 +462,7 @@ module ime_csr
       info_kid_r <= '0;
       fwd_enable_r <= 1'b1;
       cg_enable_r <= 1'b1;
-      cg_enable_out_r <= 1'b0;
+      cg_enable_out_r <= 1'b1;
       rekey_cfg_r <= '0;
       rekey_share_r.weight <= WEIGHT_MIN;
       rekey_share_r.contexts <= CONTEXTS_RESET;

@@ -23,6 +23,7 @@ module tb_csr;
   logic [NUM_BANKS-1:0] ecc_ce, ecc_ue;
   logic [NUM_PORTS-1:0] rd_line, wr_line, mac_fail;
   logic fwd_enable; logic [NUM_PORTS-1:0] rd_fwd;
+  logic cg_enable;
   rekey_cfg_t rekey_cfg; rekey_share_t rekey_share; logic rekey_ctrl_valid; logic [3:0] rekey_ctrl;
   logic [REKEY_HOLE_W-1:0] rekey_hole_index;
   rekey_status_t rekey_status; rekey_ptr_t rekey_ptr; line_idx_t rekey_fail_line, rekey_hole_line;
@@ -40,7 +41,7 @@ module tb_csr;
     .i_info_integrity(info_integrity),
     .o_port_cfg(port_cfg), .i_scrub_done(scrub_done), .i_err_valid(err_valid), .i_err(err),
     .i_ecc_ce(ecc_ce), .i_ecc_ue(ecc_ue), .i_rd_line(rd_line), .i_wr_line(wr_line),
-    .i_mac_fail(mac_fail), .o_fwd_enable(fwd_enable), .i_rd_fwd(rd_fwd), .o_rekey_cfg(rekey_cfg), .o_rekey_share(rekey_share),
+    .i_mac_fail(mac_fail), .o_fwd_enable(fwd_enable), .i_rd_fwd(rd_fwd), .o_cg_enable(cg_enable), .o_rekey_cfg(rekey_cfg), .o_rekey_share(rekey_share),
     .o_rekey_ctrl_valid(rekey_ctrl_valid), .o_rekey_ctrl(rekey_ctrl), .o_rekey_hole_index(rekey_hole_index),
     .i_rekey_status(rekey_status), .i_rekey_ptr(rekey_ptr), .i_rekey_fail_line(rekey_fail_line),
     .i_rekey_hole_valid(rekey_hole_valid), .i_rekey_hole_line(rekey_hole_line), .i_rekey_written(rekey_written),
@@ -168,7 +169,7 @@ module tb_csr;
     rd(REG_PORT1_SHARE, (32'd4096 << 16) | 1);
 
     // Unmapped and read-only
-    rd(12'h020, 0, 1);
+    rd(12'h024, 0, 1);
     rd(12'h090, 0, 1);
     rd(12'h0D4, 0, 1);
     rd(12'h042, 0, 1);
@@ -910,12 +911,109 @@ module tb_csr;
     if (fwd_reads < 200 || fwd_clears < 50 || fwd_refused == 0 || enable_changes < 10) fail("access mix too thin");
   endtask
 
+  // CLOCK GATING REGISTER
+  // CG_CTRL takes the FWD_CTRL rules, and o_cg_enable shows the field of the cycle before. The
+  // model steps at the falling edge like the forwarding model, and a reset sets both to 1.
+  localparam bit [11:0] OFS_CG_CTRL = 12'h020;
+  localparam bit [11:0] OFS_UNMAPPED = 12'h024;
+
+  bit cg_model_on;
+  bit cg_field_model;
+  bit cg_field_before;
+  int cg_reads, cg_refused, cg_changes, cg_unmapped;
+
+  always @(negedge clk) begin
+    if (cg_model_on) begin
+      bit access;
+      bit full;
+      access = psel && penable;
+      full = pstrb == 4'hF;
+      if (cg_enable !== cg_field_before)
+        fail($sformatf("o_cg_enable %b, field one cycle before %b", cg_enable, cg_field_before));
+      if (access && paddr == OFS_CG_CTRL) begin
+        if (pslverr !== (pwrite && !full))
+          fail($sformatf("%s CG_CTRL strobe %h: PSLVERR %b", pwrite ? "write" : "read", pstrb, pslverr));
+        if (!pwrite) begin
+          if (prdata !== 32'(cg_field_model)) fail($sformatf("CG_CTRL read %h, model %h", prdata, cg_field_model));
+          cg_reads++;
+        end else if (!full) begin
+          cg_refused++;
+        end
+      end
+      if (access && paddr == OFS_UNMAPPED) begin
+        if (pslverr !== 1'b1 || prdata !== 32'h0) fail("access to 0x024 not refused");
+        cg_unmapped++;
+      end
+      cg_field_before = cg_field_model;
+      if (!rst_n) begin
+        cg_field_model = 1'b1;
+        cg_field_before = 1'b1;
+      end else if (access && pwrite && full && paddr == OFS_CG_CTRL) begin
+        if (cg_field_model != pwdata[0]) cg_changes++;
+        cg_field_model = pwdata[0];
+      end
+    end
+  end
+
+  task automatic test_cg();
+    logic [31:0] r;
+    logic e;
+    bit [11:0] addr;
+
+    // Reset values
+    if (cg_enable !== 1'b1) fail("o_cg_enable is not 1 after reset");
+    rd(OFS_CG_CTRL, 32'h1);
+    cg_field_model = 1;
+    cg_field_before = 1;
+    cg_model_on = 1;
+    enable_model = 1;
+    rd_fwd_model = '{0, 0};
+    fwd_model_on = 1;
+
+    // ENABLE alone is stored, reserved bits read 0, a partial strobe is refused
+    wr(OFS_CG_CTRL, 32'hFFFF_FFFE);
+    rd(OFS_CG_CTRL, 32'h0);
+    wr(OFS_CG_CTRL, 32'h0, 1, 4'hE);
+    wr(OFS_CG_CTRL, 32'h1, 1, 4'h1);
+    rd(OFS_CG_CTRL, 32'h0);
+    wr(OFS_CG_CTRL, 32'h8000_0001);
+    rd(OFS_CG_CTRL, 32'h1);
+
+    // Random accesses to CG_CTRL, FWD_CTRL and the unmapped word after CG_CTRL
+    repeat (500) begin
+      case ($urandom_range(5))
+        0, 1, 2: addr = OFS_CG_CTRL;
+        3, 4: addr = OFS_FWD_CTRL;
+        default: addr = OFS_UNMAPPED;
+      endcase
+      if ($urandom_range(1)) apb(0, addr, 0, 0, r, e);
+      else apb(1, addr, random_word(), ($urandom_range(7) == 0) ? 4'($urandom_range(14)) : 4'hF, r, e);
+      repeat ($urandom_range(3)) @(posedge clk);
+    end
+
+    // A reset with the field clear brings both back to 1
+    fwd_model_on = 0;
+    wr(OFS_CG_CTRL, 32'h0);
+    rd(OFS_CG_CTRL, 32'h0);
+    rst_n <= 0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+    rd(OFS_CG_CTRL, 32'h1);
+    if (cg_enable !== 1'b1) fail("o_cg_enable is not 1 after the second reset");
+
+    $display("CG_CTRL: %0d reads, %0d refused writes, %0d enable changes, %0d unmapped accesses",
+             cg_reads, cg_refused, cg_changes, cg_unmapped);
+    if (cg_reads < 100 || cg_refused == 0 || cg_changes < 20 || cg_unmapped < 20) fail("access mix too thin");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "csr_registers";
     rst_n = 0; psel = 0; penable = 0; pwrite = 0; paddr = 0; pwdata = 0; pstrb = 0;
     kd_allowed = 1; cmd_allowed = 1; key_sts = '0; key_done = 0; scrub_done = 0;
     err_valid = 0; err = '0; ecc_ce = 0; ecc_ue = 0; rd_line = 0; wr_line = 0; mac_fail = 0;
     fwd_model_on = 0; pulses_on = 0; pulse_percent = 0;
+    cg_model_on = 0; cg_reads = 0; cg_refused = 0; cg_changes = 0; cg_unmapped = 0;
     fwd_reads = 0; fwd_clears = 0; fwd_refused = 0; fwd_pulses = 0; enable_changes = 0;
     rekey_status = '0; rekey_ptr = '0; rekey_fail_line = '0; rekey_hole_valid = 0; rekey_hole_line = '0;
     rekey_written = '0; rekey_end = 0; rekey_held = 0;
@@ -928,6 +1026,7 @@ module tb_csr;
       "csr_rekey": test_rekey();
       "csr_rekey_irq": test_rekey_irq();
       "csr_fwd": test_fwd();
+      "csr_cg": test_cg();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("TEST PASSED");

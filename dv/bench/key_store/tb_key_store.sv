@@ -10,6 +10,7 @@ module tb_key_store;
   localparam int DRAIN_LIMIT = 6;  // cycles from the last retiring close to o_drain_done
   localparam int SWITCH_LIMIT = 6;  // cycles from a request to S
   localparam key_err_e CODE_REKEY_HELD = key_err_e'(4);  // KEY_STS.CODE of a held key ID
+  localparam int MAX_ENT_WORDS = 1 << 30;
 
   typedef struct {
     kid_t kid;
@@ -110,6 +111,39 @@ module tb_key_store;
   kid_t rekey_src;
   kid_t rekey_dst;
 
+  // OPEN TWIN OF THE KEY UNIT
+  bit cg_enable_gated;  // i_cg_enable of u_key_unit
+  bit open_by_test_en;  // u_key_unit_open is held open by i_test_en, else by a clear enable
+  logic open_kd_allowed;
+  logic open_cmd_allowed;
+  key_sts_t open_sts;
+  logic open_done_pulse;
+  logic open_ent_ready;
+  logic open_sw_req;
+  kid_t open_sw_kid;
+  logic open_sw_valid;
+  logic open_sw_xts256;
+  logic open_sw_integrity;
+  key_t open_sw_k1;
+  key_t open_sw_k2;
+  key_t open_sw_k1d;
+  mac_key_t open_sw_mac;
+  bit compare_on;
+  longint twin_checks;
+
+  // GATE EDGES
+  bit edges_on;
+  bit command_pending;  // a taken command has not given its done pulse yet
+  bit cg_enable_model;  // the gated unit's own copy of i_cg_enable
+  bit toggle_on;  // i_cg_enable of u_key_unit flips at random
+  longint cycles_counted;
+  longint staging_edges;
+  longint command_edges;
+  longint staging_predicted;
+  longint command_predicted;
+  longint open_staging_edges;
+  longint open_command_edges;
+
   // BENCH MODEL
   key_t bank_model[NUM_BANKS][NUM_KIDS];
   bit valid_model[NUM_KIDS];
@@ -170,6 +204,7 @@ module tb_key_store;
   int reset_cycle;
   logic [ENT_W-1:0] ent_taken[$];
   bit ent_enable;
+  int ent_limit;  // the source offers no word once this many were taken
   bit ent_took;  // handshake at the coming edge
 
   // CLOCK
@@ -236,8 +271,8 @@ module tb_key_store;
   ime_key_unit u_key_unit (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_cg_enable(1'b0),
-      .i_test_en(1'b0),
+      .i_cg_enable    (cg_enable_gated),
+      .i_test_en      (1'b0),
       .i_kd_we        (kd_we),
       .i_kd_idx       (kd_idx),
       .i_kd_wdata     (kd_wdata),
@@ -269,6 +304,117 @@ module tb_key_store;
       .i_sw_ack       (sw_ack && use_unit),
       .i_drain_done   (drain_done && use_unit)
   );
+
+  ime_key_unit u_key_unit_open (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cg_enable    (open_by_test_en),
+      .i_test_en      (open_by_test_en),
+      .i_kd_we        (kd_we),
+      .i_kd_idx       (kd_idx),
+      .i_kd_wdata     (kd_wdata),
+      .o_kd_allowed   (open_kd_allowed),
+      .i_cmd_we       (cmd_we),
+      .i_cmd_op       (cmd_op),
+      .i_cmd_xts256   (cmd_xts256),
+      .i_cmd_integrity(cmd_integrity),
+      .i_cmd_kid      (cmd_kid),
+      .o_cmd_allowed  (open_cmd_allowed),
+      .o_sts          (open_sts),
+      .o_done_pulse   (open_done_pulse),
+      .i_rekey_held   (rekey_held),
+      .i_rekey_src    (rekey_src),
+      .i_rekey_dst    (rekey_dst),
+      .i_ent_valid    (ent_valid),
+      .i_ent_data     (ent_data),
+      .o_ent_ready    (open_ent_ready),
+      .i_scrub_done   (scrub_done),
+      .o_sw_req       (open_sw_req),
+      .o_sw_kid       (open_sw_kid),
+      .o_sw_valid     (open_sw_valid),
+      .o_sw_xts256    (open_sw_xts256),
+      .o_sw_integrity (open_sw_integrity),
+      .o_sw_k1        (open_sw_k1),
+      .o_sw_k2        (open_sw_k2),
+      .o_sw_k1d       (open_sw_k1d),
+      .o_sw_mac       (open_sw_mac),
+      .i_sw_ack       (sw_ack && use_unit),
+      .i_drain_done   (drain_done && use_unit)
+  );
+
+  // TWIN COMPARE
+  // Both instances are sampled at the rising edge, before either updates
+  task automatic compare_output(input string name, input logic [255:0] gated,
+                                input logic [255:0] open);
+    twin_checks++;
+    if (gated !== open) fail($sformatf("%s differs: gated %h, open %h", name, gated, open));
+  endtask
+
+  always @(posedge clk) begin
+    if (compare_on) begin
+      compare_output("o_kd_allowed", kd_allowed, open_kd_allowed);
+      compare_output("o_cmd_allowed", cmd_allowed, open_cmd_allowed);
+      compare_output("o_sts", sts, open_sts);
+      compare_output("o_done_pulse", done_pulse, open_done_pulse);
+      compare_output("o_ent_ready", ent_ready, open_ent_ready);
+      compare_output("o_sw_req", ku_sw_req, open_sw_req);
+      if (ku_sw_req) begin
+        compare_output("o_sw_kid", ku_sw_kid, open_sw_kid);
+        compare_output("o_sw_valid", ku_sw_valid, open_sw_valid);
+        compare_output("o_sw_xts256", ku_sw_xts256, open_sw_xts256);
+        compare_output("o_sw_integrity", ku_sw_integrity, open_sw_integrity);
+        compare_output("o_sw_k1", ku_sw_k1, open_sw_k1);
+        compare_output("o_sw_k2", ku_sw_k2, open_sw_k2);
+        compare_output("o_sw_k1d", ku_sw_k1d, open_sw_k1d);
+        compare_output("o_sw_mac", ku_sw_mac, open_sw_mac);
+      end
+    end
+  end
+
+  // GATE EDGE MODEL
+  // A command runs from the cycle after it is taken to the cycle before its done pulse, and
+  // KEY_DATA writes are taken only while none runs. The staging gate must open in reset, while
+  // the unit's registered enable is clear, in a taken KEY_DATA write and while a command runs.
+  // The command gate opens in the same cases but the KEY_DATA write.
+  always @(posedge clk) begin
+    if (edges_on) begin
+      bit running;
+      bit held_open;
+      running = command_pending && !done_pulse;
+      held_open = !rst_n || !cg_enable_model;
+      cycles_counted++;
+      staging_predicted += longint'(held_open || running || kd_we);
+      command_predicted += longint'(held_open || running);
+      if (!rst_n || done_pulse) command_pending = 1'b0;
+      if (rst_n && cmd_we && cmd_allowed) command_pending = 1'b1;
+      cg_enable_model = rst_n && cg_enable_gated;
+      if (rst_n && kd_allowed !== !running) fail($sformatf("o_kd_allowed %b while running %b",
+                                                           kd_allowed, running));
+    end
+  end
+
+  always @(posedge u_key_unit.u_gate_staging.o_gclk) if (edges_on) staging_edges++;
+  always @(posedge u_key_unit.u_gate_command.o_gclk) if (edges_on) command_edges++;
+  always @(posedge u_key_unit_open.u_gate_staging.o_gclk) if (edges_on) open_staging_edges++;
+  always @(posedge u_key_unit_open.u_gate_command.o_gclk) if (edges_on) open_command_edges++;
+
+  always @(negedge clk) begin
+    if (edges_on) begin
+      if (staging_edges != staging_predicted || command_edges != command_predicted) begin
+        fail($sformatf("gate edges staging %0d command %0d, predicted %0d and %0d",
+                       staging_edges, command_edges, staging_predicted, command_predicted));
+      end
+      if (open_staging_edges != cycles_counted || open_command_edges != cycles_counted) begin
+        fail($sformatf("open twin gate edges staging %0d command %0d in %0d cycles",
+                       open_staging_edges, open_command_edges, cycles_counted));
+      end
+    end
+    if (!rst_n) edges_on = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (toggle_on && $urandom_range(5) == 0) cg_enable_gated = !cg_enable_gated;
+  end
 
   // CHECKING
   task automatic fail(input string reason);
@@ -683,6 +829,7 @@ module tb_key_store;
     model_reset();
     rst_n = 1'b1;
     reset_cycle = cycle;
+    compare_on = 1'b1;
   endtask
 
   task automatic wait_scrub();
@@ -767,7 +914,9 @@ module tb_key_store;
     start = cycle;
     while (!done_pulse) begin
       @(negedge clk);
-      if (cycle - start > max_cycles) fail("key command did not finish");
+      if (cycle - start > max_cycles) begin
+        fail($sformatf("key command did not finish, unit in state %s", u_key_unit.state_r.name()));
+      end
     end
   endtask
 
@@ -787,9 +936,14 @@ module tb_key_store;
   task automatic expect_unit_clear();
     @(negedge clk);
     checks++;
-    if (u_key_unit.kd_r != '0) fail("KEY_DATA staging holds bits after the command");
-    if (u_key_unit.exp_dec_key != '0) fail("expander holds bits after the command");
-    if (u_key_unit.aes_state_r != '0 || u_key_unit.mac_h_r != '0) begin
+    if (u_key_unit.kd_r != '0 || u_key_unit_open.kd_r != '0) begin
+      fail("KEY_DATA staging holds bits after the command");
+    end
+    if (u_key_unit.exp_dec_key != '0 || u_key_unit_open.exp_dec_key != '0) begin
+      fail("expander holds bits after the command");
+    end
+    if (u_key_unit.aes_state_r != '0 || u_key_unit.mac_h_r != '0
+        || u_key_unit_open.aes_state_r != '0 || u_key_unit_open.mac_h_r != '0) begin
       fail("MAC key derivation holds bits after the command");
     end
     if (u_key_store.shadow_live_r == 1'b0 && u_key_store.shadow_key_r != '0) begin
@@ -830,7 +984,7 @@ module tb_key_store;
       ent_took = 1'b0;
     end else begin
       if (ent_took || !ent_valid) begin
-        ent_valid = ent_enable && ($urandom_range(3) != 0);
+        ent_valid = ent_enable && (ent_taken.size() < ent_limit) && ($urandom_range(3) != 0);
         ent_data  = {$urandom, $urandom, $urandom, $urandom};
       end
       ent_took = ent_valid && ent_ready;
@@ -1392,12 +1546,187 @@ module tb_key_store;
     wait_idle_traffic(20000);
   endtask
 
+  // Random programs over KEY_DATA words staged beforehand, all or some of them. The drawn words
+  // must become the key, which the probe of the banks shows.
+  task automatic test_ku_random_staged();
+    key_t staged_k1;
+    key_t staged_k2;
+    use_unit = 1'b1;
+    wait_scrub();
+    traffic_on = 1'b1;
+    open_pct   = 10;
+    lookup_pct = 60;
+    close_pct  = 10;
+    for (int n = 0; n < 8; n++) begin
+      staged_k1 = random_key(1'b1);
+      staged_k2 = random_key(1'b1);
+      if (n[2]) begin
+        write_key_data(staged_k1, staged_k2, 1'b1);
+      end else begin
+        for (int w = 0; w < 8; w++) begin
+          if ($urandom_range(1)) kd_write(w, staged_k1[32*w+:32], 1'b1);
+          if ($urandom_range(1)) kd_write(8 + w, staged_k2[32*w+:32], 1'b1);
+        end
+      end
+      random_kid(kid_t'($urandom_range(1, OP_KIDS - 1)), n[0], n[1]);
+    end
+
+    // The staged words went with the command, so a program without new words is refused
+    command(KEY_OP_PROGRAM, 1'b0, 9'd3, 1'b1);
+    wait_done(100);
+    expect_status(1'b0, 1'b1, KEY_ERR_WORDS_MISSING, 9'd3);
+    expect_unit_clear();
+    open_pct = 0;
+    wait_idle_traffic(20000);
+  endtask
+
+  // A zeroize cancels a random program once its k1 has been drawn. The drawn k1 must be in the
+  // staging words before the cancel and gone from the cycle after it.
+  task automatic test_ku_cancel_drawn();
+    key_t drawn_k1;
+    key_t staged_k1;
+    use_unit = 1'b1;
+    wait_scrub();
+    traffic_on = 1'b1;
+    open_pct   = 10;
+    lookup_pct = 60;
+    close_pct  = 10;
+    for (int n = 0; n < 8; n++) begin
+      bit xts256;
+      int k1_words;
+      xts256 = n[0];
+      k1_words = xts256 ? 2 : 1;
+      program_kid(9'd5, $urandom_range(1));
+      if (n[1]) write_key_data(random_key(1'b1), random_key(1'b1), 1'b1);
+      ent_taken.delete();
+      ent_limit  = k1_words;
+      ent_enable = 1'b1;
+      command(KEY_OP_RANDOM, xts256, 9'd5, 1'b1, n[2]);
+      while (ent_taken.size() < k1_words) @(negedge clk);
+      repeat ($urandom_range(1, 12)) @(negedge clk);
+      ent_enable = 1'b0;
+      expect_bit(ent_ready, 1'b1, "random program still draws");
+      drawn_k1 = xts256 ? {ent_taken[1], ent_taken[0]} : {128'h0, ent_taken[0]};
+      staged_k1 = xts256 ? key_t'(u_key_unit.kd_r[7:0]) : {128'h0, u_key_unit.kd_r[3:0]};
+      expect_key(staged_k1, drawn_k1, "drawn k1 in the gated staging words");
+
+      plan_switch(9'd5, 1'b0, 1'b0, '0, '0);
+      command(KEY_OP_ZEROIZE, 1'b0, 9'd5, 1'b1);
+      checks++;
+      if (u_key_unit.kd_r != '0 || u_key_unit_open.kd_r != '0) fail("drawn k1 survived the cancel");
+      wait_done(20000);
+      expect_status(1'b1, 1'b1, KEY_ERR_CANCELLED, 9'd5);
+      expect_unit_clear();
+      probe(9'd5);
+      ent_limit = MAX_ENT_WORDS;
+    end
+    open_pct = 0;
+    wait_idle_traffic(20000);
+  endtask
+
+  // Refused program and random commands with k1 equal to k2
+  task automatic refused_equal(input kid_t kid, input bit xts256, input bit integrity);
+    key_t k1;
+    k1 = random_key(xts256);
+    write_key_data(k1, k1, xts256);
+    command(KEY_OP_PROGRAM, xts256, kid, 1'b1, integrity);
+    wait_done(100);
+    expect_status(1'b0, 1'b1, KEY_ERR_K1_EQ_K2, kid);
+    expect_unit_clear();
+
+    ent_taken.delete();
+    force ent_data = 128'h0f1e_2d3c_4b5a_6978_8796_a5b4_c3d2_e1f0;
+    ent_enable = 1'b1;
+    command(KEY_OP_RANDOM, xts256, kid, 1'b1, integrity);
+    wait_done(200);
+    ent_enable = 1'b0;
+    release ent_data;
+    expect_status(1'b0, 1'b1, KEY_ERR_K1_EQ_K2, kid);
+    expect_unit_clear();
+  endtask
+
+  // Every command kind in each mode, integrity on and off
+  task automatic test_ku_gated_kinds();
+    kid_t kid;
+    use_unit = 1'b1;
+    wait_scrub();
+    traffic_on = 1'b1;
+    open_pct   = 10;
+    lookup_pct = 60;
+    close_pct  = 10;
+    for (int n = 0; n < 4; n++) begin
+      kid = kid_t'($urandom_range(1, OP_KIDS - 1));
+      program_kid(kid, n[0], n[1]);
+      random_kid(kid, n[0], n[1]);
+      zeroize_kid(kid);
+      refused_equal(kid, n[0], n[1]);
+    end
+
+    // A program with a word missing
+    write_key_data(random_key(1'b1), random_key(1'b1), 1'b0);
+    command(KEY_OP_PROGRAM, 1'b1, 9'd2, 1'b1);
+    wait_done(100);
+    expect_status(1'b0, 1'b1, KEY_ERR_WORDS_MISSING, 9'd2);
+    expect_unit_clear();
+    open_pct = 0;
+    wait_idle_traffic(20000);
+  endtask
+
+  // The gated unit's enable flips at random, in and between commands of every kind
+  task automatic test_ku_cg_toggle();
+    kid_t kid;
+    use_unit = 1'b1;
+    wait_scrub();
+    traffic_on = 1'b1;
+    open_pct   = 10;
+    lookup_pct = 60;
+    close_pct  = 10;
+    toggle_on  = 1'b1;
+    for (int n = 0; n < 6; n++) begin
+      kid = kid_t'($urandom_range(1, OP_KIDS - 1));
+      program_kid(kid, n[0]);
+      random_kid(kid, !n[0], $urandom_range(1));
+      refused_equal(kid, n[0], $urandom_range(1));
+
+      // A random program waiting for entropy and cancelled
+      ent_enable = 1'b0;
+      command(KEY_OP_RANDOM, n[1], kid, 1'b1);
+      repeat ($urandom_range(1, 20)) @(negedge clk);
+      plan_switch(kid, 1'b0, 1'b0, '0, '0);
+      command(KEY_OP_ZEROIZE, 1'b0, kid, 1'b1);
+      wait_done(20000);
+      expect_status(1'b1, 1'b1, KEY_ERR_CANCELLED, kid);
+      expect_unit_clear();
+      probe(kid);
+    end
+    toggle_on = 1'b0;
+    cg_enable_gated = 1'b1;
+    open_pct = 0;
+    wait_idle_traffic(20000);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "ks_traffic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
     checks = 0;
+    cg_enable_gated = 1'b1;
+    open_by_test_en = seed[0];
+    compare_on = 1'b0;
+    twin_checks = 0;
+    edges_on = 1'b0;
+    command_pending = 1'b0;
+    cg_enable_model = 1'b0;
+    toggle_on = 1'b0;
+    cycles_counted = 0;
+    staging_edges = 0;
+    command_edges = 0;
+    staging_predicted = 0;
+    command_predicted = 0;
+    open_staging_edges = 0;
+    open_command_edges = 0;
+    ent_limit = MAX_ENT_WORDS;
     use_unit = 1'b0;
     traffic_on = 1'b0;
     ent_enable = 1'b0;
@@ -1431,11 +1760,19 @@ module tb_key_store;
       "ku_integrity":  test_ku_integrity();
       "ku_derive_kat": test_ku_derive_kat();
       "ku_rekey_held": test_ku_rekey_held();
+      "ku_random_staged": test_ku_random_staged();
+      "ku_cancel_drawn": test_ku_cancel_drawn();
+      "ku_gated_kinds": test_ku_gated_kinds();
+      "ku_cg_toggle": test_ku_cg_toggle();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (4) @(negedge clk);
     if (checks < 100) fail($sformatf("only %0d checks", checks));
-    $display("checks: %0d", checks);
+    if (twin_checks == 0 || cycles_counted == 0) fail("twin compare or gate edge count not run");
+    $display("checks: %0d, twin compares: %0d", checks, twin_checks);
+    $display("gate edges in %0d cycles: staging %0d, command %0d (open twin by %0s)",
+             cycles_counted, staging_edges, command_edges,
+             open_by_test_en ? "i_test_en" : "i_cg_enable clear");
     $display("TEST PASSED");
     $finish;
   end
