@@ -129,8 +129,31 @@ module ime_aes_enc_pipe
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int r = 1; r < STAGES; r++) stage_r[r] <= stage_out[r];
+  // A line that leaves at the tap never enters the register behind it, so that register's gate
+  // stays shut for it.
+  for (genvar r = 1; r < STAGES; r++) begin : g_stage
+    logic   load;
+    logic   gated_clk;
+    stage_t held_r;
+
+    if (AES256 && r == TAP) begin : g_after_tap
+      assign load = valid_in[r] && !early_exit;
+    end else begin : g_in_line
+      assign load = valid_in[r];
+    end
+
+    ime_clock_gate u_gate (
+        .i_clk(i_clk),
+        .i_en(load || i_gate_open),
+        .i_test_en(i_test_en),
+        .o_gclk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk) begin
+      held_r <= stage_out[r];
+    end
+
+    assign stage_r[r] = held_r;
   end
 
   // ASSERTIONS

@@ -93,6 +93,12 @@ module ime_tweak_engine
     logic    ue;
   } wr_side_t;
 
+  // CLOCK GATING
+  logic                           cg_enable_r;
+  logic                           gate_open;
+  logic                           rd_entry_clk;
+  logic                           wr_entry_clk;
+
   // SECOND PASS
   logic                           pass1_valid_r;
   wr_op_t                         pass1_op_r;
@@ -104,9 +110,11 @@ module ime_tweak_engine
 
   // LOOKUP WAIT
   logic       [LOOKUP_CYCLES-1:0] rd_wait_valid_r;
-  rd_op_t     [LOOKUP_CYCLES-1:0] rd_wait_r;
+  rd_op_t                         rd_wait_r;  // first lookup cycle
+  rd_op_t                         rd_entry_r;  // second lookup cycle, round 1 input
   logic       [LOOKUP_CYCLES-1:0] wr_wait_valid_r;
-  wr_op_t     [LOOKUP_CYCLES-1:0] wr_wait_r;
+  wr_op_t                         wr_wait_r;
+  wr_op_t                         wr_entry_r;
 
   // PIPE ENTRY
   logic                           rd_enter;
@@ -134,8 +142,11 @@ module ime_tweak_engine
   block_t     [       BLOCKS-1:0] wr_tweaks;
 
   // EXIT NOTICE
+  logic       [       STAGES-1:1] copy_valid_nxt;
   logic       [       STAGES-1:1] copy_valid_r;
+  logic       [          TAP-1:1] copy_xts256_in;
   logic       [          TAP-1:1] copy_xts256_r;
+  wr_side_t   [        LATE_AT:1] copy_side_in;
   wr_side_t   [        LATE_AT:1] copy_side_r;
   logic                           copy_early;
   logic                           notice_late;
@@ -153,6 +164,14 @@ module ime_tweak_engine
   line_data_t                     wt_tweak_r;
   logic                           wt_ue_r;
   logic                           wt_pass_r;
+
+  // CLOCK GATING
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cg_enable_r <= 1'b0;
+    else cg_enable_r <= i_cg_enable;
+  end
+
+  assign gate_open = !i_rst_n || !cg_enable_r;
 
   // SECOND PASS
   // A re-key line looks up DST's k2 in the cycle after its admission. That cycle carries no
@@ -190,21 +209,45 @@ module ime_tweak_engine
     end
   end
 
+  // Only the second wait register is gated. The first one's load term is the admission itself,
+  // which arrives too late in the cycle for a gate enable.
   always_ff @(posedge i_clk) begin
-    rd_wait_r <= {rd_wait_r[0], rd_op_t'{tag: i_rd_tag, cipher: i_rd_cipher, line: i_rd_line}};
-    wr_wait_r <= {wr_wait_r[0], wr_lookup_op};
+    rd_wait_r <= '{tag: i_rd_tag, cipher: i_rd_cipher, line: i_rd_line};
+    wr_wait_r <= wr_lookup_op;
+  end
+
+  ime_clock_gate u_gate_rd_entry (
+      .i_clk(i_clk),
+      .i_en(rd_wait_valid_r[0] || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(rd_entry_clk)
+  );
+
+  always_ff @(posedge rd_entry_clk) begin
+    rd_entry_r <= rd_wait_r;
+  end
+
+  ime_clock_gate u_gate_wr_entry (
+      .i_clk(i_clk),
+      .i_en(wr_wait_valid_r[0] || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(wr_entry_clk)
+  );
+
+  always_ff @(posedge wr_entry_clk) begin
+    wr_entry_r <= wr_wait_r;
   end
 
   // WHITENING
   // The key comes straight from the key store register, so round key 0 is added in front of
   // round 1. Only the low index bits pass an extra gate, the rest of the state is the key.
   assign rd_enter = rd_wait_valid_r[LOOKUP_CYCLES-1];
-  assign rd_op = rd_wait_r[LOOKUP_CYCLES-1];
+  assign rd_op = rd_entry_r;
   assign rd_whitened = i_rk2_key[BLOCK_W-1:0] ^ BLOCK_W'(rd_op.line);
   assign rd_entry_side = '{tag: rd_op.tag, ue: i_rk2_ue};
 
   assign wr_enter = wr_wait_valid_r[LOOKUP_CYCLES-1];
-  assign wr_op = wr_wait_r[LOOKUP_CYCLES-1];
+  assign wr_op = wr_entry_r;
   assign wr_whitened = i_wk2_key[BLOCK_W-1:0] ^ BLOCK_W'(wr_op.line);
   assign wr_entry_side = '{tag: wr_op.tag, pass: wr_op.pass, ue: i_wk2_ue};
 
@@ -215,7 +258,7 @@ module ime_tweak_engine
   ) u_rd_pipe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_gate_open(1'b1),
+      .i_gate_open(gate_open),
       .i_test_en(i_test_en),
       .i_valid(rd_enter),
       .i_xts256(rd_op.cipher == CIPH_XTS256),
@@ -241,7 +284,7 @@ module ime_tweak_engine
   ) u_wr_pipe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_gate_open(1'b1),
+      .i_gate_open(gate_open),
       .i_test_en(i_test_en),
       .i_valid(wr_enter),
       .i_xts256(wr_op.cipher == CIPH_XTS256),
@@ -263,22 +306,56 @@ module ime_tweak_engine
   // cycles ahead, so valid, mode and side run in a copy beside the pipe with the same tap rule.
   assign copy_early = copy_valid_r[TAP-1] && !copy_xts256_r[TAP-1] && !copy_valid_r[STAGES-1];
 
+  always_comb begin
+    copy_valid_nxt = {copy_valid_r[STAGES-2:1], wr_enter};
+    copy_valid_nxt[TAP] = copy_valid_r[TAP-1] && !copy_early;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       copy_valid_r <= '0;
       wt_soon_r    <= 1'b0;
     end else begin
-      copy_valid_r <= {copy_valid_r[STAGES-2:1], wr_enter};
-      copy_valid_r[TAP] <= copy_valid_r[TAP-1] && !copy_early;
+      copy_valid_r <= copy_valid_nxt;
       wt_soon_r <= (notice_late || (copy_valid_r[EARLY_AT] && !copy_xts256_r[EARLY_AT]))
                 && !notice_side.ue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    copy_xts256_r <= {copy_xts256_r[TAP-2:1], wr_op.cipher == CIPH_XTS256};
-    copy_side_r   <= {copy_side_r[LATE_AT-1:1], wr_entry_side};
     wt_soon_tag_r <= notice_side.tag;
+  end
+
+  assign copy_xts256_in = {copy_xts256_r[TAP-2:1], wr_op.cipher == CIPH_XTS256};
+  assign copy_side_in   = {copy_side_r[LATE_AT-1:1], wr_entry_side};
+
+  // Register k of the copy loads exactly when its valid bit loads a line.
+  for (genvar k = 1; k <= LATE_AT; k++) begin : g_copy
+    logic     gated_clk;
+    wr_side_t side_r;
+
+    ime_clock_gate u_gate (
+        .i_clk(i_clk),
+        .i_en(copy_valid_nxt[k] || gate_open),
+        .i_test_en(i_test_en),
+        .o_gclk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk) begin
+      side_r <= copy_side_in[k];
+    end
+
+    assign copy_side_r[k] = side_r;
+
+    if (k < TAP) begin : g_mode
+      logic xts256_r;
+
+      always_ff @(posedge gated_clk) begin
+        xts256_r <= copy_xts256_in[k];
+      end
+
+      assign copy_xts256_r[k] = xts256_r;
+    end
   end
 
   assign notice_late  = copy_valid_r[LATE_AT];

@@ -128,6 +128,12 @@ module ime_write_lanes
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // CLOCK GATING
+  logic cg_enable_r;
+  logic gate_open;
+  logic read_ahead_clk;
+  logic entry_clk;
+
   // PER-TAG STATE
   tag_info_t tag_info_r[WR_INDEXES];
   logic [WR_TAGS-1:0] go_r;
@@ -236,6 +242,14 @@ module ime_write_lanes
   logic ue_valid_r;
   logic kg_valid_r;
   wr_tag_t key_event_tag_r;
+
+  // CLOCK GATING
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cg_enable_r <= 1'b0;
+    else cg_enable_r <= i_cg_enable;
+  end
+
+  assign gate_open = !i_rst_n || !cg_enable_r;
 
   // ADMISSION
   // Each entry compares the early head of its own pool, and the late rmw bit only gates the
@@ -420,6 +434,17 @@ module ime_write_lanes
     fetch_cipher_r <= lookup_info_r.cipher;
     fetch_kid_r <= lookup_info_r.kid;
     fetch_integrity_r <= lookup_info_r.integrity;
+  end
+
+  // READ-AHEAD REGISTER
+  ime_clock_gate u_gate_read_ahead (
+      .i_clk(i_clk),
+      .i_en(fetch_valid_r || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(read_ahead_clk)
+  );
+
+  always_ff @(posedge read_ahead_clk) begin
     white_fresh_r  <= fetch_fresh_r;
     white_rmw_r    <= fetch_rmw;
     white_tag_r    <= fetch_tag_r;
@@ -470,7 +495,14 @@ module ime_write_lanes
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  ime_clock_gate u_gate_entry (
+      .i_clk(i_clk),
+      .i_en(enter || gate_open),
+      .i_test_en(i_test_en),
+      .o_gclk(entry_clk)
+  );
+
+  always_ff @(posedge entry_clk) begin
     entry_xts256_r <= (white_cipher_r == CIPH_XTS256);
     entry_bypass_r <= white_bypass;
     entry_state_r <= whitened;
@@ -482,6 +514,10 @@ module ime_write_lanes
         line: line_data,
         t0: tweaks[0]
     };
+  end
+
+  // A dropped line reports its tag from here, so this register stays on the free clock.
+  always_ff @(posedge i_clk) begin
     key_event_tag_r <= white_tag_r;
   end
 
@@ -497,7 +533,7 @@ module ime_write_lanes
   ) u_lanes (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_gate_open(1'b1),
+      .i_gate_open(gate_open),
       .i_test_en(i_test_en),
       .i_valid(entry_valid_r),
       .i_xts256(entry_xts256_r),
