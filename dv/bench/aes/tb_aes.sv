@@ -4,6 +4,7 @@ module tb_aes;
   import ime_pkg::*;
   import ime_aes_pkg::*;
   import ime_dpi_pkg::*;
+  import tb_gate_pkg::*;
 
   localparam int PIPE_LANES = 2;
   localparam int PIPE_SIDE_W = 32;
@@ -28,7 +29,22 @@ module tb_aes;
   block_t [ PIPE_LANES-1:0] exit_state;
   logic   [PIPE_SIDE_W-1:0] exit_side;
 
+  // TWIN PIPE
+  // Pipe A runs with its gates enabled and pipe B beside it with every gate open, through
+  // i_gate_open or i_test_en by seed.
+  logic                     gate_open = 1'b1;
+  logic                     twin_gate_open = 1'b1;
+  logic                     twin_test_en = 1'b0;
+  logic                     twin_soon_valid;
+  logic   [PIPE_SIDE_W-1:0] twin_soon_side;
+  logic                     twin_exit_valid;
+  logic                     twin_exit_bypass;
+  block_t [ PIPE_LANES-1:0] twin_exit_state;
+  logic   [PIPE_SIDE_W-1:0] twin_exit_side;
+
   always #1 clk = ~clk;
+
+  bind ime_clock_gate tb_gate_counter u_counter (.i_gclk(o_gclk));
 
   typedef struct {
     logic                    bypass;
@@ -43,7 +59,7 @@ module tb_aes;
   ) u_pipe128 (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_gate_open(1'b1),
+      .i_gate_open(gate_open),
       .i_test_en(1'b0),
       .i_valid(pipe_valid),
       .i_xts256(1'b0),
@@ -57,6 +73,29 @@ module tb_aes;
       .o_exit_bypass(exit_bypass),
       .o_exit_state(exit_state),
       .o_exit_side(exit_side)
+  );
+
+  ime_aes_enc_pipe #(
+      .LANES (PIPE_LANES),
+      .SIDE_W(PIPE_SIDE_W),
+      .AES256(1'b0)
+  ) u_twin128 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_gate_open(twin_gate_open),
+      .i_test_en(twin_test_en),
+      .i_valid(pipe_valid),
+      .i_xts256(1'b0),
+      .i_bypass(pipe_bypass),
+      .i_state(pipe_state),
+      .i_key(pipe_key),
+      .i_side(pipe_side),
+      .o_soon_valid(twin_soon_valid),
+      .o_soon_side(twin_soon_side),
+      .o_exit_valid(twin_exit_valid),
+      .o_exit_bypass(twin_exit_bypass),
+      .o_exit_state(twin_exit_state),
+      .o_exit_side(twin_exit_side)
   );
 
   // CHECKING
@@ -276,8 +315,26 @@ module tb_aes;
     end
   endtask
 
+  task automatic check_same(input string name, input logic [255:0] gated,
+                            input logic [255:0] open);
+    if (gated !== open) fail($sformatf("%s differs: gated %h, open %h", name, gated, open));
+  endtask
+
+  task automatic compare_twins();
+    check_same("o_soon_valid", 256'(soon_valid), 256'(twin_soon_valid));
+    if (soon_valid) check_same("o_soon_side", 256'(soon_side), 256'(twin_soon_side));
+    check_same("o_exit_valid", 256'(exit_valid), 256'(twin_exit_valid));
+    if (exit_valid) begin
+      check_same("o_exit_bypass", 256'(exit_bypass), 256'(twin_exit_bypass));
+      check_same("o_exit_state", 256'(exit_state), 256'(twin_exit_state));
+      check_same("o_exit_side", 256'(exit_side), 256'(twin_exit_side));
+    end
+  endtask
+
   // Random AES-128 blocks and bypass lines through the 10-stage pipe, one line offered per cycle
   // at random. Each line's side carries its entry cycle, so the exit cycle is checked too.
+  // Register r of pipe A must see an edge exactly in the cycles in which round r holds a line or
+  // the gates are held open.
   task automatic test_pipe128();
     pipe_line_t                   expected     [$];
     pipe_line_t                   line;
@@ -288,14 +345,43 @@ module tb_aes;
     block_t     [ PIPE_LANES-1:0] plain;
     int                           cycle;
     int                           lines;
+    int                           toggle_every;
+    enc_pipe_model                model;
+    int                           stage_gate    [NR_XTS128];
+    longint                       edges_base    [NR_XTS128];
+    longint                       edges_expected[NR_XTS128];
+    int                           gated_cycles;
+
+    if (!$value$plusargs("CG_TOGGLE=%d", toggle_every)) toggle_every = 0;
+    twin_test_en = seed[0];
+    twin_gate_open = !twin_test_en;
+    model = new(NR_XTS128, 0);
+    gated_cycles = 0;
 
     cycle = 0;
     lines = 0;
     soon_valid_r = 1'b0;
     soon_side_r = '0;
     repeat (3) @(negedge clk);
+    stage_gate[0] = -1;
+    for (int k = 1; k < NR_XTS128; k++) begin
+      stage_gate[k] = -1;
+      foreach (gate_names[i])
+        if (gate_names[i] == $sformatf("tb_aes.u_pipe128.g_stage[%0d].u_gate", k)) stage_gate[k] = i;
+      if (stage_gate[k] < 0) fail($sformatf("no clock gate for register %0d", k));
+    end
+    foreach (gate_names[i])
+      if (starts_with(gate_names[i], "tb_aes.u_pipe128.") && !(i inside {stage_gate}))
+        fail($sformatf("gate %s without a prediction", gate_names[i]));
     rst_n = 1'b1;
+    gate_open = 1'b0;
+    for (int k = 1; k < NR_XTS128; k++) begin
+      edges_base[k] = gate_edges[stage_gate[k]];
+      edges_expected[k] = 0;
+    end
     while (cycle < 4000 || expected.size() != 0) begin
+      compare_twins();
+
       // Outputs of this cycle
       if (soon_valid_r && !exit_valid) fail("notice without an exit");
       if (exit_valid) begin
@@ -323,6 +409,10 @@ module tb_aes;
         plain[b] = random_block();
         pipe_state[b] = pipe_bypass ? plain[b] : plain[b] ^ key[127:0];
       end
+      if (toggle_every > 0 && $urandom_range(toggle_every - 1, 0) == 0) gate_open = !gate_open;
+      if (!gate_open) gated_cycles++;
+      model.step(pipe_valid, 1'b0);
+      for (int k = 1; k < NR_XTS128; k++) edges_expected[k] += longint'(gate_open || model.loads[k]);
       if (pipe_valid) begin
         line.bypass = pipe_bypass;
         line.side   = pipe_side;
@@ -338,6 +428,15 @@ module tb_aes;
     end
     if (lines < 2000) fail($sformatf("only %0d lines", lines));
     $display("%0d lines through the AES-128 pipe", lines);
+    for (int k = 1; k < NR_XTS128; k++) begin
+      if (gate_edges[stage_gate[k]] - edges_base[k] != edges_expected[k]) begin
+        fail($sformatf("register %0d: %0d edges, %0d expected", k,
+                       gate_edges[stage_gate[k]] - edges_base[k], edges_expected[k]));
+      end
+    end
+    if (gated_cycles < 1000) fail("gating was on in too few cycles");
+    $display("edges as expected at %0d gates, gating on in %0d cycles, twin open by %s",
+             NR_XTS128 - 1, gated_cycles, twin_test_en ? "i_test_en" : "i_gate_open");
   endtask
 
   // MAIN

@@ -2,7 +2,9 @@
 module tb_tweak_engine;
 
   import ime_pkg::*;
+  import ime_aes_pkg::*;
   import ime_dpi_pkg::*;
+  import tb_gate_pkg::*;
 
   localparam int KEY_SLOTS = 24;
   localparam int LOOKUP_CYCLES = 2;
@@ -40,6 +42,7 @@ module tb_tweak_engine;
   int         ue_pct;
   int         reset_every;
   int         job_pct;
+  int         toggle_every;  // mean cycles between writes of the gated engine's enable
 
   // KEY STORE STAND-IN
   kid_t       slot_kid     [KEY_SLOTS];
@@ -75,6 +78,25 @@ module tb_tweak_engine;
   int         job_rode;
   int         job_ue         [2];
   int         job_checks     [2];
+
+  // CLOCK GATES
+  // Engine A runs with its gates enabled and engine B beside it with every gate open, through
+  // i_cg_enable low or i_test_en high by seed.
+  logic       cg_enable;
+  logic       twin_cg_enable;
+  logic       twin_test_en;
+  bit         twins_on;
+  bit         edges_wanted;
+  bit         edges_done;
+  longint     edges_base     [$];
+  longint     edges_expected [$];
+  int         rd_stage_gate  [NR_XTS256];
+  int         wr_stage_gate  [NR_XTS256];
+  int         copy_gate      [NR_XTS128+1];
+  int         rd_entry_gate;
+  int         wr_entry_gate;
+  int         toggles;
+  int         gated_cycles;
 
   // DUT
   logic       clk;
@@ -121,10 +143,33 @@ module tb_tweak_engine;
   logic       wt_ue;
   logic       wt_pass;
 
+  // TWIN OUTPUTS
+  logic       twin_rk2_req;
+  kid_t       twin_rk2_kid;
+  logic       twin_rk2_epoch;
+  logic       twin_wk2_req;
+  kid_t       twin_wk2_kid;
+  logic       twin_wk2_epoch;
+  logic       twin_rt_start;
+  rd_tag_t    twin_rt_start_tag;
+  logic       twin_rt_valid;
+  rd_tag_t    twin_rt_tag;
+  block_t     twin_rt_t0;
+  logic       twin_rt_ue;
+  logic       twin_wt_soon;
+  wr_tag_t    twin_wt_soon_tag;
+  logic       twin_wt_valid;
+  wr_tag_t    twin_wt_tag;
+  line_data_t twin_wt_tweak;
+  logic       twin_wt_ue;
+  logic       twin_wt_pass;
+
+  bind ime_clock_gate tb_gate_counter u_counter (.i_gclk(o_gclk));
+
   ime_tweak_engine u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_cg_enable(1'b0),
+      .i_cg_enable(cg_enable),
       .i_test_en(1'b0),
       .i_rd_valid(rd_valid),
       .i_rd_tag(rd_tag),
@@ -167,6 +212,54 @@ module tb_tweak_engine;
       .o_wt_tweak(wt_tweak),
       .o_wt_ue(wt_ue),
       .o_wt_pass(wt_pass)
+  );
+
+  ime_tweak_engine u_twin (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cg_enable(twin_cg_enable),
+      .i_test_en(twin_test_en),
+      .i_rd_valid(rd_valid),
+      .i_rd_tag(rd_tag),
+      .i_rd_kid(rd_kid),
+      .i_rd_epoch(rd_epoch),
+      .i_rd_cipher(rd_cipher),
+      .i_rd_line(rd_line),
+      .i_wr_valid(wr_valid),
+      .i_wr_tag(wr_tag),
+      .i_wr_kid(wr_kid),
+      .i_wr_epoch(wr_epoch),
+      .i_wr_cipher(wr_cipher),
+      .i_wr_line(wr_line),
+      .i_wr_job(wr_job),
+      .i_wr_dst_kid(wr_dst_kid),
+      .i_wr_dst_epoch(wr_dst_epoch),
+      .i_wr_dst_cipher(wr_dst_cipher),
+      .o_rk2_req(twin_rk2_req),
+      .o_rk2_kid(twin_rk2_kid),
+      .o_rk2_epoch(twin_rk2_epoch),
+      .i_rk2_valid(rk2_valid),
+      .i_rk2_key(rk2_key),
+      .i_rk2_ue(rk2_ue),
+      .o_wk2_req(twin_wk2_req),
+      .o_wk2_kid(twin_wk2_kid),
+      .o_wk2_epoch(twin_wk2_epoch),
+      .i_wk2_valid(wk2_valid),
+      .i_wk2_key(wk2_key),
+      .i_wk2_ue(wk2_ue),
+      .o_rt_start(twin_rt_start),
+      .o_rt_start_tag(twin_rt_start_tag),
+      .o_rt_valid(twin_rt_valid),
+      .o_rt_tag(twin_rt_tag),
+      .o_rt_t0(twin_rt_t0),
+      .o_rt_ue(twin_rt_ue),
+      .o_wt_soon(twin_wt_soon),
+      .o_wt_soon_tag(twin_wt_soon_tag),
+      .o_wt_valid(twin_wt_valid),
+      .o_wt_tag(twin_wt_tag),
+      .o_wt_tweak(twin_wt_tweak),
+      .o_wt_ue(twin_wt_ue),
+      .o_wt_pass(twin_wt_pass)
   );
 
   // CHECKING
@@ -458,6 +551,10 @@ module tb_tweak_engine;
       wr_dst_epoch  <= 1'($urandom());
       wr_dst_cipher <= cipher_e'($urandom_range(2, 0));
     end
+    if (toggle_every > 0 && $urandom_range(toggle_every - 1, 0) == 0) begin
+      cg_enable <= !cg_enable;
+      toggles++;
+    end
     if (!stimulus_on) return;
     if (percent() < rate_pct && tag_busy[0].num() < RD_TAGS) begin
       admit(0, op);
@@ -524,6 +621,154 @@ module tb_tweak_engine;
     drive_admissions();
   endtask
 
+  // TWIN COMPARE
+  task automatic check_same(input string name, input logic [LINE_W-1:0] gated,
+                            input logic [LINE_W-1:0] open);
+    if (gated !== open) fail($sformatf("%s differs: gated %h, open %h", name, gated, open));
+  endtask
+
+  task automatic compare_twins();
+    check_same("o_rk2_req", LINE_W'(rk2_req), LINE_W'(twin_rk2_req));
+    if (rk2_req) begin
+      check_same("o_rk2_kid", LINE_W'(rk2_kid), LINE_W'(twin_rk2_kid));
+      check_same("o_rk2_epoch", LINE_W'(rk2_epoch), LINE_W'(twin_rk2_epoch));
+    end
+    check_same("o_wk2_req", LINE_W'(wk2_req), LINE_W'(twin_wk2_req));
+    if (wk2_req) begin
+      check_same("o_wk2_kid", LINE_W'(wk2_kid), LINE_W'(twin_wk2_kid));
+      check_same("o_wk2_epoch", LINE_W'(wk2_epoch), LINE_W'(twin_wk2_epoch));
+    end
+    check_same("o_rt_start", LINE_W'(rt_start), LINE_W'(twin_rt_start));
+    if (rt_start) check_same("o_rt_start_tag", LINE_W'(rt_start_tag), LINE_W'(twin_rt_start_tag));
+    check_same("o_rt_valid", LINE_W'(rt_valid), LINE_W'(twin_rt_valid));
+    if (rt_valid) begin
+      check_same("o_rt_tag", LINE_W'(rt_tag), LINE_W'(twin_rt_tag));
+      check_same("o_rt_t0", LINE_W'(rt_t0), LINE_W'(twin_rt_t0));
+      check_same("o_rt_ue", LINE_W'(rt_ue), LINE_W'(twin_rt_ue));
+    end
+    check_same("o_wt_soon", LINE_W'(wt_soon), LINE_W'(twin_wt_soon));
+    if (wt_soon) check_same("o_wt_soon_tag", LINE_W'(wt_soon_tag), LINE_W'(twin_wt_soon_tag));
+    check_same("o_wt_valid", LINE_W'(wt_valid), LINE_W'(twin_wt_valid));
+    if (wt_valid) begin
+      check_same("o_wt_tag", LINE_W'(wt_tag), LINE_W'(twin_wt_tag));
+      check_same("o_wt_tweak", wt_tweak, twin_wt_tweak);
+      check_same("o_wt_ue", LINE_W'(wt_ue), LINE_W'(twin_wt_ue));
+      check_same("o_wt_pass", LINE_W'(wt_pass), LINE_W'(twin_wt_pass));
+    end
+  endtask
+
+  // GATE EDGE MODEL
+  // Built from the admissions at the ports. A lookup in cycle c fills the entry register in
+  // c + 1 and round 1 in c + 2, and the second pass of a re-key line looks up in the cycle after
+  // its admission. Every gate is open in reset and while the registered enable is low, which
+  // includes the first cycle after reset.
+  task automatic find_gate(input string path, output int index);
+    index = -1;
+    foreach (gate_names[i]) if (gate_names[i] == path) index = i;
+    if (index < 0) fail($sformatf("no clock gate %s", path));
+  endtask
+
+  task automatic find_gates();
+    string top;
+    top = "tb_tweak_engine.u_dut";
+    for (int k = 1; k < NR_XTS256; k++) begin
+      find_gate($sformatf("%s.u_rd_pipe.g_stage[%0d].u_gate", top, k), rd_stage_gate[k]);
+      find_gate($sformatf("%s.u_wr_pipe.g_stage[%0d].u_gate", top, k), wr_stage_gate[k]);
+    end
+    for (int k = 1; k <= NR_XTS128; k++) begin
+      find_gate($sformatf("%s.g_copy[%0d].u_gate", top, k), copy_gate[k]);
+    end
+    find_gate({top, ".u_gate_rd_entry"}, rd_entry_gate);
+    find_gate({top, ".u_gate_wr_entry"}, wr_entry_gate);
+    foreach (gate_names[i]) begin
+      edges_base.push_back(gate_edges[i]);
+      edges_expected.push_back(0);
+    end
+  endtask
+
+  task automatic check_edges();
+    int counted;
+    counted = 0;
+    foreach (gate_names[i]) begin
+      if (!starts_with(gate_names[i], "tb_tweak_engine.u_dut.")) continue;
+      if (gate_edges[i] - edges_base[i] != edges_expected[i]) begin
+        fail($sformatf("%s: %0d edges, %0d expected", gate_names[i],
+                       gate_edges[i] - edges_base[i], edges_expected[i]));
+      end
+      counted++;
+    end
+    if (counted != 2 * (NR_XTS256 - 1) + NR_XTS128 + 2) fail("gate without a prediction");
+    $display("edges at %0d gates as expected, gating on in %0d cycles, %0d enable writes",
+             counted, gated_cycles, toggles);
+  endtask
+
+  initial begin
+    enc_pipe_model rd_pipe;
+    enc_pipe_model wr_pipe;
+    bit            rst_n_last;
+    bit            cg_enable_last;
+    bit            cg_enable_r;
+    bit            open_all;
+    bit      [1:0] rd_wait;
+    bit      [1:0] rd_wait_long;
+    bit      [1:0] wr_wait;
+    bit      [1:0] wr_wait_long;
+    bit            pass1;
+    bit            pass1_long;
+    rd_pipe = new(NR_XTS256, NR_XTS128);
+    wr_pipe = new(NR_XTS256, NR_XTS128);
+    rst_n_last = 1'b0;
+    cg_enable_last = 1'b0;
+    rd_wait = '0;
+    wr_wait = '0;
+    pass1 = 1'b0;
+    @(negedge clk);
+    find_gates();
+    forever begin
+      if (edges_wanted && !edges_done) begin
+        check_edges();
+        edges_done = 1'b1;
+      end
+      if (rst_n) twins_on = 1'b1;
+      if (twins_on) compare_twins();
+
+      cg_enable_r = rst_n_last && cg_enable_last;
+      open_all = !rst_n || !cg_enable_r;
+      if (!open_all) gated_cycles++;
+      if (rst_n) begin
+        rd_pipe.step(rd_wait[1], rd_wait_long[1]);
+        wr_pipe.step(wr_wait[1], wr_wait_long[1]);
+      end else begin
+        rd_pipe.flush();
+        wr_pipe.flush();
+      end
+      for (int k = 1; k < NR_XTS256; k++) begin
+        edges_expected[rd_stage_gate[k]] += longint'(open_all || rd_pipe.loads[k]);
+        edges_expected[wr_stage_gate[k]] += longint'(open_all || wr_pipe.loads[k]);
+      end
+      for (int k = 1; k <= NR_XTS128; k++) begin
+        edges_expected[copy_gate[k]] += longint'(open_all || wr_pipe.loads[k]);
+      end
+      edges_expected[rd_entry_gate] += longint'(open_all || (rst_n && rd_wait[0]));
+      edges_expected[wr_entry_gate] += longint'(open_all || (rst_n && wr_wait[0]));
+
+      // Lookups of this cycle
+      rd_wait = {rd_wait[0], rst_n && rd_valid};
+      rd_wait_long = {rd_wait_long[0], rd_cipher == CIPH_XTS256};
+      wr_wait = {wr_wait[0], rst_n && (wr_valid || pass1)};
+      wr_wait_long = {wr_wait_long[0], pass1 ? pass1_long : wr_cipher == CIPH_XTS256};
+      pass1 = rst_n && wr_valid && wr_job;
+      pass1_long = wr_dst_cipher == CIPH_XTS256;
+      if (!rst_n) begin
+        rd_wait = '0;
+        wr_wait = '0;
+      end
+      rst_n_last = rst_n;
+      cg_enable_last = cg_enable;
+      @(negedge clk);
+    end
+  end
+
   // CLOCK AND MAIN LOOP
   initial begin
     clk = 1'b0;
@@ -540,6 +785,15 @@ module tb_tweak_engine;
     if (!$value$plusargs("UE=%d", ue_pct)) ue_pct = 2;
     if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
     if (!$value$plusargs("JOB=%d", job_pct)) job_pct = 0;
+    if (!$value$plusargs("CG_TOGGLE=%d", toggle_every)) toggle_every = 0;
+    cg_enable = 1'b1;
+    twin_test_en = seed[0];
+    twin_cg_enable = twin_test_en;
+    twins_on = 1'b0;
+    edges_wanted = 1'b0;
+    edges_done = 1'b0;
+    toggles = 0;
+    gated_cycles = 0;
     void'($urandom(seed));
     make_keys();
     $display("%s: seed %0d, %0d cycles, rate %0d%%, XTS-256 %0d%%, bypass %0d%%, ue %0d%%",
@@ -621,6 +875,10 @@ module tb_tweak_engine;
       end
     end
     $display("%0d tweak checks", checks);
+    $display("twin engine with its gates open by %s", twin_test_en ? "i_test_en" : "i_cg_enable");
+    edges_wanted = 1'b1;
+    wait (edges_done);
+    if (gated_cycles < cycles / 4) fail("gating was on in too few cycles");
     $display("TEST PASSED");
     $finish;
   end

@@ -2,7 +2,9 @@
 module tb_write_lanes;
 
   import ime_pkg::*;
+  import ime_aes_pkg::*;
   import ime_dpi_pkg::*;
+  import tb_gate_pkg::*;
 
   localparam int KEY_SLOTS = 24;
   localparam int DRAIN_LIMIT = 4000;
@@ -79,6 +81,7 @@ module tb_write_lanes;
   int                     reset_every;
   int                     fwd_pct;
   int                     rmw_pct;
+  int                     toggle_every;  // mean cycles between writes of side A's enable
 
   // KEY STORE STAND-IN
   kid_t                   slot_kid         [KEY_SLOTS];
@@ -132,6 +135,31 @@ module tb_write_lanes;
   longint                 latency_max      [  2*MODES];
   longint                 latency_sum      [  2*MODES];
   int                     latency_count    [  2*MODES];
+
+  // CLOCK GATES
+  // Write side A runs with its gates enabled and side B beside it with every gate open, through
+  // i_cg_enable low or i_test_en high by seed.
+  logic                   cg_enable;
+  logic                   twin_cg_enable;
+  logic                   twin_test_en;
+  bit                     twins_on;
+  bit                     edges_wanted;
+  bit                     edges_done;
+  longint                 edges_base       [        $];
+  longint                 edges_expected   [        $];
+  int                     rd_stage_gate    [NR_XTS256];
+  int                     wr_stage_gate    [NR_XTS256];
+  int                     lane_stage_gate  [NR_XTS256];
+  int                     copy_gate        [NR_XTS128+1];
+  int                     rd_entry_gate;
+  int                     wr_entry_gate;
+  int                     read_ahead_gate;
+  int                     entry_gate;
+  longint                 open_all_cycles;
+  int                     mac_lines_whole;  // integrity lines that met no open-all cycle
+  int                     mac_lines_part;   // integrity lines that met a gated cycle
+  int                     toggles;
+  int                     gated_cycles;
 
   // DUT
   logic                   clk;
@@ -219,10 +247,63 @@ module tb_write_lanes;
   logic                   kg_valid;
   wr_tag_t                kg_tag;
 
+  // TWIN OUTPUTS
+  logic                   twin_rk2_req;
+  kid_t                   twin_rk2_kid;
+  logic                   twin_rk2_epoch;
+  logic                   twin_wk2_req;
+  kid_t                   twin_wk2_kid;
+  logic                   twin_wk2_epoch;
+  logic                   twin_rt_start;
+  rd_tag_t                twin_rt_start_tag;
+  logic                   twin_rt_valid;
+  rd_tag_t                twin_rt_tag;
+  block_t                 twin_rt_t0;
+  logic                   twin_rt_ue;
+  logic                   twin_wt_soon;
+  wr_tag_t                twin_wt_soon_tag;
+  logic                   twin_wt_valid;
+  wr_tag_t                twin_wt_tag;
+  line_data_t             twin_wt_tweak;
+  logic                   twin_wt_ue;
+  logic                   twin_wt_pass;
+  logic                   twin_fwd_valid;
+  rd_tag_t                twin_fwd_tag;
+  line_data_t             twin_fwd_data;
+  logic                   twin_rmw_read_en;
+  rmw_tag_t               twin_rmw_read_tag;
+  logic                   twin_wk1_req;
+  kid_t                   twin_wk1_kid;
+  logic                   twin_wk1_epoch;
+  logic                   twin_ue_valid;
+  wr_tag_t                twin_ue_tag;
+  logic                   twin_kg_valid;
+  wr_tag_t                twin_kg_tag;
+  logic                   twin_wmac_req;
+  logic                   twin_mkey_we;
+  wr_tag_t                twin_mkey_tag;
+  logic                   twin_mac_read_valid;
+  wr_tag_t                twin_mac_read_tag;
+  logic                   twin_mac_in_valid;
+  line_data_t             twin_mac_in_text;
+  kid_t                   twin_mac_in_kid;
+  line_idx_t              twin_mac_in_line;
+  wob_slot_t              twin_mac_in_slot;
+  logic                   twin_mac_out_valid;
+  wob_slot_t              twin_mac_out_slot;
+  logic       [MAC_W-1:0] twin_mac_out;
+  logic                   twin_out_valid;
+  wr_tag_t                twin_out_tag;
+  line_idx_t              twin_out_line;
+  line_data_t             twin_out_data;
+  logic       [MAC_W-1:0] twin_out_mac;
+
+  bind ime_clock_gate tb_gate_counter u_counter (.i_gclk(o_gclk));
+
   ime_tweak_engine u_tweak_engine (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_cg_enable(1'b0),
+      .i_cg_enable(cg_enable),
       .i_test_en(1'b0),
       .i_rd_valid(1'b0),
       .i_rd_tag('0),
@@ -270,7 +351,7 @@ module tb_write_lanes;
   ime_write_lanes u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_cg_enable(1'b0),
+      .i_cg_enable(cg_enable),
       .i_test_en(1'b0),
       .i_adm_valid(adm_valid),
       .i_adm_rmw(adm_rmw),
@@ -339,7 +420,7 @@ module tb_write_lanes;
   ime_mac_gen u_mac_gen (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_cg_enable(1'b0),
+      .i_cg_enable(cg_enable),
       .i_test_en(1'b0),
       .i_key_we(mkey_we),
       .i_key_tag(mkey_tag),
@@ -354,6 +435,143 @@ module tb_write_lanes;
       .o_valid(mac_out_valid),
       .o_slot(mac_out_slot),
       .o_mac(mac_out)
+  );
+
+  ime_tweak_engine u_twin_tweak_engine (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cg_enable(twin_cg_enable),
+      .i_test_en(twin_test_en),
+      .i_rd_valid(1'b0),
+      .i_rd_tag('0),
+      .i_rd_kid('0),
+      .i_rd_epoch(1'b0),
+      .i_rd_cipher(CIPH_BYPASS),
+      .i_rd_line('0),
+      .i_wr_valid(adm_valid),
+      .i_wr_tag(adm_tag),
+      .i_wr_kid(adm_kid),
+      .i_wr_epoch(adm_epoch),
+      .i_wr_cipher(adm_cipher),
+      .i_wr_line(adm_line),
+      .i_wr_job(1'b0),
+      .i_wr_dst_kid(adm_kid),
+      .i_wr_dst_epoch(adm_epoch),
+      .i_wr_dst_cipher(adm_cipher),
+      .o_rk2_req(twin_rk2_req),
+      .o_rk2_kid(twin_rk2_kid),
+      .o_rk2_epoch(twin_rk2_epoch),
+      .i_rk2_valid(1'b0),
+      .i_rk2_key('0),
+      .i_rk2_ue(1'b0),
+      .o_wk2_req(twin_wk2_req),
+      .o_wk2_kid(twin_wk2_kid),
+      .o_wk2_epoch(twin_wk2_epoch),
+      .i_wk2_valid(wk2_valid),
+      .i_wk2_key(wk2_key),
+      .i_wk2_ue(wk2_ue),
+      .o_rt_start(twin_rt_start),
+      .o_rt_start_tag(twin_rt_start_tag),
+      .o_rt_valid(twin_rt_valid),
+      .o_rt_tag(twin_rt_tag),
+      .o_rt_t0(twin_rt_t0),
+      .o_rt_ue(twin_rt_ue),
+      .o_wt_soon(twin_wt_soon),
+      .o_wt_soon_tag(twin_wt_soon_tag),
+      .o_wt_valid(twin_wt_valid),
+      .o_wt_tag(twin_wt_tag),
+      .o_wt_tweak(twin_wt_tweak),
+      .o_wt_ue(twin_wt_ue),
+      .o_wt_pass(twin_wt_pass)
+  );
+
+  ime_write_lanes u_twin_lanes (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cg_enable(twin_cg_enable),
+      .i_test_en(twin_test_en),
+      .i_adm_valid(adm_valid),
+      .i_adm_rmw(adm_rmw),
+      .i_adm_tag(adm_tag),
+      .i_adm_wr_tag(adm_wr_tag),
+      .i_adm_rmw_tag(adm_rmw_tag),
+      .i_adm_kid(adm_kid),
+      .i_adm_epoch(adm_epoch),
+      .i_adm_cipher(adm_cipher),
+      .i_adm_integrity(adm_integrity),
+      .i_adm_line(adm_line),
+      .i_adm_data(adm_data),
+      .i_wdbf_req(wdbf_req),
+      .i_wdbf_wtag(wdbf_wtag),
+      .i_wdbf_rtag(wdbf_rtag),
+      .o_fwd_valid(twin_fwd_valid),
+      .o_fwd_tag(twin_fwd_tag),
+      .o_fwd_data(twin_fwd_data),
+      .i_wt_soon(twin_wt_soon),
+      .i_wt_soon_tag(twin_wt_soon_tag),
+      .i_wt_valid(twin_wt_valid),
+      .i_wt_tag(twin_wt_tag),
+      .i_wt_tweak(twin_wt_tweak),
+      .i_wt_ue(twin_wt_ue),
+      .i_go_valid(go_valid),
+      .i_go_tag(go_tag),
+      .i_rmw_ready(rmw_ready),
+      .o_rmw_read_en(twin_rmw_read_en),
+      .o_rmw_read_tag(twin_rmw_read_tag),
+      .i_rmw_data(rmw_data),
+      .i_rmw_t0(rmw_t0),
+      .i_bank_stall_early(bank_stall_early),
+      .o_wk1_req(twin_wk1_req),
+      .o_wk1_kid(twin_wk1_kid),
+      .o_wk1_epoch(twin_wk1_epoch),
+      .i_wk1_valid(wk1_valid),
+      .i_wk1_key(wk1_key),
+      .i_wk1_ue(wk1_ue),
+      .o_ue_valid(twin_ue_valid),
+      .o_ue_tag(twin_ue_tag),
+      .o_kg_valid(twin_kg_valid),
+      .o_kg_tag(twin_kg_tag),
+      .o_wmac_req(twin_wmac_req),
+      .i_wmac_valid(wmac_valid),
+      .i_wmac_ue(wmac_ue),
+      .o_mkey_we(twin_mkey_we),
+      .o_mkey_tag(twin_mkey_tag),
+      .o_mac_read_valid(twin_mac_read_valid),
+      .o_mac_read_tag(twin_mac_read_tag),
+      .o_mac_valid(twin_mac_in_valid),
+      .o_mac_text(twin_mac_in_text),
+      .o_mac_kid(twin_mac_in_kid),
+      .o_mac_line(twin_mac_in_line),
+      .o_mac_slot(twin_mac_in_slot),
+      .i_mac_valid(twin_mac_out_valid),
+      .i_mac_slot(twin_mac_out_slot),
+      .i_mac(twin_mac_out),
+      .o_out_valid(twin_out_valid),
+      .o_out_tag(twin_out_tag),
+      .o_out_line(twin_out_line),
+      .o_out_data(twin_out_data),
+      .o_out_mac(twin_out_mac),
+      .i_out_ready(out_ready)
+  );
+
+  ime_mac_gen u_twin_mac_gen (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cg_enable(twin_cg_enable),
+      .i_test_en(twin_test_en),
+      .i_key_we(twin_mkey_we),
+      .i_key_tag(twin_mkey_tag),
+      .i_key(wmac_key),
+      .i_read_valid(twin_mac_read_valid),
+      .i_read_tag(twin_mac_read_tag),
+      .i_valid(twin_mac_in_valid),
+      .i_text(twin_mac_in_text),
+      .i_kid(twin_mac_in_kid),
+      .i_line(twin_mac_in_line),
+      .i_slot(twin_mac_in_slot),
+      .o_valid(twin_mac_out_valid),
+      .o_slot(twin_mac_out_slot),
+      .o_mac(twin_mac_out)
   );
 
   // CHECKING
@@ -813,6 +1031,11 @@ module tb_write_lanes;
 
     out_ready        <= percent() < ready_pct;
 
+    if (toggle_every > 0 && $urandom_range(toggle_every - 1, 0) == 0) begin
+      cg_enable <= !cg_enable;
+      toggles++;
+    end
+
     adm_valid        <= 1'b0;
     adm_rmw          <= 1'b0;
     adm_data         <= {LINE_W / 32{$urandom()}};
@@ -913,6 +1136,265 @@ module tb_write_lanes;
     drive_inputs();
   endtask
 
+  // TWIN COMPARE
+  task automatic check_same(input string name, input logic [LINE_W-1:0] gated,
+                            input logic [LINE_W-1:0] open);
+    if (gated !== open) fail($sformatf("%s differs: gated %h, open %h", name, gated, open));
+  endtask
+
+  task automatic compare_tweak_engines();
+    check_same("o_rk2_req", LINE_W'(rk2_req), LINE_W'(twin_rk2_req));
+    if (rk2_req) begin
+      check_same("o_rk2_kid", LINE_W'(rk2_kid), LINE_W'(twin_rk2_kid));
+      check_same("o_rk2_epoch", LINE_W'(rk2_epoch), LINE_W'(twin_rk2_epoch));
+    end
+    check_same("o_rt_start", LINE_W'(rt_start), LINE_W'(twin_rt_start));
+    if (rt_start) check_same("o_rt_start_tag", LINE_W'(rt_start_tag), LINE_W'(twin_rt_start_tag));
+    check_same("o_rt_valid", LINE_W'(rt_valid), LINE_W'(twin_rt_valid));
+    if (rt_valid) begin
+      check_same("o_rt_tag", LINE_W'(rt_tag), LINE_W'(twin_rt_tag));
+      check_same("o_rt_t0", LINE_W'(rt_t0), LINE_W'(twin_rt_t0));
+      check_same("o_rt_ue", LINE_W'(rt_ue), LINE_W'(twin_rt_ue));
+    end
+    check_same("o_wk2_req", LINE_W'(wk2_req), LINE_W'(twin_wk2_req));
+    if (wk2_req) begin
+      check_same("o_wk2_kid", LINE_W'(wk2_kid), LINE_W'(twin_wk2_kid));
+      check_same("o_wk2_epoch", LINE_W'(wk2_epoch), LINE_W'(twin_wk2_epoch));
+    end
+    check_same("o_wt_soon", LINE_W'(wt_soon), LINE_W'(twin_wt_soon));
+    if (wt_soon) check_same("o_wt_soon_tag", LINE_W'(wt_soon_tag), LINE_W'(twin_wt_soon_tag));
+    check_same("o_wt_valid", LINE_W'(wt_valid), LINE_W'(twin_wt_valid));
+    if (wt_valid) begin
+      check_same("o_wt_tag", LINE_W'(wt_tag), LINE_W'(twin_wt_tag));
+      check_same("o_wt_tweak", wt_tweak, twin_wt_tweak);
+      check_same("o_wt_ue", LINE_W'(wt_ue), LINE_W'(twin_wt_ue));
+      check_same("o_wt_pass", LINE_W'(wt_pass), LINE_W'(twin_wt_pass));
+    end
+  endtask
+
+  task automatic compare_lanes();
+    check_same("o_fwd_valid", LINE_W'(fwd_valid), LINE_W'(twin_fwd_valid));
+    if (fwd_valid) begin
+      check_same("o_fwd_tag", LINE_W'(fwd_tag), LINE_W'(twin_fwd_tag));
+      check_same("o_fwd_data", fwd_data, twin_fwd_data);
+    end
+    check_same("o_rmw_read_en", LINE_W'(rmw_read_en), LINE_W'(twin_rmw_read_en));
+    if (rmw_read_en) check_same("o_rmw_read_tag", LINE_W'(rmw_read_tag), LINE_W'(twin_rmw_read_tag));
+    check_same("o_wk1_req", LINE_W'(wk1_req), LINE_W'(twin_wk1_req));
+    if (wk1_req) begin
+      check_same("o_wk1_kid", LINE_W'(wk1_kid), LINE_W'(twin_wk1_kid));
+      check_same("o_wk1_epoch", LINE_W'(wk1_epoch), LINE_W'(twin_wk1_epoch));
+    end
+    check_same("o_ue_valid", LINE_W'(ue_valid), LINE_W'(twin_ue_valid));
+    if (ue_valid) check_same("o_ue_tag", LINE_W'(ue_tag), LINE_W'(twin_ue_tag));
+    check_same("o_kg_valid", LINE_W'(kg_valid), LINE_W'(twin_kg_valid));
+    if (kg_valid) check_same("o_kg_tag", LINE_W'(kg_tag), LINE_W'(twin_kg_tag));
+    check_same("o_wmac_req", LINE_W'(wmac_req), LINE_W'(twin_wmac_req));
+    check_same("o_mkey_we", LINE_W'(mkey_we), LINE_W'(twin_mkey_we));
+    if (mkey_we) check_same("o_mkey_tag", LINE_W'(mkey_tag), LINE_W'(twin_mkey_tag));
+    check_same("o_mac_read_valid", LINE_W'(mac_read_valid), LINE_W'(twin_mac_read_valid));
+    if (mac_read_valid)
+      check_same("o_mac_read_tag", LINE_W'(mac_read_tag), LINE_W'(twin_mac_read_tag));
+    check_same("o_mac_valid", LINE_W'(mac_in_valid), LINE_W'(twin_mac_in_valid));
+    if (mac_in_valid) begin
+      check_same("o_mac_text", mac_in_text, twin_mac_in_text);
+      check_same("o_mac_kid", LINE_W'(mac_in_kid), LINE_W'(twin_mac_in_kid));
+      check_same("o_mac_line", LINE_W'(mac_in_line), LINE_W'(twin_mac_in_line));
+      check_same("o_mac_slot", LINE_W'(mac_in_slot), LINE_W'(twin_mac_in_slot));
+    end
+    check_same("o_out_valid", LINE_W'(out_valid), LINE_W'(twin_out_valid));
+    if (out_valid) begin
+      check_same("o_out_tag", LINE_W'(out_tag), LINE_W'(twin_out_tag));
+      check_same("o_out_line", LINE_W'(out_line), LINE_W'(twin_out_line));
+      check_same("o_out_data", out_data, twin_out_data);
+      check_same("o_out_mac", LINE_W'(out_mac), LINE_W'(twin_out_mac));
+    end
+    check_same("MAC unit o_valid", LINE_W'(mac_out_valid), LINE_W'(twin_mac_out_valid));
+    if (mac_out_valid) begin
+      check_same("MAC unit o_slot", LINE_W'(mac_out_slot), LINE_W'(twin_mac_out_slot));
+      check_same("MAC unit o_mac", LINE_W'(mac_out), LINE_W'(twin_mac_out));
+    end
+  endtask
+
+  // GATE EDGE MODEL
+  // Built from the admissions and the W-K1 lookups at the ports. A W-K2 lookup in cycle c fills
+  // the tweak entry register in c + 1 and round 1 in c + 2. A W-K1 lookup in cycle c fills the
+  // read-ahead register in c + 1, the entry register in c + 2 when both key words come back
+  // good, and round 1 of the lanes in c + 3. Every gate is open in reset and while the
+  // registered enable is low, which includes the first cycle after reset. The gates of the MAC
+  // unit are found by path, and each must open once for every integrity line that enters it.
+  task automatic find_gate(input string path, output int index);
+    index = -1;
+    foreach (gate_names[i]) if (gate_names[i] == path) index = i;
+    if (index < 0) fail($sformatf("no clock gate %s", path));
+  endtask
+
+  task automatic find_gates();
+    string tweak;
+    string lanes;
+    tweak = "tb_write_lanes.u_tweak_engine";
+    lanes = "tb_write_lanes.u_dut";
+    for (int k = 1; k < NR_XTS256; k++) begin
+      find_gate($sformatf("%s.u_rd_pipe.g_stage[%0d].u_gate", tweak, k), rd_stage_gate[k]);
+      find_gate($sformatf("%s.u_wr_pipe.g_stage[%0d].u_gate", tweak, k), wr_stage_gate[k]);
+      find_gate($sformatf("%s.u_lanes.g_stage[%0d].u_gate", lanes, k), lane_stage_gate[k]);
+    end
+    for (int k = 1; k <= NR_XTS128; k++) begin
+      find_gate($sformatf("%s.g_copy[%0d].u_gate", tweak, k), copy_gate[k]);
+    end
+    find_gate({tweak, ".u_gate_rd_entry"}, rd_entry_gate);
+    find_gate({tweak, ".u_gate_wr_entry"}, wr_entry_gate);
+    find_gate({lanes, ".u_gate_read_ahead"}, read_ahead_gate);
+    find_gate({lanes, ".u_gate_entry"}, entry_gate);
+    foreach (gate_names[i]) begin
+      edges_base.push_back(gate_edges[i]);
+      edges_expected.push_back(0);
+    end
+  endtask
+
+  task automatic check_edges();
+    int     counted;
+    int     mac_gates;
+    longint edges;
+    counted   = 0;
+    mac_gates = 0;
+    foreach (gate_names[i]) begin
+      edges = gate_edges[i] - edges_base[i];
+      if (starts_with(gate_names[i], "tb_write_lanes.u_tweak_engine.")
+          || starts_with(gate_names[i], "tb_write_lanes.u_dut.")) begin
+        if (edges != edges_expected[i]) begin
+          fail($sformatf("%s: %0d edges, %0d expected", gate_names[i], edges, edges_expected[i]));
+        end
+        counted++;
+      end else if (starts_with(gate_names[i], "tb_write_lanes.u_mac_gen.")) begin
+        // A line cut by reset or by an enable write may or may not open a given stage.
+        if (edges < open_all_cycles + mac_lines_whole || edges > open_all_cycles + mac_lines_part)
+        begin
+          fail($sformatf("%s: %0d edges, %0d open-all cycles and %0d to %0d integrity lines",
+                         gate_names[i], edges, open_all_cycles, mac_lines_whole, mac_lines_part));
+        end
+        mac_gates++;
+      end
+    end
+    if (counted != 3 * (NR_XTS256 - 1) + NR_XTS128 + 4) fail("gate without a prediction");
+    $display("  edges as expected at %0d gates of the tweak engine and the write lanes", counted);
+    $display("  %0d gates in the MAC unit, %0d integrity lines in it (%0d not cut)", mac_gates,
+             mac_lines_part, mac_lines_whole);
+    $display("  gating on in %0d cycles, %0d enable writes, twin open by %s", gated_cycles,
+             toggles, twin_test_en ? "i_test_en" : "i_cg_enable");
+  endtask
+
+  initial begin
+    enc_pipe_model rd_pipe;
+    enc_pipe_model wr_pipe;
+    enc_pipe_model lane_pipe;
+    bit            rst_n_last;
+    bit            cg_enable_last;
+    bit            cg_enable_r;
+    bit            open_all;
+    bit            open_all_last;
+    bit      [1:0] wr_wait;
+    bit      [1:0] wr_wait_long;
+    bit      [1:0] k1_wait;
+    bit      [1:0] k1_wait_long;
+    bit            lane_enter;
+    bit            lane_long;
+    bit            good;
+    longint        mac_start    [$];
+    bit            mac_met_open [$];
+    bit            mac_met_gated[$];
+    longint        cycle;
+    rd_pipe = new(NR_XTS256, NR_XTS128);
+    wr_pipe = new(NR_XTS256, NR_XTS128);
+    lane_pipe = new(NR_XTS256, NR_XTS128);
+    rst_n_last = 1'b0;
+    cg_enable_last = 1'b0;
+    open_all_last = 1'b1;
+    wr_wait = '0;
+    k1_wait = '0;
+    lane_enter = 1'b0;
+    lane_long = 1'b0;
+    cycle = 0;
+    @(negedge clk);
+    find_gates();
+    forever begin
+      if (edges_wanted && !edges_done) begin
+        check_edges();
+        edges_done = 1'b1;
+      end
+      if (rst_n) twins_on = 1'b1;
+      if (twins_on) begin
+        compare_tweak_engines();
+        compare_lanes();
+      end
+
+      cg_enable_r = rst_n_last && cg_enable_last;
+      open_all = !rst_n || !cg_enable_r;
+      if (open_all) open_all_cycles++;
+      else gated_cycles++;
+
+      // Stage loads of this cycle
+      good = rst_n && k1_wait[1] && !wk1_ue && !(wmac_valid && wmac_ue);
+      if (rst_n) begin
+        rd_pipe.step(1'b0, 1'b0);
+        wr_pipe.step(wr_wait[1], wr_wait_long[1]);
+        lane_pipe.step(lane_enter, lane_long);
+      end else begin
+        rd_pipe.flush();
+        wr_pipe.flush();
+        lane_pipe.flush();
+      end
+      for (int k = 1; k < NR_XTS256; k++) begin
+        edges_expected[rd_stage_gate[k]] += longint'(open_all || rd_pipe.loads[k]);
+        edges_expected[wr_stage_gate[k]] += longint'(open_all || wr_pipe.loads[k]);
+        edges_expected[lane_stage_gate[k]] += longint'(open_all || lane_pipe.loads[k]);
+      end
+      for (int k = 1; k <= NR_XTS128; k++) begin
+        edges_expected[copy_gate[k]] += longint'(open_all || wr_pipe.loads[k]);
+      end
+      edges_expected[rd_entry_gate] += longint'(open_all);
+      edges_expected[wr_entry_gate] += longint'(open_all || (rst_n && wr_wait[0]));
+      edges_expected[read_ahead_gate] += longint'(open_all || (rst_n && k1_wait[0]));
+      edges_expected[entry_gate] += longint'(open_all || good);
+
+      // Integrity lines in the MAC unit, from the key read a cycle ahead to the MAC out
+      if (rst_n && mac_in_valid) begin
+        mac_start.push_back(cycle);
+        mac_met_open.push_back(open_all_last);
+        mac_met_gated.push_back(!open_all_last);
+      end
+      foreach (mac_start[i]) begin
+        mac_met_open[i]  |= open_all;
+        mac_met_gated[i] |= !open_all;
+      end
+      while (mac_start.size() > 0 && mac_start[0] + MAC_LATENCY <= cycle) begin
+        if (!mac_met_open[0]) mac_lines_whole++;
+        if (mac_met_gated[0]) mac_lines_part++;
+        void'(mac_start.pop_front());
+        void'(mac_met_open.pop_front());
+        void'(mac_met_gated.pop_front());
+      end
+
+      // Lookups of this cycle
+      lane_enter = good;
+      lane_long = k1_wait_long[1];
+      wr_wait = {wr_wait[0], rst_n && adm_valid};
+      wr_wait_long = {wr_wait_long[0], adm_cipher == CIPH_XTS256};
+      k1_wait = {k1_wait[0], rst_n && wk1_req};
+      k1_wait_long = {k1_wait_long[0], wk1_req && slot_cipher[slot_of(wk1_kid)] == CIPH_XTS256};
+      if (!rst_n) begin
+        wr_wait = '0;
+        k1_wait = '0;
+        lane_enter = 1'b0;
+      end
+      rst_n_last = rst_n;
+      cg_enable_last = cg_enable;
+      open_all_last = open_all;
+      cycle++;
+      @(negedge clk);
+    end
+  end
+
   // CLOCK AND MAIN LOOP
   initial begin
     clk = 1'b0;
@@ -941,6 +1423,18 @@ module tb_write_lanes;
     if (!$value$plusargs("RESET_EVERY=%d", reset_every)) reset_every = 0;
     if (!$value$plusargs("FWD=%d", fwd_pct)) fwd_pct = 0;
     if (!$value$plusargs("RMW=%d", rmw_pct)) rmw_pct = 0;
+    if (!$value$plusargs("CG_TOGGLE=%d", toggle_every)) toggle_every = 0;
+    cg_enable = 1'b1;
+    twin_test_en = seed[0];
+    twin_cg_enable = twin_test_en;
+    twins_on = 1'b0;
+    edges_wanted = 1'b0;
+    edges_done = 1'b0;
+    open_all_cycles = 0;
+    mac_lines_whole = 0;
+    mac_lines_part = 0;
+    toggles = 0;
+    gated_cycles = 0;
     void'($urandom(seed));
     make_keys();
     $display(
@@ -1074,6 +1568,10 @@ module tb_write_lanes;
              real'(window_writes) / real'(cycles));
     if (real'(window_writes) < real'(cycles) * real'(min_rate_pct) / 100.0)
       fail("throughput below target");
+    edges_wanted = 1'b1;
+    wait (edges_done);
+    if (gated_cycles < cycles / 4) fail("gating was on in too few cycles");
+    if (integrity_pct > 0 && mac_lines_whole == 0) fail("no integrity line met the MAC gates");
     $display("TEST PASSED");
     $finish;
   end
