@@ -315,8 +315,7 @@ module tb_aes;
     end
   endtask
 
-  task automatic check_same(input string name, input logic [255:0] gated,
-                            input logic [255:0] open);
+  task automatic check_same(input string name, input logic [255:0] gated, input logic [255:0] open);
     if (gated !== open) fail($sformatf("%s differs: gated %h, open %h", name, gated, open));
   endtask
 
@@ -336,21 +335,21 @@ module tb_aes;
   // Register r of pipe A must see an edge exactly in the cycles in which round r holds a line or
   // the gates are held open.
   task automatic test_pipe128();
-    pipe_line_t                   expected     [$];
-    pipe_line_t                   line;
-    logic       [          127:0] model_out;
-    logic       [PIPE_SIDE_W-1:0] soon_side_r;
-    logic                         soon_valid_r;
-    key_t                         key;
-    block_t     [ PIPE_LANES-1:0] plain;
-    int                           cycle;
-    int                           lines;
-    int                           toggle_every;
-    enc_pipe_model                model;
-    int                           stage_gate    [NR_XTS128];
-    longint                       edges_base    [NR_XTS128];
-    longint                       edges_expected[NR_XTS128];
-    int                           gated_cycles;
+    pipe_line_t                      expected      [        $];
+    pipe_line_t                      line;
+    logic          [          127:0] model_out;
+    logic          [PIPE_SIDE_W-1:0] soon_side_r;
+    logic                            soon_valid_r;
+    key_t                            key;
+    block_t        [ PIPE_LANES-1:0] plain;
+    int                              cycle;
+    int                              lines;
+    int                              toggle_every;
+    enc_pipe_model                   model;
+    int                              stage_gate    [NR_XTS128];
+    longint                          edges_base    [NR_XTS128];
+    longint                          edges_expected[NR_XTS128];
+    int                              gated_cycles;
 
     if (!$value$plusargs("CG_TOGGLE=%d", toggle_every)) toggle_every = 0;
     twin_test_en = seed[0];
@@ -367,7 +366,7 @@ module tb_aes;
     for (int k = 1; k < NR_XTS128; k++) begin
       stage_gate[k] = -1;
       foreach (gate_names[i])
-        if (gate_names[i] == $sformatf("tb_aes.u_pipe128.g_stage[%0d].u_gate", k)) stage_gate[k] = i;
+      if (gate_names[i] == $sformatf("tb_aes.u_pipe128.g_stage[%0d].u_gate", k)) stage_gate[k] = i;
       if (stage_gate[k] < 0) fail($sformatf("no clock gate for register %0d", k));
     end
     foreach (gate_names[i])
@@ -412,7 +411,8 @@ module tb_aes;
       if (toggle_every > 0 && $urandom_range(toggle_every - 1, 0) == 0) gate_open = !gate_open;
       if (!gate_open) gated_cycles++;
       model.step(pipe_valid, 1'b0);
-      for (int k = 1; k < NR_XTS128; k++) edges_expected[k] += longint'(gate_open || model.loads[k]);
+      for (int k = 1; k < NR_XTS128; k++)
+      edges_expected[k] += longint'(gate_open || model.loads[k]);
       if (pipe_valid) begin
         line.bypass = pipe_bypass;
         line.side   = pipe_side;
@@ -430,8 +430,12 @@ module tb_aes;
     $display("%0d lines through the AES-128 pipe", lines);
     for (int k = 1; k < NR_XTS128; k++) begin
       if (gate_edges[stage_gate[k]] - edges_base[k] != edges_expected[k]) begin
-        fail($sformatf("register %0d: %0d edges, %0d expected", k,
-                       gate_edges[stage_gate[k]] - edges_base[k], edges_expected[k]));
+        fail($sformatf(
+             "register %0d: %0d edges, %0d expected",
+             k,
+             gate_edges[stage_gate[k]] - edges_base[k],
+             edges_expected[k]
+             ));
       end
     end
     if (gated_cycles < 1000) fail("gating was on in too few cycles");

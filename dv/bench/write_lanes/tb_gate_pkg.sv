@@ -2,7 +2,7 @@
 package tb_gate_pkg;
 
   // GATE REGISTRY
-  string  gate_names[$];
+  string gate_names[$];
   longint gate_edges[$];
 
   function automatic int enrol(input string path);
