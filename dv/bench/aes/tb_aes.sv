@@ -453,7 +453,7 @@ module tb_aes;
       "aes_gf_products": test_gf_products();
       "aes_sbox": test_sbox();
       "aes_fips": test_fips();
-      "aes_pipe128": test_pipe128();
+      "aes_pipe128", "aes_pipe128_cg_toggle": test_pipe128();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%0d checks", checks);
