@@ -1130,3 +1130,52 @@ Verification
 The reference model applies the remap rule and the holes. A host read returns the last plaintext written to its line whichever key the line holds, so the plaintext checks keep their order rules. The stored ciphertext is checked at the controller. A write of a region line that reaches the controller before the job's write of that line must be under SRC and one after it under DST, and the job's own write must carry the line's last plaintext under DST. At DONE every region line but the holes decrypts under DST, and no line outside the region has changed.
 
 ``ime_rekey`` has a testbench of its own against a behavioural model (``rekey_unit_*``), and the tweak engine, RMW engine, tracker, regulator, key unit, read lanes and CSR benches each have tests of their re-key parts (``tweak_job_passes``, ``rmw_engine_job_order``, ``trk_rekey``, ``reg_job_wait``, ``ku_rekey_held``, ``read_lanes_rekey``, ``csr_rekey`` among them). The top-level tests are listed in ``dv/tests/rekey.list``.
+
+Clock gating
+------------
+
+The line pipes hold most of the engine's flops and, without gating, load every cycle whether a line is in them or not. We stop the clock of a pipe stage register in every cycle in which no line enters it. Nothing at the ports changes, not by one cycle.
+
+Gates and enables
+~~~~~~~~~~~~~~~~~
+
+Each gate is an ``ime_clock_gate`` and clocks one register bank, the whole set of fields that moves with a line through one stage. The four lanes of a direction always carry the four blocks of one line, so one gate serves all four. A gate is open for the next rising edge when its enable is high while the clock is low. The enable is the bank's own load term ORed with ``gate_open``, and the cell's test enable is ``i_test_en``. Each gated unit registers CG_CTRL.ENABLE once (``cg_enable_r``, reset 0) and forms ``gate_open = !i_rst_n || !cg_enable_r``, so every gate is open in reset and while gating is disabled. The CSR block adds one register between the field and the units, so a CG_CTRL write reaches the gates a few cycles after its access phase. Every load term leaves a flop through a few gates.
+
+===================================================== ======== ==========================================================
+Gate                                                  Count    Load term
+===================================================== ======== ==========================================================
+``ime_aes_enc_pipe`` ``g_stage[k].u_gate``            13 or 9  the valid of round k's input, and for k = 10 that valid and not the early exit
+``ime_read_pipe`` ``g_stage[s].u_gate``               28       the valid of stage s-1, and for s = 21 that valid and not the early exit
+tweak engine ``g_copy[k].u_gate``                     10       the next value of the copy chain's valid bit k (same tap rule)
+tweak engine ``u_gate_rd_entry``, ``u_gate_wr_entry`` 2        the registered wait valid of each pipe
+write lanes ``u_gate_read_ahead``                     1        the fetch valid of the read-ahead cycle (the whitened data and key)
+write lanes ``u_gate_entry``                          1        lane entry (P xor K0 and the entry fields)
+read lanes ``u_gate_capture``, ``u_gate_secded``      2        the R beat, and the valid of the capture stage
+MAC core ``u_gate_<stage>_side``                      4        the stage valid (inner, outer, folded, output)
+MAC core ``u_gate_<stage>_data``                      4        the stage valid and the line's check bit (output: the AES exit)
+MAC core ``g_chain[k].u_gate_side``                   9        the side chain's valid of the stage before
+key unit ``u_gate_staging``                           1        a taken KEY_DATA write, or the command state not idle
+key unit ``u_gate_command``                           1        the command state not idle
+===================================================== ======== ==========================================================
+
+The engine has five encrypt pipes (the write lanes and the two tweak pipes with 13 gates, the AES-128 of each MAC core with 9) and one inverse pipe. The valid bits and every control flop (state machines, counters, pointers, credits, the tweak engine's copy valids, the fetch mark chain of the read lanes) stay on the free-running clock with their synchronous reset. So do the registers that load on admission inputs that arrive late in the cycle, the write lanes' lookup and fetch registers and the tweak engine's wait registers, because their load term would come too late for a gate enable. The CAM, tracker, intakes, regulator, re-key engine, RMW engine, downstream port, CSR block and key store are not gated, and the RAM macros have their own enables.
+
+A line that leaves at an early tap does not enter the register after it, so that register's enable is its input valid and not the tap's exit. Bypass lines take the XTS-128 tap. A line that rides past the tap because the tap's exit slot is taken enters every register and opens every gate on its way. One line alone therefore opens encrypt registers 1 to 9 (XTS-128 and bypass) or 1 to 13 (XTS-256), inverse registers 1 to 20 or 1 to 28, and the MAC's AES registers 1 to 9.
+
+The MAC core takes every R beat on the read side, and its side fields (fetch mark, tag, outcome code, check bit) carry each line's outcome code to the outcome store, which every read and fetch reads at its lane exit. Its side banks are therefore gated by the stage valid alone, and only its data banks (products, tail, Km, AES state and key window) by the stage valid and the check bit. Only a checked line enters the core's AES-128 pipe. The side fields of every line run beside it in a side chain of the same depth, so a line leaves the core ``MAC_LATENCY`` cycles after it entered, as before. The generator ties the check bit high, because every line it takes has integrity.
+
+In the key unit the staging gate must be open whenever the command state is not idle, because the entropy draw writes the staging words in the draw state, and a cancelling zeroize and the end of every command clear them. The command gate clocks the expander's window and round state and the AES state that derives H and Km, and is open while a command runs. The expander gets that gated clock as ``i_window_clk``. Both banks keep their synchronous reset and wipe terms, which take effect because the gates are open in reset and while a command runs.
+
+A gated register holds its last line when its stage is empty. Every reader of a gated field qualifies it with the stage's valid. The write lanes' tag of a key read error (``key_event_tag_r``) must load for lines that are dropped at entry as well, so it stays on the free-running clock.
+
+Gate cell
+~~~~~~~~~
+
+``ime_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` under ``IME_SYNTH_MACROS``, which ``make synth`` and the layout configuration define. It is a latch-based integrated gate with its enable sampled while the clock is low, and its SE pin takes ``i_test_en``. The platform marks the ICG cells don't-use and maps the flow's own clock gate module to a wire, so the wrapper instantiates the cell itself, and the layout configuration of a gated unit takes ICG off the don't-use list. No gate is built from a generic latch and AND.
+
+In simulation the wrapper is a latch, transparent while the clock is low, ANDed with the clock by a continuous assignment. Verilator schedules such a derived clock in the same time step as its source, so a gated flop samples the values of the cycle before and never the value that a free-running flop writes on the same edge. A clock made by a nonblocking assignment would race the flops on the source clock and is not used. ``make elab`` excepts only this latch from its no-latch check.
+
+Verification
+~~~~~~~~~~~~
+
+Each gated unit's testbench runs two copies of the unit side by side on the same stimulus, one with its gates enabled and one with them held open (by ``i_test_en`` on odd seeds and by a cleared enable on even seeds). It compares every control output in every cycle and every payload in every cycle its valid is high. This finds a reader of an empty stage. The same benches count the rising edges at every gate output, through a probe bound into ``ime_clock_gate``, and compare each count with the one they derive from the lines they sent into each stage, which finds an enable stuck open. At the top, every test runs with the gates on. The twin-top bench runs a gated top beside one with ``i_test_en`` high on the same stimulus and compares every port in every cycle.
