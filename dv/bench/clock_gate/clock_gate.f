@@ -1,0 +1,1 @@
+dv/bench/clock_gate/tb_clock_gate.sv
