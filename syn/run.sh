@@ -111,20 +111,29 @@ for name in "${names[@]}"; do
   cells=$(awk '$3 == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$out/stat.rpt" 2>/dev/null)
   area=$(awk '/^ *Chip area for module/ { print $NF; exit }' "$out/stat.rpt" 2>/dev/null)
   read -r wall peak_kb <"$out/time.txt" 2>/dev/null || { wall=""; peak_kb=""; }
-  read_log "$out/sta.log" "$name" "WNS TNS FAILING PATH"
+  read_log "$out/sta.log" "$name" "GATES FLOPS LATCHES WNS TNS FAILING PATH"
   wns=${value[WNS]:-}
-  if [[ -z "$cells" || -z "$area" || -z "$wns" || -z "$wall" || ${count[PATH]:-0} -lt 10 || $unparsed -ne 0 ]]; then
+  read -r gates timed enable_slack <<<"${value[GATES]:-}"
+  read -r flops gated clocked <<<"${value[FLOPS]:-}"
+  latches=${value[LATCHES]:-}
+  ((${latches:-0} != 0)) && { echo "$name: $latches latch cells that are not clock gates"; status=1; }
+  if [[ -z "$cells" || -z "$area" || -z "$wns" || -z "$wall" || ${count[PATH]:-0} -lt 10 || $unparsed -ne 0 ||
+    -z "$timed" || -z "$clocked" || -z "$latches" ]]; then
     echo "$name: report incomplete (see $out)"
     status=1
     continue
   fi
   negative "$wns" && { echo "$name: setup slack $wns ps is negative"; status=1; }
-  table+=$(printf '%-18s %9s %12s %10s %8s %8s' "$name" "$cells" "$area" "$wns" "$wall" "$((peak_kb / 1024))")$'\n'
+  ((timed != gates)) && { echo "$name: $((gates - timed)) of $gates clock gate enables are not timed"; status=1; }
+  ((clocked != flops)) && { echo "$name: $((flops - clocked)) of $flops flops are not clocked by clk"; status=1; }
+  table+=$(printf '%-18s %9s %12s %10s %8s %8s %6s %8s %8s %10s' "$name" "$cells" "$area" "$wns" "$wall" \
+    "$((peak_kb / 1024))" "$gates" "$flops" "$gated" "$enable_slack")$'\n'
   paths+=$(printf '%s' "${lines[PATH]}" | while read -r rest; do printf '  %-18s %s\n' "$name" "$rest"; done)$'\n'
 done
 if [[ ${#names[@]} -ne 0 ]]; then
   echo
-  printf '%-18s %9s %12s %10s %8s %8s\n' unit cells "area um2" "WNS ps" "synth s" "peak MB"
+  printf '%-18s %9s %12s %10s %8s %8s %6s %8s %8s %10s\n' unit cells "area um2" "WNS ps" "synth s" "peak MB" \
+    ICG flops gated "enable ps"
   printf '%s' "$table"
   echo
   echo "Worst paths (slack ps, start, end)"

@@ -31,6 +31,40 @@ foreach inst [get_cells *] {
   }
 }
 
+# CLOCK GATES AND REGISTERS
+# An ICG's enable is a clock gating check against the cell's own setup, and its clock arc carries
+# clk to the flops behind it. A latch cell other than an ICG is never expected.
+if {$units eq ""} {
+  set gates [get_cells -quiet -filter "ref_name =~ ICG*" *]
+  set flops [all_registers -cells -edge_triggered]
+  array set is_flop {}
+  foreach flop $flops { set is_flop([get_full_name $flop]) 1 }
+  set gated 0
+  set timed 0
+  set worst ""
+  foreach gate $gates {
+    set gclk [get_nets -of_objects [get_pins -of_objects $gate -filter "direction == output"]]
+    foreach pin [get_pins -quiet -of_objects $gclk -filter "direction == input"] {
+      if {[info exists is_flop([get_full_name [get_cells -of_objects $pin]])]} { incr gated }
+    }
+    set path [find_timing_paths -path_delay max -to [get_pins -of_objects $gate -filter "name == ENA"]]
+    if {$path ne ""} {
+      incr timed
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} { set worst $slack }
+    }
+  }
+  set latches 0
+  foreach cell [all_registers -cells -level_sensitive] {
+    if {![string match ICG* [get_property $cell ref_name]]} { incr latches }
+  }
+  set clocked [llength [all_registers -cells -edge_triggered -clock clk]]
+  if {$worst ne ""} { set worst [format %.1f $worst] } else { set worst - }
+  puts "GATES [llength $gates] $timed $worst"
+  puts "FLOPS [llength $flops] $gated $clocked"
+  puts "LATCHES $latches"
+}
+
 # SUMMARY
 # The pins of a path come from its end back to its start.
 proc unit_chain {path} {

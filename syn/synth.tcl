@@ -57,6 +57,7 @@ foreach unit $units {
 }
 yosys hierarchy -check -top $module
 yosys chformal -remove
+set gates [llength [split [string trim [yosys tee -q -s result.string select -list t:ICG*]] "\n"]]
 
 # GENERIC SYNTHESIS
 yosys synth -top $module -flatten -noabc
@@ -83,7 +84,9 @@ yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # REPORTS
+# Every ime_clock_gate instance must still be its ICG cell.
 yosys check -assert -mapped
+yosys select -assert-count $gates t:ICG*
 set stat_libs {}
 foreach lib [concat $cell_libs $macro_libs] { lappend stat_libs -liberty $lib }
 yosys tee -q -o $out/stat.rpt stat {*}$stat_libs
