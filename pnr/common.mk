@@ -12,6 +12,12 @@ export VERILOG_DEFINES = -D IME_SYNTH_MACROS
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# CLOCK GATES
+# The platform's config.mk marks ICG* don't-use and is read after this file, so the list is set
+# here with override and without ICG*. The ICG cells of ime_clock_gate can then be resized and
+# built into the clock tree.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
 # RAM MACROS
 IME_MACROS = fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(IME_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
