@@ -12,6 +12,10 @@ set latches {t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u}
 yosys read_slang --top ime_top --blackboxed-module ime_clock_gate {*}$files
 yosys hierarchy -check -top ime_top
 yosys proc
+foreach latch [split [string trim [yosys tee -q -s result.string select -list {*}$latches]] "\n"] {
+  lassign [split $latch /] module cell
+  puts "latch $latch from [rtlil::get_attr -string $module $cell src]"
+}
 yosys select -assert-none {*}$latches
 yosys flatten
 yosys opt_clean
