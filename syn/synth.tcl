@@ -84,9 +84,10 @@ yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # REPORTS
-# Every ime_clock_gate instance must still be its ICG cell.
-yosys check -assert -mapped
+# An ICG whose flops were all removed is dropped as well, so every gate of the RTL must still be
+# its cell here.
 yosys select -assert-count $gates t:ICG*
+yosys check -assert -mapped
 set stat_libs {}
 foreach lib [concat $cell_libs $macro_libs] { lappend stat_libs -liberty $lib }
 yosys tee -q -o $out/stat.rpt stat {*}$stat_libs
