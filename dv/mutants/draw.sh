@@ -56,6 +56,7 @@ ime_ghash_mul     mac           mac_random            2
 ime_ghash_map     mac           mac_random            2
 ime_mac_gen       write_lanes   wl_mac_reset          29
 ime_mac_check     read_lanes    read_lanes_mac        1
+ime_clock_gate    clock_gate    cg_wrapper            1
 "
 
 random_source() {
