@@ -81,6 +81,7 @@
 /* re-key registers */
 #define REG_VERSION        0x000
 #define REG_FWD_CTRL       0x01C
+#define REG_CG_CTRL        0x020
 #define REG_PORT0_RD_FWD   0x160
 #define REG_PORT1_RD_FWD   0x164
 #define REG_REKEY_SRC      0x180
@@ -412,6 +413,7 @@ typedef struct {
 
 static array_t fwd_history; /* fwd_change_t */
 static int fwd_enable;
+static int cg_enable; /* CG_CTRL.ENABLE */
 static uint32_t fwd_low[PORTS];
 static uint32_t fwd_high[PORTS];
 static int fwd_known[PORTS];
@@ -1333,6 +1335,7 @@ void model_reset(void) {
   unexplained_log.count = 0;
 
   fwd_enable = 1;
+  cg_enable = 1;
   fwd_history.count = 0;
   ((fwd_change_t *)array_push(&fwd_history, sizeof(fwd_change_t)))->enabled = 1;
   ((fwd_change_t *)fwd_history.items)->from = 0;
@@ -3357,6 +3360,12 @@ int model_csr_write(int addr, int data, int strb, int slverr) {
 
   step();
   addr &= 0xfff;
+  if (addr == REG_CG_CTRL) {
+    if ((strb & 15) != 15 && !slverr) fault("write of CG_CTRL with PSTRB %x was taken, PSLVERR expected", strb & 15);
+    if ((strb & 15) == 15 && slverr) fault("write of CG_CTRL returned PSLVERR");
+    if ((strb & 15) == 15 && !slverr) cg_enable = data & 1;
+    return faults - before;
+  }
   if (fwd_register(addr)) {
     if ((strb & 15) != 15 && !slverr) fault("write of register %03x with PSTRB %x was taken, PSLVERR expected", addr,
                                             strb & 15);
@@ -3429,6 +3438,11 @@ int model_csr_read(int addr, int value, int slverr) {
   if (addr == REG_VERSION) {
     if (slverr || data != VERSION_VALUE)
       fault("VERSION read %08x%s, expected %08x", (unsigned)data, slverr ? " with PSLVERR" : "", VERSION_VALUE);
+    return faults - before;
+  }
+  if (addr == REG_CG_CTRL) {
+    if (slverr || data != (uint32_t)cg_enable)
+      fault("CG_CTRL read %08x%s, expected %08x", (unsigned)data, slverr ? " with PSLVERR" : "", (unsigned)cg_enable);
     return faults - before;
   }
   if (fwd_register(addr)) {

@@ -66,7 +66,7 @@
         return 32'h01ff_00ff;
       end
       REG_KEY_INFO: return 32'h01ff_0031;
-      REG_FWD_CTRL: return 32'h0000_0001;
+      REG_FWD_CTRL, REG_CG_CTRL: return 32'h0000_0001;
       REG_PORT0_ALLOW, REG_PORT1_ALLOW: return 32'h01ff_01ff;
       REG_PORT0_SHARE, REG_PORT1_SHARE: return 32'h1fff_000f;
       REG_ERR_STATUS: begin
