@@ -130,6 +130,7 @@ class ime_tb_env;
     job = new(job_if, sb);
     sb.cov.attach(up0, up1);
     ctrl.rst_n = 0;
+    ctrl.test_en = 0;
     foreach (up[p]) up[p].drive_initial();
     ds.drive_initial();
     apb.drive_initial();

@@ -2,6 +2,7 @@ interface ime_ctrl_if (
   input logic clk
 );
   logic rst_n;
+  logic test_en;  // i_test_en of the top under test
 endinterface
 
 interface ime_up_if (

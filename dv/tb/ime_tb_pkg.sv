@@ -46,6 +46,31 @@ package ime_tb_pkg;
   localparam bit [3:0] REKEY_CMD_RESUME = 4'b0100;
   localparam bit [3:0] REKEY_CMD_RELEASE = 4'b1000;
 
+  // CLOCK GATE EDGES
+  string gate_paths[$];  // ime_clock_gate instances below the top under test
+  longint unsigned gate_edges[$];  // rising edges at each one's o_gclk
+
+  // Path below the top, without the probe's own instance name
+  function automatic int gate_register(string path);
+    string name;
+    name = path;
+    for (int i = 0; i + 4 <= path.len(); i++) begin
+      if (path.substr(i, i + 3) == "dut.") begin
+        name = path.substr(i + 4, path.len() - 1);
+        break;
+      end
+    end
+    for (int i = name.len() - 1; i >= 0; i--) begin
+      if (name[i] == ".") begin
+        name = name.substr(0, i - 1);
+        break;
+      end
+    end
+    gate_paths.push_back(name);
+    gate_edges.push_back(0);
+    return gate_paths.size() - 1;
+  endfunction
+
   // REPORTING
   function automatic void tb_fail(string reason);
     if (failed) return;

@@ -92,7 +92,11 @@ class ime_scoreboard;
 
   // Backdoor flip of a key store bit, at code word * 72 + bit of the bank word
   task key_flip(int bank, kid_t kid, int bit_index);
-    tb_top.dut.u_key_store.inject_flip(bank, kid, 9'(bit_index));
+`ifdef IME_TWIN_TOP
+    tb_twin.key_flip(bank, kid, 9'(bit_index));
+`else
+    tb_top.key_flip(bank, kid, 9'(bit_index));
+`endif
     count_key_flip(bank, int'(kid), bit_index);
   endtask
 

@@ -73,6 +73,7 @@ class ime_tb_tests;
         if (!found) run_rules(name, found);
         if (!found) run_rekey(name, found);
         if (!found) run_raw(name, found);
+        if (!found) run_cg(name, found);
         if (!found) tb_fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -87,6 +88,7 @@ class ime_tb_tests;
   `include "ime_tb_tests_rules.svh"
   `include "ime_tb_tests_rekey.svh"
   `include "ime_tb_tests_raw.svh"
+  `include "ime_tb_tests_cg.svh"
 
   // COMMON STEPS
 

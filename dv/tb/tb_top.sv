@@ -1,4 +1,8 @@
+`ifdef IME_TWIN_TOP
+module tb_twin;
+`else
 module tb_top;
+`endif
   import ime_pkg::*;
   import ime_tb_pkg::*;
 
@@ -34,7 +38,7 @@ module tb_top;
   ime_top dut (
     .i_clk       (clk),
     .i_rst_n     (ctrl.rst_n),
-    .i_test_en   (1'b0),
+    .i_test_en   (ctrl.test_en),
     .i_s0_awid   (up0.awid),
     .i_s0_awaddr (up0.awaddr),
     .i_s0_awlen  (up0.awlen),
@@ -143,6 +147,18 @@ module tb_top;
     .o_irq       (apb.irq)
   );
 
+`ifdef IME_TWIN_TOP
+`include "ime_tb_twin.svh"
+`endif
+
+  // Key store bit flips reach every top of the bench
+  task automatic key_flip(int bank, kid_t kid, logic [8:0] bit_index);
+    dut.u_key_store.inject_flip(bank, kid, bit_index);
+`ifdef IME_TWIN_TOP
+    dut_open.u_key_store.inject_flip(bank, kid, bit_index);
+`endif
+  endtask
+
   // RE-KEY JOB PROBES
   // The line is read from the top's net, because the gate-level run puts the unit's netlist
   // here, whose ports are plain vectors.
@@ -177,9 +193,13 @@ module tb_top;
     // A list runs a test again with forwarding off under the name <test>_fwd_off and +FWD_OFF, because
     // the run name also names its log.
     body = name;
+`ifdef IME_TWIN_TOP
+    // Runs on this bench carry a twin_ prefix, since run names are unique across the lists
+    if (name.len() > 5 && name.substr(0, 4) == "twin_") body = name.substr(5, name.len() - 1);
+`endif
     tests.fwd_off = $test$plusargs("FWD_OFF");
-    if (tests.fwd_off && name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == "_fwd_off")
-      body = name.substr(0, name.len() - 9);
+    if (tests.fwd_off && body.len() > 8 && body.substr(body.len() - 8, body.len() - 1) == "_fwd_off")
+      body = body.substr(0, body.len() - 9);
     $display("test %s seed %0d%s", body, seed, tests.fwd_off ? ", forwarding off" : "");
     fork
       env.run();

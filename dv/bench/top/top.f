@@ -2,4 +2,5 @@
 dv/model/ime_model_pkg.sv
 dv/tb/ime_tb_if.sv
 dv/tb/ime_tb_pkg.sv
+dv/tb/ime_tb_gate_probe.sv
 dv/tb/tb_top.sv
