@@ -135,10 +135,10 @@
   // PORT COMPARE
   // Outputs are compared in the middle of the cycle, once every input has settled, from the first
   // clock edge in reset on. Before that edge the two tops hold different random start states.
-  // BRESP, RRESP, PRDATA and PSLVERR come from registers without reset, so each is compared from the
-  // first cycle its channel is valid on. From then on both tops hold the same value.
+  // BRESP and RRESP are compared only with their valid, and PRDATA and PSLVERR in access phases.
+  // Between transfers they follow storage without reset, which starts from different random values
+  // in the two tops.
   bit twin_armed;
-  bit [4:0] twin_loaded;  // s0 B, s0 R, s1 B, s1 R, APB
   always @(posedge clk) if (!ctrl.rst_n) twin_armed <= 1;
 
   function automatic void twin_differs(string name, logic [LINE_W-1:0] gated, logic [LINE_W-1:0] open);
@@ -149,29 +149,28 @@
 
   always @(negedge clk) begin
     if (twin_armed) begin
-      twin_loaded |= {apb.psel && apb.penable, up1.rvalid, up1.bvalid, up0.rvalid, up0.bvalid};
       `IME_TWIN_SAME("o_s0_awready", up0.awready, open0.awready)
       `IME_TWIN_SAME("o_s0_wready", up0.wready, open0.wready)
-      if (twin_loaded[0]) `IME_TWIN_SAME("o_s0_bresp", up0.bresp, open0.bresp)
+      if (up0.bvalid) `IME_TWIN_SAME("o_s0_bresp", up0.bresp, open0.bresp)
       `IME_TWIN_SAME("o_s0_bvalid", up0.bvalid, open0.bvalid)
       `IME_TWIN_SAME("o_s0_arready", up0.arready, open0.arready)
-      if (twin_loaded[1]) `IME_TWIN_SAME("o_s0_rresp", up0.rresp, open0.rresp)
+      if (up0.rvalid) `IME_TWIN_SAME("o_s0_rresp", up0.rresp, open0.rresp)
       `IME_TWIN_SAME("o_s0_rvalid", up0.rvalid, open0.rvalid)
       `IME_TWIN_SAME("o_s1_awready", up1.awready, open1.awready)
       `IME_TWIN_SAME("o_s1_wready", up1.wready, open1.wready)
-      if (twin_loaded[2]) `IME_TWIN_SAME("o_s1_bresp", up1.bresp, open1.bresp)
+      if (up1.bvalid) `IME_TWIN_SAME("o_s1_bresp", up1.bresp, open1.bresp)
       `IME_TWIN_SAME("o_s1_bvalid", up1.bvalid, open1.bvalid)
       `IME_TWIN_SAME("o_s1_arready", up1.arready, open1.arready)
-      if (twin_loaded[3]) `IME_TWIN_SAME("o_s1_rresp", up1.rresp, open1.rresp)
+      if (up1.rvalid) `IME_TWIN_SAME("o_s1_rresp", up1.rresp, open1.rresp)
       `IME_TWIN_SAME("o_s1_rvalid", up1.rvalid, open1.rvalid)
       `IME_TWIN_SAME("o_m_awvalid", ds.awvalid, open_ds.awvalid)
       `IME_TWIN_SAME("o_m_wvalid", ds.wvalid, open_ds.wvalid)
       `IME_TWIN_SAME("o_m_bready", ds.bready, open_ds.bready)
       `IME_TWIN_SAME("o_m_arvalid", ds.arvalid, open_ds.arvalid)
       `IME_TWIN_SAME("o_m_rready", ds.rready, open_ds.rready)
-      if (twin_loaded[4]) `IME_TWIN_SAME("o_prdata", apb.prdata, open_apb.prdata)
+      if (apb.psel && apb.penable) `IME_TWIN_SAME("o_prdata", apb.prdata, open_apb.prdata)
       `IME_TWIN_SAME("o_pready", apb.pready, open_apb.pready)
-      if (twin_loaded[4]) `IME_TWIN_SAME("o_pslverr", apb.pslverr, open_apb.pslverr)
+      if (apb.psel && apb.penable) `IME_TWIN_SAME("o_pslverr", apb.pslverr, open_apb.pslverr)
       `IME_TWIN_SAME("o_ent_ready", ent.ready, open_ent.ready)
       `IME_TWIN_SAME("o_irq", apb.irq, open_apb.irq)
       if (up0.bvalid) begin
