@@ -629,9 +629,9 @@ Performance with a job
 Clock gating
 ------------
 
-The engine stops the clock of each pipe stage register in the cycles in which no line enters it. Gating is not seen at the ports. For the same inputs, every output of the block is the same in every cycle whether CG_CTRL.ENABLE is 1 or 0 and whether ``i_test_en`` is high or low, and every figure of the performance targets holds unchanged.
+The engine stops the clock of each pipe stage register in the cycles in which no line enters it. Gating is not seen at the ports. For the same inputs, every valid, ready and handshake signal, ``o_irq``, ``o_pready`` and ``o_ent_ready`` are the same in every cycle whether CG_CTRL.ENABLE is 1 or 0 and whether ``i_test_en`` is high or low, and so is every payload (IDs, addresses, data, strobes, responses, user bits, PRDATA and PSLVERR) in every cycle in which its valid or APB access phase is high. Payloads outside those cycles come from registers without reset and are not specified. Every figure of the performance targets holds unchanged.
 
-CG_CTRL.ENABLE is 1 after reset. A write that clears it opens every gate in every cycle from a few cycles after its APB access phase, and a write that sets it lets the gates close again from the same point. Either write may be made at any time, including mid-traffic, because an open gate only loads stages that hold no line.
+CG_CTRL.ENABLE is 1 after reset. A write that clears it opens every gate for every clock edge from the fourth edge after its APB access phase on, and a write that sets it lets the gates close again from the same point. Either write may be made at any time, including mid-traffic, because an open gate only loads stages that hold no line.
 
 ``i_test_en`` opens every gate through the gate cell's test enable, for scan shift. It must be held low in function. It is not registered, and like ENABLE it changes nothing at the other ports in any cycle.
 

@@ -93,7 +93,7 @@
       "u_mac_check": return int'(!line.write && (line.integrity || has_text(name, "side")));
       "u_write_lanes": return int'(line.write);
       "u_read_lanes": return int'(!line.write);
-      "u_tweak_engine": return 1;
+      "u_tweak_engine": return has_text(leaf, "rd_") ? int'(!line.write) : has_text(leaf, "wr_") ? int'(line.write) : -1;
       default: return -1;
     endcase
   endfunction
