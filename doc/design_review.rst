@@ -1,7 +1,7 @@
 Guiro-IME design review
 =======================
 
-Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, and rows 29 to 33 from the review of the read-after-write forwarding plan. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
+Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, rows 29 to 33 from the review of the read-after-write forwarding plan, and rows 34 to 38 from the review of the clock gating plan. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
 
 Where a test is named, it is a top-level test unless a testbench is given. A Murphi run is part of ``make model``.
 
@@ -179,3 +179,28 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - medium
      - A read is forwarded only from a write whose last key reads came back correctable (a keys-good event by write tag to the CAM). Earlier reads wait for W's B. Only a controller error can fail a write after it forwarded.
      - CAM testbench ``cam_fwd_before_kg`` and ``cam_fwd_same_cycle``, the CAM's forward source properties in ``make formal`` (a forwarded read names a write with its keys-good bit), ``line_order.m`` (forwarding before keys-good fails in 4 steps), ``raw_write_fail`` (KEY_UE at W-K2, W-K1 and W-MAC with reads looked up before and after the failure, and DS_WR after forwarding)
+   * - 34
+     - The read side's MAC core takes every R beat, and its side fields carry each line's outcome code into the outcome store, which every lane exit reads. If a line without integrity opened no MAC gate, read tag 5 could fail its MAC under an integrity key ID (code MAC stored at 5) and then be reused by a good read of a key ID without integrity whose side fields never load. The store keeps MAC, so the read returns SLVERR with zero data, logged and counted as a MAC failure. A plain controller SLVERR would log a stale cause, and a plain RMW fetch with a stale MAC code would abort.
+     - high
+     - Two gates per stage of the read side's MAC core: the side bank on the stage valid and the data bank on the stage valid and the check bit. Only checked lines enter the core's AES-128 pipe, and the side fields of every line run in a side chain beside it. Every enable is built from its bank's own load terms.
+     - read lanes testbench ``read_lanes_outcome_reuse`` (integrity and plain reads and RMW fetches reusing store positions after a MAC failure, a controller SLVERR and a key error, outcome code checked at every exit), MAC testbench ``mac_check_mixed``, the twin compare of both benches, ``twin_mac_key_ue``, ``twin_mac_reset_traffic``
+   * - 35
+     - The key unit's staging gate opened only in a KEY_DATA write, the clear after a command and reset. A random program (key ID 18, XTS-128) writes the drawn entropy words into the staging register in the draw state with the gate closed, so the staging keeps the zeros of the last command and the k1 = k2 check refuses every random program, and words staged by firmware beforehand would become the key. A cancelled random program keeps its drawn k1 until the zeroize ends.
+     - high
+     - The staging gate is open in a taken KEY_DATA write, whenever the command state is not idle, and in reset.
+     - key store testbench ``ku_random_staged``, ``ku_cancel_drawn`` and ``ku_gated_kinds`` with the twin compare and the gate edge counts, ``cg_key_commands`` (a random program over staged words, a cancelled random program and every command kind with the gates on), ``twin_cg_key_commands``
+   * - 36
+     - The budget row "gates on against gates open, same seed, identical every cycle" fails a correct design. ENABLE resets on, so only the gates-open run writes CG_CTRL, and that write shifts every later firmware sequence by a few cycles.
+     - medium
+     - One simulation of two tops on the same stimulus, the second with ``i_test_en`` high, every port compared every cycle. CG_CTRL writes go to both tops. Every figure line must equal release 1.3's.
+     - the twin-top bench (``dv/tests/cg.list``: mixed random traffic with every feature, CG_CTRL written mid-traffic, the RAW stream, a re-key job, key commands with uncorrectable key words, reset mid-traffic), and every figure test run with the gates on
+   * - 37
+     - CI overruns. CG_CTRL's address in ``ime_pkg`` makes every mutant row run under the changed-rows rule, twin unit benches and a second run of every figure test add more, and ``make elab`` fails on the latch of the gate's simulation model.
+     - medium
+     - The release lands with a full ``make mutants`` run on its landing commit and the table's header moved to it. The twin-top bench replaces second figure runs. The cost of derived clocks was measured on one figure test and the write lanes bench before the rest was built. ``make elab`` reads the wrapper as a black box and requires exactly one 1-bit latch in it.
+     - ``.ci/run`` on two cores, with its time in the README, and ``make elab``
+   * - 38
+     - The budget's counts did not match the pipes. The encrypt pipe has 13 stage registers for 14 rounds (9 for the MAC's 10), an early XTS-128 line leaves round 10 combinationally, the inverse pipe's early line leaves from its 20th register, and bypass lines take the XTS-128 tap. With "enable = previous valid" a lone XTS-128 line would open encrypt register 10 for nothing, and "bypass enters every stage" would fail a correct design or slow bypass to 32 cycles.
+     - low
+     - The register after a tap is enabled by its input valid and not the tap's exit. Bypass follows the XTS-128 rule. The counts are derived from the pipe depths: XTS-128 or bypass, encrypt 1 to 9 and inverse 1 to 20, XTS-256 1 to 13 and 1 to 28, the MAC's AES 1 to 9.
+     - ``cg_single_line`` (one line alone in every mode, integrity on and off, bypass, each gate's openings against the rule), the predicted edge counts of the write lanes, tweak engine and read lanes testbenches (lines that ride past a taken tap included), ``cg_idle``
