@@ -21,7 +21,12 @@ Missed targets
 Not built or not run
 --------------------
 
-- Clock gating of idle lanes and one key store shared by two subchannels, the last two items that the requirements leave to later work, are not built.
+- One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
+- Clock gating of idle lanes is built in the RTL, wired through the top and on after reset (CG_CTRL.ENABLE), with 137 gates, and every test passes with the gates on, but it is not finished as a feature and is not in the README's feature list. Not done yet: the clocked flop bits per cycle at idle, 25%, 50% and full line rate, the layout of the key unit with its gates and its dynamic power from OpenSTA, and the full set of its figures in the README. The key unit's gates were replayed from X in ``make gls`` (``GLS_PARTS=key_unit``, every key store test, no unknown control output and no mismatch), and ``make synth`` of the gated units has every unit positive.
+- ``make synth`` on the gated RTL ends with SYNTH FAILED because the cross-unit path report (``syn/cross.tcl``) stops with OpenSTA error 2200 (get_property of a null object) on the linked top. The top's own timing was read from the same log before the error: WNS +50.9 ps, no failing endpoint, worst path intake0 to read lanes to intake1 as in release 1.3. The cause in the report script was not found.
+- ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test. Its change reaches only flops whose outputs nothing reads, and eqy proved 27,367 of its 27,370 partitions in 1,802 s but not those flops, because ``dv/mutants/equiv.sh`` does not flatten the design and so keeps them. No waiver is left for it (two are in use), so it stands as a survivor until a flattened proof is run.
+- The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.
+- The key unit's command gate is open for the whole command, including entropy waits and the drain, as the plan gives it. Its words load only in the check, expand and finish states, so a narrower enable would save more.
 - With forwarding, ``murphi/line_order.m`` fits five minutes only at one line. ``make model`` runs it at one line with forwarding and again, from a copy made by sed, at two lines with forwarding off, which has the states of the model before forwarding. Forwarding across two lines, and a write tag reused by a write of another line, are not model-checked.
 - ``make gls`` puts its gates into the top only when ``GLS_TOP_UNITS`` names it, and the re-key unit bench is not run on gates.
 - The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.

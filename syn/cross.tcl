@@ -112,10 +112,7 @@ foreach unit $units {
     set worst ""
     set worst_slack 1e30
     foreach load $loads {
-      # A unit input that nothing inside the unit reads has no inner net
-      set term [$load term]
-      if {$term eq "NULL"} { continue }
-      foreach leaf [net_pins [$term net]] {
+      foreach leaf [net_pins [[$load term] net]] {
         if {[$leaf is_load] && [get_property $leaf slack_max] < $worst_slack} {
           set worst $leaf
           set worst_slack [get_property $leaf slack_max]
