@@ -379,6 +379,26 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 | `mac_mixed` | 11.8 s | 25.8 s, 25.8 s | 11.4 s | 38.0 s, 33.1 s |
 | `rekey_basic` | 4.5 s | 10.0 s, 10.6 s | 4.0 s | 11.8 s, 11.9 s |
 
+## Since release 1.3
+
+Main holds release 1.3 with these changes. None of them adds a feature to the list above yet.
+
+- Clock gating of idle lanes is in the RTL and on after reset: 137 integrated clock gates (`ime_clock_gate`, `ICGx1_ASAP7_75t_R` in synthesis) on the stage registers of the five encrypt pipes, the inverse pipe, the tweak engine's copy chain, the MAC cores (side and data banks) and the entry registers, and two in the key unit. CG_CTRL (0x020) turns it off, and the top input `i_test_en` opens every gate. The interface, the microarchitecture notes and the design review (rows 34 to 38) describe it. Its figures and the key unit's layout are not done yet (see Known issues).
+- Every unit bench of a gated unit runs a gated copy beside one with its gates held open and checks the predicted gate openings, and the twin-top bench (`dv/tests/cg.list`) compares a gated top with one whose gates are open, port by port, in every cycle.
+- The reference model closes five of its six forwarding gaps and narrows the sixth, each with a self-test case, and the C header's key sequences wait for an idle unit, tell a refused command from a finished one and bound every poll.
+- `make mutants MUTANTS=changed` runs a row only when an input of its own bench changed, and only the benches that use the reference model's C link it.
+
+| Figure | Measured | Measured by |
+|---|---|---|
+| Tests with the gates on | 606 runs, 0 failed, every unit at least 97.1% of lines and 95.2% of branches, `ime_clock_gate` and every gated unit at 100% | `make coverage` |
+| Gates found, idle engine | 137 gates, no edge at any gate output from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
+| One line alone, every mode, integrity on and off | each gate opens exactly as the plan's budget row gives | `make test TEST=cg_single_line` |
+| Gated top against a top with every gate open | every port identical in every cycle in 11 runs | `dv/tests/cg.list` (`twin_*`) |
+| Every figure line of the figure tests | identical to release 1.3 (the lines printed by `make coverage`) | `make coverage` |
+| Gated units at 425 MHz, ASAP7 slow corner | key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1, MAC check +925.0, CSR block +304.7, linked top +50.9 ps with no failing endpoint | `make synth` (its cross-unit report fails, see Known issues) |
+| Flops behind a gate, per unit | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440 | `make synth` |
+| Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
+
 ## Known issues
 
 The known issues hold the full list of the targets above that are not met, of what was not built or not run, and of every weakness found by a probe or by reasoning. No test fails, and `dv/tests/known_failures.txt` is empty.
