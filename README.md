@@ -394,7 +394,7 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | Gates found, idle engine | 137 gates, no edge at any gate output from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
 | One line alone, every mode, integrity on and off | each gate opens exactly as the plan's budget row gives | `make test TEST=cg_single_line` |
 | Gated top against a top with every gate open | every port identical in every cycle in 11 runs | `dv/tests/cg.list` (`twin_*`) |
-| Every figure line of the figure tests | identical to release 1.3 (the lines printed by `make coverage`) | `make coverage` |
+| Figures of the release table with the gates on | every one read from this run equals the release 1.3 figure above (throughput, latency, sharing, isolation, forwarding, re-key); a line-by-line comparison with release 1.3's logs was not made | `make coverage` |
 | Gated units at 425 MHz, ASAP7 slow corner | key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1, MAC check +925.0, CSR block +304.7, linked top +50.9 ps with no failing endpoint | `make synth` (its cross-unit report fails, see Known issues) |
 | Flops behind a gate, per unit | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440 | `make synth` |
 | Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
