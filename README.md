@@ -387,6 +387,7 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 - Every unit bench of a gated unit runs a gated copy beside one with its gates held open and checks the predicted gate openings, and the twin-top bench (`dv/tests/cg.list`) compares a gated top with one whose gates are open, port by port, in every cycle.
 - The reference model closes five of its six forwarding gaps and narrows the sixth, each with a self-test case, and the C header's key sequences wait for an idle unit, tell a refused command from a finished one and bound every poll.
 - `make mutants MUTANTS=changed` runs a row only when an input of its own bench changed, and only the benches that use the reference model's C link it.
+- The three forwarding figures were run on seeds 1, 2 and 3 outside CI (`make test TEST=raw_latency SEED=n` and likewise `raw_thru` and `raw_isolation`). Each printed the same figure line on every seed, so the worst of the three equals the seed 1 figure in the release table: 10 cycles in every mode, 1.0000 write and 1.0000 read line/cycle with no AR for 22,017 reads, and 16 cycles during key commands against 16 otherwise.
 
 | Figure | Measured | Measured by |
 |---|---|---|
