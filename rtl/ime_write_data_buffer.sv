@@ -106,6 +106,10 @@ module ime_write_data_buffer
   a_forward_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fwd_req && i_wr_en |-> i_wr_tag != i_fwd_wtag);
+
+  a_forward_not_overwritten_at_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_r && i_wr_en |-> write_index(i_wr_tag) != req_wtag_r);
 `endif
 
 endmodule

@@ -128,6 +128,7 @@ module tb_write_lanes;
   int                     fwd_count;
   int                     fwd_live;  // forward reads of a write in flight
   int                     admitted_tag;  // tag admitted by the current drive, or -1
+  int                     fwd_read_tag = -1;  // write tag of the WDB-F request just driven
   longint                 latency_min      [  2*MODES];
   longint                 latency_max      [  2*MODES];
   longint                 latency_sum      [  2*MODES];
@@ -444,7 +445,7 @@ module tb_write_lanes;
     tag = -1;
     if (rmw_pct > 0 && percent() < rmw_pct) tag = free_rmw_tag();
     if (tag < 0) begin
-      do tag = int'($urandom_range(WR_TAGS - 1, 0)); while (ops.exists(tag));
+      do tag = int'($urandom_range(WR_TAGS - 1, 0)); while (ops.exists(tag) || tag == fwd_read_tag);
     end
     op.rmw = tag >= WR_TAGS;
     op.t0 = '0;
@@ -816,8 +817,11 @@ module tb_write_lanes;
       admit();
     end
 
-    // Forward reads, mostly of writes in flight, never of the tag admitted in the same cycle
+    // Forward reads, mostly of writes in flight, never of the tag admitted in the same cycle. The
+    // tracker holds a requested tag back from admission until its WDB-F read is done, so the
+    // next admission skips it.
     wdbf_req <= 1'b0;
+    fwd_read_tag = -1;
     if (fwd_pct > 0 && stimulus_on && percent() < fwd_pct) begin
       int pool[$];
       if (percent() < 80) begin
@@ -835,6 +839,7 @@ module tb_write_lanes;
         if (ops.exists(tag)) fwd_live++;
         wdbf_req  <= 1'b1;
         wdbf_wtag <= wr_tag_t'(tag);
+        fwd_read_tag = tag;
         wdbf_rtag <= read_tag;
         fwd_expect[now+1+WDBF_LATENCY] = '{tag: read_tag, data: wdb_model[tag]};
       end
