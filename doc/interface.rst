@@ -312,6 +312,19 @@ Sequence                                              Register steps
 ``ime_err_pop()``                                     read ERR_INFO, and if VALID read ERR_ADDR_LO and ERR_ADDR_HI, then write ERR_POP, and return address, kid, port, direction and cause
 ===================================================== =============================================================================
 
+In the C header every key sequence also guards its steps, because its register write cannot see PSLVERR. It returns without a write for a key ID of 0 or above 511. Before it stages or writes, it polls KEY_STS until BUSY is clear and clears IRQ_STATUS.KEY_DONE. After its KEY_CMD write it polls KEY_STS until BUSY is clear. A command whose BUSY was never seen and whose KEY_DONE is still clear was refused, and so is one whose KEY_STS.KID is another key ID. Each poll stops after ``IME_KEY_POLL_LIMIT`` reads (1,000,000 unless the driver sets it). The sequence then returns CODE (0 to 4) or one of these results:
+
+========================== ===== =====================================================
+Result                     Value Meaning
+========================== ===== =====================================================
+``IME_KEY_RESULT_BAD_KID`` 0x10  key ID 0 or above 511, nothing written
+``IME_KEY_RESULT_BUSY``    0x11  an earlier command still ran at the bound, nothing written
+``IME_KEY_RESULT_REFUSED`` 0x12  the KEY_CMD write was not taken
+``IME_KEY_RESULT_TIMEOUT`` 0x13  the command was taken and still ran at the bound
+========================== ===== =====================================================
+
+Because of the idle wait, the header's ``ime_key_zeroize`` cannot cancel a RANDOM that waits for entropy, which takes a plain KEY_CMD write. An interrupt handler must leave IRQ_STATUS.KEY_DONE alone while a key sequence runs. The testbench's tasks of the same names write the register steps of the table without these guards.
+
 Requests
 --------
 

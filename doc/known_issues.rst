@@ -59,7 +59,7 @@ Weaknesses found by probes and by reasoning
 - The mutant ``m33`` (a flipped check bit taken as uncorrectable) survived the full run of release 1.3, because ``ks_ecc`` seed 1 no longer flipped a check bit after its stimulus moved. The test now forces check-bit flips and requires a corrected one, and it kills ``m33``. The other rows of random tests can lose their fault in the same way when a stimulus moves, and only the full run of the table shows it.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutant ``m44`` (one pass too many in the CAM tag table's link loop) reads link 3 of a 3-link port, which Verilator returns as a random value. It was caught on release 1.0, and with the 272 tags of this release seed 1 of ``cam_rand_few_lines`` misses it. Of seeds 1 to 8 only seed 2 catches it, through the CAM's assertion at ``ime_hazard_cam.sv`` line 709 (the tag link invariant) at cycle 2,825, so its row now runs seed 2. The bench itself has not been shown to catch it.
-- The mutants ``m14``, ``m37`` and ``m41`` survive their tests because they are equivalent. ``m14`` (one pass too many over the key store's banks) was killed in release 1.0 and survives with six banks. ``dv/mutants/equiv.sh`` proves it with eqy at full size (15,154 partitions). ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full array (242 entries in release 1.0, 274 now) was not run, because at one partition per bit it needs over 12,000 partitions and the 32-entry run took a quarter of an hour.
+- The mutants ``m14``, ``m37`` and ``m41`` survive their tests because they are equivalent. ``m14`` (one pass too many over the key store's banks) was killed in release 1.0 and survives with six banks. ``dv/mutants/equiv.sh`` proves it with eqy at full size, last on the RTL in which the loop that the row changes reads the package function ``uses_shadow`` (15,170 partitions, 1,721 s of wall time). ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full array (242 entries in release 1.0, 274 now) was not run, because at one partition per bit it needs over 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist, because eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs). The released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
 - The mutant ``m62`` (the W-MAC key table also read for lines without integrity and in idle cycles) was first caught only by RTL assertions. The write lanes bench now checks that the key table is read for exactly the integrity line that enters the MAC unit next, and with ``+verilator+noassert`` ``wl_mac_reset`` seed 29 fails on the mutant at cycle 1 through that check.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
@@ -75,6 +75,5 @@ Weaknesses found by probes and by reasoning
   Reads are matched to controller reads earliest first, and a match that only a later read shows to be wrong is repaired only through a held read. A legal sequence that needs any other repair is reported as a fault.
 
 - Verilator 5.052 does not short-circuit ``&&`` inside a function that calls ``$urandom`` on its right side, so a random draw there runs even when the left side is false and shifts a testbench's stimulus. The tracker testbench draws in its own ``if`` for that reason. Inside an ``always`` block the operator behaves as the language defines.
-- ``m14`` is proved equivalent on the key store before its shadow test became the package function ``uses_shadow``. The loop that the row changes now reads the function's result, and the proof was not run again.
 - The forwarding tests count a read as forwarded only from the controller's AR count and the R latency at the ports. ``raw_latency`` measures the forwarded read with the engine idle, and ``raw_thru`` and ``raw_isolation`` with one 20,000-cycle stream on seed 1.
-- The key command sequences do not check that their KEY_CMD write was taken. A write that returns PSLVERR (key ID 0, or a command still busy) leaves KEY_STS to the previous command, and the sequence returns that command's CODE. The KEY_DATA writes of ``ime_key_program`` are dropped in the same way while a command is busy, and the KEY_STS poll has no time limit.
+- The header's key sequences tell a refused KEY_CMD write from a finished command by IRQ_STATUS.KEY_DONE, which they clear before staging. They therefore return a wrong result when an interrupt handler clears KEY_DONE while a sequence runs, and they return another writer's command on the same key ID as their own if it got in first. ``ime_rekey_wait`` still polls REKEY_STATUS without a bound, because a job has no natural time limit and its result has no field for a time-out.
