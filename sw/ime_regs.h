@@ -12,7 +12,6 @@
 #define IME_KEY_STS_OFS          0x014u
 #define IME_KEY_INFO_OFS         0x018u
 #define IME_FWD_CTRL_OFS         0x01Cu
-#define IME_CG_CTRL_OFS          0x020u
 #define IME_KEY_DATA_OFS(w)      (0x040u + 4u * (uint32_t)(w))
 #define IME_PORT_ALLOW_OFS(p)    (0x080u + 8u * (uint32_t)(p))
 #define IME_PORT_SHARE_OFS(p)    (0x084u + 8u * (uint32_t)(p))
@@ -109,9 +108,6 @@
 
 /* FWD_CTRL */
 #define IME_FWD_CTRL_ENABLE (1u << 0)
-
-/* CG_CTRL */
-#define IME_CG_CTRL_ENABLE (1u << 0)
 
 /* PORTn_ALLOW */
 #define IME_ALLOW_KID_LO_SHIFT 0
