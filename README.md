@@ -379,6 +379,17 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 | `mac_mixed` | 11.8 s | 25.8 s, 25.8 s | 11.4 s | 38.0 s, 33.1 s |
 | `rekey_basic` | 4.5 s | 10.0 s, 10.6 s | 4.0 s | 11.8 s, 11.9 s |
 
+## Since release 1.3
+
+Main holds release 1.3 with these changes, none of which adds a feature.
+
+- The reference model closes five of its six forwarding gaps and narrows the sixth, each with a self-test case in `model_forward` that fails on the old model. `raw.list`, `rekey.list`, `mac.list`, `top.list` and `cmodel.list` passed against it.
+- The C header's key sequences wait (bounded) for an idle unit, tell a refused KEY_CMD from a finished one and return a distinct result for each case (see the interface's firmware sequences), checked by `regs_header`.
+- `ime_write_data_buffer` also checks the cycle of its WDB-F read against admission writes, and the write lanes bench no longer admits the tag it has just asked to forward (the bench broke that rule, which the old single-cycle check did not see). `ime_tracker_fwd` stops elaboration when `NUM_PORTS` is not 2.
+- `m14` was proved equivalent again on the current key store (eqy, 15,170 partitions).
+- `make mutants MUTANTS=changed` runs a row only when an input of its own bench changed, and only the benches that use the reference model's C link it.
+- The three forwarding figures were run on seeds 1, 2 and 3 outside CI (`make test TEST=raw_latency SEED=n`, and likewise `raw_thru` and `raw_isolation`). Each printed the same figure line on every seed, so the worst of the three equals the seed 1 figure in the release table.
+
 ## Known issues
 
 The known issues hold the full list of the targets above that are not met, of what was not built or not run, and of every weakness found by a probe or by reasoning. No test fails, and `dv/tests/known_failures.txt` is empty.
