@@ -173,7 +173,7 @@ All registers are 32 bits wide at 4-byte aligned offsets. All 12 bits of PADDR a
 ================= ====== ====== ==========================================================
 Register          Offset Access Reset
 ================= ====== ====== ==========================================================
-VERSION           0x000  RO     0x0001_0300
+VERSION           0x000  RO     0x0001_0400
 STATUS            0x004  RO     0x0000_0002 until the scrub ends
 IRQ_STATUS        0x008  W1C    0
 IRQ_ENABLE        0x00C  RW     0
@@ -212,7 +212,7 @@ Fields:
 Register        Bits    Field            Meaning
 =============== ======= ================ ============================================================
 VERSION         31:16   MAJOR            major version, 1
-VERSION         15:8    MINOR            minor version, 3
+VERSION         15:8    MINOR            minor version, 4
 STATUS          0       SCRUB_DONE       key store scrub finished, ports open
 STATUS          1       KEY_BUSY         same as KEY_STS.BUSY
 IRQ_STATUS      0       ERR_LOG          an entry was pushed into the error log

@@ -331,7 +331,7 @@ package ime_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_REKEY_HOLE_HI = 12'h1B8;
   localparam logic [APB_ADDR_W-1:0] REG_REKEY_WRITTEN = 12'h1BC;
 
-  localparam logic [APB_DATA_W-1:0] IME_VERSION = 32'h0001_0300;
+  localparam logic [APB_DATA_W-1:0] IME_VERSION = 32'h0001_0400;
 
   // Interrupt status bits
   localparam int IRQ_ERR_LOG = 0;

@@ -100,7 +100,7 @@
 #define REG_REKEY_HOLE_LO  0x1B4
 #define REG_REKEY_HOLE_HI  0x1B8
 #define REG_REKEY_WRITTEN  0x1BC
-#define VERSION_VALUE      0x00010300u
+#define VERSION_VALUE      0x00010400u
 #define SHARE_RESET        0x10000081u
 
 #define JOB_IDLE    0

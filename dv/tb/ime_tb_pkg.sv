@@ -17,7 +17,7 @@ package ime_tb_pkg;
   localparam int KEY_INFO_MODE = 4;
   localparam int KEY_INFO_INTEGRITY = 5;
   localparam int KEY_INFO_KID = 16;
-  localparam bit [31:0] VERSION_1_3 = 32'h0001_0300;  // the specification's VERSION, not the package's
+  localparam bit [31:0] VERSION_1_4 = 32'h0001_0400;  // the specification's VERSION, not the package's
   localparam int KEY_CMD_KID = 16;
   localparam int KEY_STS_BUSY = 0;
   localparam int KEY_STS_ERROR = 3;

@@ -287,7 +287,7 @@ class ime_tb_tests;
     logic [APB_ADDR_W-1:0] counter_base;
     start();
     fw.read_ok(REG_VERSION, value);
-    if (value != VERSION_1_3) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_3));
+    if (value != VERSION_1_4) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_4));
     program_pool(2);
     kids = {kid_t'(0), pool[0], pool[1]};
     first = fresh_lines(64);

@@ -382,7 +382,7 @@
     int lines;
     start();
     fw.read_ok(REG_VERSION, value);
-    if (value != VERSION_1_3) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_3));
+    if (value != VERSION_1_4) tb_fail($sformatf("VERSION reads %h, expected %h", value, VERSION_1_4));
     fw.read_ok(REG_REKEY_SHARE, value);
     if (value != REKEY_SHARE_RESET) tb_fail($sformatf("REKEY_SHARE reads %h after reset, expected %h", value,
                                                       REKEY_SHARE_RESET));

@@ -132,8 +132,8 @@
         tb_fail($sformatf("%s: register %h reads %h, unnamed bits set (named %h)", what, addr, txn.rdata, named));
       if (access == REG_WO && txn.rdata != 0)
         tb_fail($sformatf("%s: write-only register %h reads %h", what, addr, txn.rdata));
-      if (addr == REG_VERSION && txn.rdata != VERSION_1_3)
-        tb_fail($sformatf("%s: VERSION reads %h, expected %h", what, txn.rdata, VERSION_1_3));
+      if (addr == REG_VERSION && txn.rdata != VERSION_1_4)
+        tb_fail($sformatf("%s: VERSION reads %h, expected %h", what, txn.rdata, VERSION_1_4));
       values[addr] = txn.rdata;
     end
   endtask

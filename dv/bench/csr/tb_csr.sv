@@ -134,7 +134,7 @@ module tb_csr;
     for (int i = 0; i < 32; i++) ent[i] = entry(i, i[0], i[1], err_cause_e'(1 + (i % 7)));
 
     // Reset values
-    rd(REG_VERSION, 32'h0001_0300);
+    rd(REG_VERSION, 32'h0001_0400);
     rd(REG_STATUS, 0);
     scrub_done <= 1;
     key_sts <= '{busy: 1, switched: 0, done: 0, error: 0, code: KEY_ERR_NONE, kid: '0};
@@ -177,7 +177,7 @@ module tb_csr;
     wr(12'h03C, 1, 1);
     wr(REG_VERSION, 5, 1);
     wr(REG_ERR_INFO, 5, 1);
-    rd(REG_VERSION, 32'h0001_0300);
+    rd(REG_VERSION, 32'h0001_0400);
 
     // Key info: KID is kept, the flags come from the key store and writes to them are ignored
     wr(REG_KEY_INFO, 32'hFF11_FFFF);
@@ -561,7 +561,7 @@ module tb_csr;
     foreach (REKEY_OFFSETS[i]) rekey_read(REKEY_OFFSETS[i]);
     rd(OFS_SHARE, 32'h1000_0081);
     check_rekey_outputs("reset");
-    rd(REG_VERSION, 32'h0001_0300);
+    rd(REG_VERSION, 32'h0001_0400);
 
     // Every field of the written registers, and nothing beyond them
     rekey_write(OFS_SRC, 32'hFFFF_FFFF);

@@ -1476,10 +1476,10 @@ static void test_rekey_registers(void) {
 
   fresh();
   count_reset();
-  reg_read(R_VERSION, 0x00010300);
+  reg_read(R_VERSION, 0x00010400);
   for (size_t i = 0; i < sizeof(zero_registers) / sizeof(zero_registers[0]); i++) reg_read(zero_registers[i], 0);
   reg_read(R_SHARE, 0x10000081);
-  expect_clean("VERSION 0x0001_0300 and re-key register reset values");
+  expect_clean("VERSION 0x0001_0400 and re-key register reset values");
   reg_read(R_VERSION, 0x00010200);
   expect_fault("VERSION of minor version 2");
   reg_read(R_SHARE, 0x00000081);

@@ -414,7 +414,7 @@ static void test_fields(void) {
   int before = failures;
 
   /* constants */
-  CHECK_MACRO(IME_VERSION_VALUE, 0x00010300);
+  CHECK_MACRO(IME_VERSION_VALUE, 0x00010400);
   CHECK_MACRO(IME_KEY_DATA_WORDS, 16);
   CHECK_MACRO(IME_NUM_PORTS, 2);
   CHECK_MACRO(IME_ERR_LOG_DEPTH, 16);
