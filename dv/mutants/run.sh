@@ -16,10 +16,12 @@ links_model() { grep -q '^dv/model/' "dv/bench/$1/$1.f"; }
 verilate() {
   local bench=$1 dir=$2 csrc=""
   links_model "$bench" && csrc=$model_csrc
+  # The optimization levels are those of dv/run_tests.sh. With -O1 on every file and -Os on the
+  # slow code, the write lanes twin bench compiled for over half an hour on a loaded machine.
   # shellcheck disable=SC2086
   (cd "$dir" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique -j "$build_jobs" \
-    -CFLAGS "-O1" -LDFLAGS "-lcrypto" -Idv/model \
+    -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -LDFLAGS "-lcrypto" -Idv/model \
     -f rtl/ime.f -f "dv/bench/$bench/$bench.f" $csrc \
     --top "tb_$bench" -Mdir obj -o "Vtb_$bench")
 }
