@@ -11,7 +11,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= 1
 
-.PHONY: all lint elab test coverage formal mutants synth pnr gls model clean
+.PHONY: all lint elab test coverage formal mutants synth pnr gls power model clean
 
 all: lint elab test
 
@@ -45,6 +45,9 @@ pnr:
 
 gls:
 	BUILD_DIR=$(BUILD_DIR) pnr/gls.sh
+
+power:
+	BUILD_DIR=$(BUILD_DIR) pnr/power.sh
 
 MODELS := line_order line_order_two_lines rmw_order key_switch
 
