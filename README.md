@@ -75,6 +75,7 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make synth UNITS="name ... top"` | runs only the named rows of `syn/units.txt`, and `top` re-times the top from the unit netlists already built |
 | `make pnr` | lays out the small units with the OpenROAD flow and prints their figures (outside CI, `PNR_UNITS=...` picks units) |
 | `make gls` | runs the regulator and key unit tests on their gates in Icarus Verilog, and top tests with four units' gates in the top (outside CI) |
+| `make power` | replays a key store test on the key unit's laid-out gates, dumps an idle and a program window with the gates on and held open, and reports their power with OpenSTA (outside CI, `POWER_STAGE=grt` takes the layout after global route) |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
 The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants MUTANTS=changed`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. CI runs only the mutant rows that changed since the last full run of the table, and the full table runs outside CI (see Mutants). The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
@@ -323,14 +324,17 @@ The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the
 
 The CAM and the two AES rounds were run side by side with two threads each on release 1.1's RTL, the rounds with the leaf SDC described below. Each detailed route took five passes and ended with 0 violations (CAM 4,488, 617, 538, 10 and 0, encrypt round 8,417, 1,141, 784, 12 and 0, inverse round 6,897, 778, 465, 3 and 0). Setup and hold are positive at both corners in all three, and the smallest hold slack at either corner is the CAM's +15.5 ps at WC. The first runs of the CAM at 16 tags and of the inverse round were killed for memory by the kernel in their first detailed route pass, while the machine was shared with CI and mutant runs, and the rows are from their second runs.
 
-Two more layouts did not finish, the key store and the CAM at 32 tags, whose configuration is now the 16-tag one above. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
+Three more layouts did not finish, the key store, the key unit with its two clock gates and the CAM at 32 tags, whose configuration is now the 16-tag one above. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
 | Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
 |---|---|---|---|---|---|---|---|
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
 | `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | third detailed route pass (1,947 violations after the second) |
+| `ime_key_unit` with its clock gates | whole | 19,706 | 8,803 | 26.3% | +469.6 | +40.5 | first detailed route pass |
 
 The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine did not have free at any time.
+
+The key unit with its two clock gates was laid out once by `make pnr PNR_UNITS=ime_key_unit` with three threads, beside CI, a mutant run and RTL builds. Synthesis kept both `ICGx1_ASAP7_75t_R` cells, and clock tree synthesis found `staging_clk` (512 flops) and `command_clk` (522 flops) as clock nets of their own next to the 64 ungated flops, built a tree under each gate and balanced the three. Global route ended with no overflow about 10 minutes after the start. The kernel killed the first detailed route pass at 5.9 GB, and again at 6.2 GB when the flow was resumed from global route, while the other jobs held about 16 of the machine's 23 GB. The row above gives the flow's figures at global route. Timed again on that layout with parasitics estimated from placement, setup is +484.8 ps at WC and hold +38.3 ps at BC.
 
 The hazard CAM is laid out at 16 tags, 8 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. At 32 tags, its second run reached global route after 28 minutes, with no overflow and the same figures as the first. Detailed route left 10,450 violations after its first pass and 1,947 after its second, and early in the third pass, 95 minutes into the step, the kernel killed it for memory at 9.2 GB while the machine was shared with other builds. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it both rounds route and meet the clock at both corners. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
 
@@ -383,10 +387,11 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 
 Main holds release 1.3 with these changes. None of them adds a feature to the list above yet.
 
-- Clock gating of idle lanes is in the RTL and on after reset: 137 integrated clock gates (`ime_clock_gate`, `ICGx1_ASAP7_75t_R` in synthesis) on the stage registers of the five encrypt pipes, the inverse pipe, the tweak engine's copy chain, the MAC cores (side and data banks) and the entry registers, and two in the key unit. CG_CTRL (0x020) turns it off, and the top input `i_test_en` opens every gate. The interface, the microarchitecture notes and the design review (rows 34 to 38) describe it. Its figures and the key unit's layout are not done yet (see Known issues).
+- Clock gating of idle lanes is in the RTL and on after reset: 137 integrated clock gates (`ime_clock_gate`, `ICGx1_ASAP7_75t_R` in synthesis) on the stage registers of the five encrypt pipes, the inverse pipe, the tweak engine's copy chain, the MAC cores (side and data banks) and the entry registers, and two in the key unit. CG_CTRL (0x020) turns it off, and the top input `i_test_en` opens every gate. The interface, the microarchitecture notes and the design review (rows 34 to 38) describe it. The key unit with its two gates reached global route and its power was measured there, but its detailed route did not finish, and most of the other figures are not done yet (see Known issues).
 - Every unit bench of a gated unit runs a gated copy beside one with its gates held open and checks the predicted gate openings, and the twin-top bench (`dv/tests/cg.list`) compares a gated top with one whose gates are open, port by port, in every cycle.
 - The reference model closes five of its six forwarding gaps and narrows the sixth, each with a self-test case, and the C header's key sequences wait for an idle unit, tell a refused command from a finished one and bound every poll.
 - `make mutants MUTANTS=changed` runs a row only when an input of its own bench changed, and only the benches that use the reference model's C link it.
+- `make power` measures the key unit's dynamic power. The key store bench runs one test on the RTL in Verilator and records the ports of the gated key unit (its open twin is left out), and Icarus replays the inputs on the laid-out gates from X at the SDC clock period, with every output compared in every cycle. The program window runs from the first taken PROGRAM command to the cycle after its done pulse, and the idle window is 200 cycles from the middle of the longest stretch with no register write, no command and none running. Each window is replayed twice, once as recorded and once with `i_test_en` held high, which opens both gates without touching the bench. OpenSTA reads each dump onto the layout with the TT RVT Liberty (0.7 V) and the routed SPEF, or with `POWER_STAGE=grt` with parasitics estimated from placement, and the run fails on any pin without activity from the dump, on a replay mismatch, or if a gate does not drive flops through the clock tree. The figures in the table are from `ku_program`, seed 1 (10,255 cycles, idle window cycles 159 to 359, program window 532 to 582). Held open, the idle unit spends 1,415.7 uW against 243.7 uW with the gates on, almost all of it in the flops and the clock tree behind the gates. During a program command both gates are open in either case, and the two figures differ by 2%.
 - The three forwarding figures were run on seeds 1, 2 and 3 outside CI (`make test TEST=raw_latency SEED=n` and likewise `raw_thru` and `raw_isolation`). Each printed the same figure line on every seed, so the worst of the three equals the seed 1 figure in the release table: 10 cycles in every mode, 1.0000 write and 1.0000 read line/cycle with no AR for 22,017 reads, and 16 cycles during key commands against 16 otherwise.
 
 | Figure | Measured | Measured by |
@@ -399,6 +404,9 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | Gated units at 425 MHz, ASAP7 slow corner | key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1, MAC check +925.0, CSR block +304.7, linked top +50.9 ps with no failing endpoint | `make synth` (its cross-unit report fails, see Known issues) |
 | Flops behind a gate, per unit | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440 | `make synth` |
 | Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
+| Key unit layout with its gates | global route with no overflow, 19,706 cells, +469.6 ps setup and +40.5 ps hold as the flow reports them. Detailed route was killed for memory twice (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
+| Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
+| Key unit dynamic power, TT, 425 MHz, gates on and held open | idle 243.7 and 1,415.7 uW, program command 2,504.5 and 2,550.5 uW, on the layout after global route with parasitics estimated from placement. Every one of the 69,101 pins got its activity from the dump | `POWER_STAGE=grt make power` |
 
 ## Known issues
 
