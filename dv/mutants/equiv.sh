@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Proves a mutant row equivalent to the design with eqy.
 # Usage: dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]   (BUILD_DIR, EQUIV_PARAMS such as
-# "-G NUM_ENTRIES=8", EQUIV_DEPTH and EQUIV_JOBS may be set)
+# "-G NUM_ENTRIES=8", EQUIV_DEPTH, EQUIV_JOBS, EQUIV_FLATTEN=1 and EQUIV_ENGINE such as
+# "abc pdr" may be set)
 set -u
 cd "$(dirname "$0")/../.."
 id=$1 top=$2
@@ -26,10 +27,25 @@ for box in "$@"; do boxes="$boxes --blackboxed-module $box"; done
     echo "[$side]"
     echo "read_slang -DSYNTHESIS --top $top ${EQUIV_PARAMS:-} $boxes $(sed "s|^|$dir/$side/|" rtl/ime.f | tr '\n' ' ')"
     echo "prep -top $top"
+    # Flops and latches are cut into single bits, so that opt_clean can drop the dead bits of
+    # a wide register. The purge drops the names of dead nets, which eqy would match and check.
+    if [[ "${EQUIV_FLATTEN:-0}" == 1 ]]; then
+      echo "flatten"
+      echo 'simplemap t:$*dff* t:$*dlatch* t:$ff'
+      echo "opt_clean -purge"
+    fi
     echo
   done
-  echo "[strategy sat]"
-  echo "use sat"
+  # The sat strategy of this eqy passes any partition that holds a flop, because its undefined
+  # initial values contradict its defined formal values. An SBY engine has no such gap.
+  if [[ -n "${EQUIV_ENGINE:-}" ]]; then
+    echo "[strategy sby]"
+    echo "use sby"
+    echo "engine $EQUIV_ENGINE"
+  else
+    echo "[strategy sat]"
+    echo "use sat"
+  fi
   echo "depth ${EQUIV_DEPTH:-5}"
 } >"$dir/equiv.eqy"
 
