@@ -36,7 +36,7 @@ for box in "$@"; do boxes="$boxes --blackboxed-module $box"; done
     fi
     echo
   done
-  # The sat strategy of this eqy passes any partition that holds a flop, because its undefined
+  # The sat strategy of this eqy never fails a partition that holds a flop, because its undefined
   # initial values contradict its defined formal values. An SBY engine has no such gap.
   if [[ -n "${EQUIV_ENGINE:-}" ]]; then
     echo "[strategy sby]"
