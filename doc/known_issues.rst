@@ -24,7 +24,7 @@ Not built or not run
 - One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
 - Clock gating of idle lanes is built in the RTL, wired through the top and on after reset (CG_CTRL.ENABLE), with 137 gates, and every test passes with the gates on, but it is not finished as a feature and is not in the README's feature list. Not done yet: the clocked flop bits per cycle at idle, 25%, 50% and full line rate, the routed layout of the key unit with its gates, its power on the routed netlist with the extracted SPEF, and the full set of its figures in the README. The key unit with its gates reached global route with positive slack and a clock tree built through both gates, and its detailed route was killed for memory twice on the shared machine. Its power (``POWER_STAGE=grt make power``) was therefore measured on the layout after global route with parasitics estimated from placement, which leaves out the capacitance of the detailed wiring. The key unit's gates were replayed from X in ``make gls`` (``GLS_PARTS=key_unit``, every key store test, no unknown control output and no mismatch), and ``make synth`` of the gated units has every unit positive.
 - ``make synth`` on the gated RTL ends with SYNTH FAILED because the cross-unit path report (``syn/cross.tcl``) stops with OpenSTA error 2200 (get_property of a null object) on the linked top. The top's own timing was read from the same log before the error: WNS +50.9 ps, no failing endpoint, worst path intake0 to read lanes to intake1 as in release 1.3. The cause in the report script was not found.
-- ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test. Its change reaches only the side bits of the pipe's stage registers, and the pipe's side outputs are left open in ``ime_mac_core``, whose own ``o_side`` comes from its side chain. The hierarchical eqy run of ``dv/mutants/equiv.sh`` proved 27,367 of its 27,370 partitions in 1,802 s but not those bits. With ``EQUIV_FLATTEN=1`` the flops are cut into bits and the dead bits removed, and the two netlists of ``ime_mac_core`` are then the same but for source attributes. That run, with the ``abc pdr`` engine, has 13,385 partitions and was stopped after 25 minutes of proof on a loaded machine with 1,803 proved and none failed. No waiver is left for it (two are in use), so it stands as a survivor until the flattened run finishes.
+- ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test and is proved equivalent by identical netlists, not by eqy. Its change reaches only the side bits of the pipe's stage registers, and the pipe's side outputs are left open in ``ime_mac_core``, whose own ``o_side`` comes from its side chain. ``EQUIV_SAME=1 dv/mutants/equiv.sh m94 ime_mac_core`` flattens both sides, cuts the flops into bits, drops what reaches no output and finds the two netlists the same but for source attributes (23,140 cells, 34 s). The same check tells ``m93`` apart by one gate. The eqy runs did not finish: the hierarchical one proved 27,367 of 27,370 partitions but not the dead bits, and the flattened one with ``abc pdr`` was stopped with 1,803 of 13,385 partitions proved and none failed.
 - The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.
 - The key unit's command gate is open for the whole command, including entropy waits and the drain, as the plan gives it. Its words load only in the check, expand and finish states, so a narrower enable would save more.
 - With forwarding, ``murphi/line_order.m`` fits five minutes only at one line. ``make model`` runs it at one line with forwarding and again, from a copy made by sed, at two lines with forwarding off, which has the states of the model before forwarding. Forwarding across two lines, and a write tag reused by a write of another line, are not model-checked.
@@ -66,7 +66,7 @@ Weaknesses found by probes and by reasoning
 - The mutant ``m44`` (one pass too many in the CAM tag table's link loop) reads link 3 of a 3-link port, which Verilator returns as a random value. It was caught on release 1.0, and with the 272 tags of this release seed 1 of ``cam_rand_few_lines`` misses it. Of seeds 1 to 8 only seed 2 catches it, through the CAM's assertion at ``ime_hazard_cam.sv`` line 709 (the tag link invariant) at cycle 2,825, so its row now runs seed 2. The bench itself has not been shown to catch it.
 - The mutants ``m14``, ``m37`` and ``m41`` survive their tests because they are equivalent. ``m14`` (one pass too many over the key store's banks) was killed in release 1.0 and survives with six banks. ``dv/mutants/equiv.sh`` proves it with eqy at full size, last on the RTL in which the loop that the row changes reads the package function ``uses_shadow`` (15,170 partitions, 1,721 s of wall time). ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full array (242 entries in release 1.0, 274 now) was not run, because at one partition per bit it needs over 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist, because eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs). The released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
-- The ``sat`` strategy of the installed eqy never finds a partition that holds a flop different. Its options for undefined initial values and for defined formal values contradict each other once the gate side's flops are turned into ``$anyinit`` cells, so the base case cannot fail. A flop loading ``a & b`` was reported equivalent to one loading ``a | b``, and the ``abc pdr`` engine of the ``sby`` strategy (``EQUIV_ENGINE``) finds that difference. The proofs of ``m14``, ``m37`` and ``m41`` were made with ``sat``, so their partitions that hold flops are not shown equivalent.
+- The ``sat`` strategy of the installed eqy never finds a partition that holds a flop different. Its options for undefined initial values and for defined formal values contradict each other once the gate side's flops are turned into ``$anyinit`` cells, so the base case cannot fail. A flop loading ``a & b`` was reported equivalent to one loading ``a | b``, and the ``abc pdr`` engine of the ``sby`` strategy (``EQUIV_ENGINE``) finds that difference. The proofs of ``m14``, ``m37`` and ``m41`` were made with ``sat``, so their partitions that hold flops are not shown equivalent. ``EQUIV_SAME=1`` does not settle them either, because the extra pass of each loop adds cells and so renumbers the names that Yosys makes up, and the netlists differ as text. They were not run again with ``abc pdr`` for lack of time, so their equivalence rests on the reasoning in their rows.
 - The mutant ``m62`` (the W-MAC key table also read for lines without integrity and in idle cycles) was first caught only by RTL assertions. The write lanes bench now checks that the key table is read for exactly the integrity line that enters the MAC unit next, and with ``+verilator+noassert`` ``wl_mac_reset`` seed 29 fails on the mutant at cycle 1 through that check.
 - eqy's partitioner crashes with a segmentation fault when partitions of the key store are merged by net, so ``equiv.sh`` runs one partition per bit, about 10,000 yosys runs for the key store.
 - The write-lane bench checks every W-K1 lookup against the early stall flag of the cycle before. With the flag taken out of the launch decision in a copy of the RTL, ``wl_stalls`` fails on it (seeds 13 and 14, at cycles 58 and 14), and so did the older check against the bench's own stall model, which it replaces. The write-lane tests pass on the RTL with the new check in the CI run of release 1.1.

@@ -2,7 +2,7 @@
 # Proves a mutant row equivalent to the design with eqy.
 # Usage: dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]   (BUILD_DIR, EQUIV_PARAMS such as
 # "-G NUM_ENTRIES=8", EQUIV_DEPTH, EQUIV_JOBS, EQUIV_FLATTEN=1 and EQUIV_ENGINE such as
-# "abc pdr" may be set)
+# "abc pdr" and EQUIV_SAME=1 may be set)
 set -u
 cd "$(dirname "$0")/../.."
 id=$1 top=$2
@@ -48,6 +48,25 @@ for box in "$@"; do boxes="$boxes --blackboxed-module $box"; done
   fi
   echo "depth ${EQUIV_DEPTH:-5}"
 } >"$dir/equiv.eqy"
+
+# IDENTICAL NETLISTS
+# With EQUIV_SAME=1 both sides are flattened and cleaned as above and written out, and the row is
+# equivalent when the two netlists are the same text but for source attributes. Each side is read
+# from inside its own folder, so that the names Yosys derives from source paths agree.
+if [[ "${EQUIV_SAME:-0}" == 1 ]]; then
+  for side in gold gate; do
+    (cd "$dir/$side" && yosys -q -p "read_slang -DSYNTHESIS --top $top ${EQUIV_PARAMS:-} $boxes $(tr '\n' ' ' <rtl/ime.f)
+      prep -top $top; flatten; simplemap t:\$*dff* t:\$*dlatch* t:\$ff; opt_clean -purge
+      write_rtlil netlist.il" >yosys.log 2>&1) || { echo "$id NOT PROVEN (yosys failed on $side, see $dir/$side/yosys.log)"; exit 1; }
+    grep -v 'attribute .src ' "$dir/$side/netlist.il" >"$dir/$side.il"
+  done
+  if [[ $(grep -c '^ *cell ' "$dir/gold.il") -gt 0 ]] && cmp -s "$dir/gold.il" "$dir/gate.il"; then
+    echo "$id EQUIVALENT (identical netlists of $top, $(grep -c '^ *cell ' "$dir/gold.il") cells)"
+    exit 0
+  fi
+  echo "$id NOT PROVEN (the netlists differ, see diff $dir/gold.il $dir/gate.il)"
+  exit 1
+fi
 
 # Every partition must be proved. A failed, unknown or unfinished partition is no pass.
 start=$SECONDS
