@@ -208,7 +208,7 @@ The whole table takes about 100 CPU minutes, so CI runs only the rows that may d
 
 The reasons for the equivalences and the waivers are in `dv/mutants/mutants.tsv` and in the known issues.
 
-`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. `EQUIV_FLATTEN=1` flattens both sides and removes dead flop bits, and `EQUIV_ENGINE` runs an SBY engine such as `abc pdr` in place of `sat`, which never finds a partition with a flop different (see the known issues). The candidate rows gave the results below. `m37`, `m41` and `m24` were run on release 1.0, and `m14` on release 1.1. `EQUIV_SAME=1` flattens and cleans both sides in the same way and passes only when the two netlists are the same text but for source attributes, which proves `m94` (see Known issues).
+`dv/mutants/equiv.sh ID TOP [BOXED_MODULE...]` checks a row with eqy. It reads the RTL with the row applied (gate) and without it (gold), matches the nets by name, cuts the design into one partition per matched bit and runs eqy's `sat` strategy (k-induction, depth 5) on each. A row counts as proved equivalent only when eqy finishes and every partition is proved. `EQUIV_PARAMS` cuts a unit to a smaller size. `EQUIV_FLATTEN=1` flattens both sides and removes dead flop bits, and `EQUIV_ENGINE` runs an SBY engine such as `abc pdr` in place of `sat`, which never finds a partition with a flop different (see the known issues). `EQUIV_SAME=1` flattens and cleans both sides in the same way and passes only when the two netlists are the same text but for source attributes, which proves `m94` (see Known issues). The candidate rows gave the results below. `m37`, `m41` and `m24` were run on release 1.0, and `m14` on release 1.1.
 
 | Row | Top | Size | Partitions | Result | Wall time |
 |---|---|---|---|---|---|
