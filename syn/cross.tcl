@@ -86,10 +86,6 @@ proc path_stretches {path_end} {
 }
 
 set signal_count 0
-set clock_sources {}
-foreach clock [all_clocks] {
-  foreach source [get_property $clock sources] { lappend clock_sources [get_full_name $source] }
-}
 foreach unit $units {
   set groups [dict create]
   foreach pin [get_pins -filter "direction == output" $unit/*] {
@@ -123,12 +119,19 @@ foreach unit $units {
       puts "SIGNAL $unit $bus [llength $pins] $kind [join $targets ,] - - - - -"
       continue
     }
-    set prefix [sta::vertex_worst_slack_path [lindex [$worst vertices] 0] max]
-    foreach first [lreverse [$prefix pins]] {
-      if {[lsearch $clock_sources [get_full_name $first]] < 0} { break }
+    # A path from a flop starts at the flop's clock pin. The clock port and the pins of any
+    # clock gate ahead of it are no startpoint, and a search from them finds no path.
+    set prefix [lreverse [[sta::vertex_worst_slack_path [lindex [$worst vertices] 0] max] pins]]
+    set first [lindex $prefix 0]
+    foreach pin [lrange $prefix 1 end] {
+      if {![sta::is_clock $pin]} { break }
+      set first $pin
     }
     if {[$first is_top_level_port]} { set first [get_ports [get_full_name $first]] }
     set path_end [find_timing_paths -path_delay max -from $first -through $worst]
+    if {$path_end eq ""} {
+      error "no path from [get_full_name $first] through [get_full_name $worst] for $unit $bus"
+    }
     set start [get_full_name [get_property $path_end startpoint]]
     set from -
     if {[lindex [split $start /] 0] ne $unit} { set from $start }
