@@ -22,8 +22,7 @@ Not built or not run
 --------------------
 
 - One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
-- Clock gating of idle lanes is built in the RTL, wired through the top and on after reset (CG_CTRL.ENABLE), with 137 gates, and every test passes with the gates on, but it is not finished as a feature and is not in the README's feature list. Not done yet: the clocked flop bits per cycle at idle, 25%, 50% and full line rate, the layout of the key unit with its gates and its dynamic power from OpenSTA, and the full set of its figures in the README. The key unit's gates were replayed from X in ``make gls`` (``GLS_PARTS=key_unit``, every key store test, no unknown control output and no mismatch), and ``make synth`` of the gated units has every unit positive.
-- ``make synth`` on the gated RTL ends with SYNTH FAILED because the cross-unit path report (``syn/cross.tcl``) stops with OpenSTA error 2200 (get_property of a null object) on the linked top. The top's own timing was read from the same log before the error: WNS +50.9 ps, no failing endpoint, worst path intake0 to read lanes to intake1 as in release 1.3. The cause in the report script was not found.
+- Clock gating of idle lanes is built in the RTL, wired through the top and on after reset (CG_CTRL.ENABLE), with 137 gates, and every test passes with the gates on, but it is not finished as a feature and is not in the README's feature list. Not done yet: the clocked flop bits per cycle at idle, 25%, 50% and full line rate, the layout of the key unit with its gates and its dynamic power from OpenSTA, and the full set of its figures in the README. The key unit's gates were replayed from X in ``make gls`` (``GLS_PARTS=key_unit``, every key store test, no unknown control output and no mismatch), and ``make synth`` of the whole engine passes with every unit and the linked top positive.
 - ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test. Its change reaches only flops whose outputs nothing reads, and eqy proved 27,367 of its 27,370 partitions in 1,802 s but not those flops, because ``dv/mutants/equiv.sh`` does not flatten the design and so keeps them. No waiver is left for it (two are in use), so it stands as a survivor until a flattened proof is run.
 - The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.
 - The key unit's command gate is open for the whole command, including entropy waits and the drain, as the plan gives it. Its words load only in the check, expand and finish states, so a narrower enable would save more.

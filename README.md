@@ -383,7 +383,7 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 
 Main holds release 1.3 with these changes. None of them adds a feature to the list above yet.
 
-- Clock gating of idle lanes is in the RTL and on after reset: 137 integrated clock gates (`ime_clock_gate`, `ICGx1_ASAP7_75t_R` in synthesis) on the stage registers of the five encrypt pipes, the inverse pipe, the tweak engine's copy chain, the MAC cores (side and data banks) and the entry registers, and two in the key unit. CG_CTRL (0x020) turns it off, and the top input `i_test_en` opens every gate. The interface, the microarchitecture notes and the design review (rows 34 to 38) describe it. Its figures and the key unit's layout are not done yet (see Known issues).
+- Clock gating of idle lanes is in the RTL and on after reset: 137 integrated clock gates (`ime_clock_gate`, `ICGx1_ASAP7_75t_R` in synthesis) on the stage registers of the five encrypt pipes, the inverse pipe, the tweak engine's copy chain, the MAC cores (side and data banks) and the entry registers, and two in the key unit. CG_CTRL (0x020) turns it off, and the top input `i_test_en` opens every gate. The interface, the microarchitecture notes and the design review (rows 34 to 38) describe it. Its activity and power figures and the key unit's layout are not done yet (see Known issues).
 - Every unit bench of a gated unit runs a gated copy beside one with its gates held open and checks the predicted gate openings, and the twin-top bench (`dv/tests/cg.list`) compares a gated top with one whose gates are open, port by port, in every cycle.
 - The reference model closes five of its six forwarding gaps and narrows the sixth, each with a self-test case, and the C header's key sequences wait for an idle unit, tell a refused command from a finished one and bound every poll.
 - `make mutants MUTANTS=changed` runs a row only when an input of its own bench changed, and only the benches that use the reference model's C link it.
@@ -396,8 +396,10 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | One line alone, every mode, integrity on and off | each gate opens exactly as the plan's budget row gives | `make test TEST=cg_single_line` |
 | Gated top against a top with every gate open | every port identical in every cycle in 11 runs | `dv/tests/cg.list` (`twin_*`) |
 | Figures of the release table with the gates on | every one read from this run equals the release 1.3 figure above (throughput, latency, sharing, isolation, forwarding, re-key); a line-by-line comparison with release 1.3's logs was not made | `make coverage` |
-| Gated units at 425 MHz, ASAP7 slow corner | key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1, MAC check +925.0, CSR block +304.7, linked top +50.9 ps with no failing endpoint | `make synth` (its cross-unit report fails, see Known issues) |
-| Flops behind a gate, per unit | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440 | `make synth` |
+| Every unit and the linked top at 425 MHz, ASAP7 slow corner, with the clock gates | every unit positive, the gated ones at key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1 and MAC check +925.0, the CSR block +300.9 and the other units as in release 1.3. Linked top +50.9 ps with no failing endpoint, its worst path the RDB request loop from the coherent intake through the read lanes to the I/O intake | `make synth` |
+| Clock gate cells | 137 `ICGx1_ASAP7_75t_R` (key unit 2, tweak engine 38, write lanes 15, MAC generator 26, read lanes 30, MAC check 26), every enable timed as a gating check, worst enable slack +1,330.6 ps (write lanes), no latch other than a clock gate in any unit | `make synth` |
+| Flops behind a gate | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440, in all 59,081 of the top's 202,087 flops (29.2%) | `make synth` |
+| Report of the paths between units | 119 unit output buses reach another unit through logic or a wire, the tightest the RDB request and grant at +50.9 ps | `make synth` |
 | Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
 
 ## Known issues
