@@ -23,7 +23,6 @@ Not built or not run
 
 - One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
 - Clock gating of idle lanes is built in the RTL, wired through the top and on after reset (CG_CTRL.ENABLE), with 137 gates, and every test passes with the gates on, but it is not finished as a feature and is not in the README's feature list. Not done yet: the clocked flop bits per cycle at idle, 25%, 50% and full line rate, the routed layout of the key unit with its gates, its power on the routed netlist with the extracted SPEF, and the full set of its figures in the README. The key unit with its gates reached global route with positive slack and a clock tree built through both gates, and its detailed route was killed for memory twice on the shared machine. Its power (``POWER_STAGE=grt make power``) was therefore measured on the layout after global route with parasitics estimated from placement, which leaves out the capacitance of the detailed wiring. The key unit's gates were replayed from X in ``make gls`` (``GLS_PARTS=key_unit``, every key store test, no unknown control output and no mismatch), and ``make synth`` of the gated units has every unit positive.
-- ``make synth`` on the gated RTL ends with SYNTH FAILED because the cross-unit path report (``syn/cross.tcl``) stops with OpenSTA error 2200 (get_property of a null object) on the linked top. The top's own timing was read from the same log before the error: WNS +50.9 ps, no failing endpoint, worst path intake0 to read lanes to intake1 as in release 1.3. The cause in the report script was not found.
 - ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test and is proved equivalent by identical netlists, not by eqy. Its change reaches only the side bits of the pipe's stage registers, and the pipe's side outputs are left open in ``ime_mac_core``, whose own ``o_side`` comes from its side chain. ``EQUIV_SAME=1 dv/mutants/equiv.sh m94 ime_mac_core`` flattens both sides, cuts the flops into bits, drops what reaches no output and finds the two netlists the same but for source attributes (23,140 cells, 34 s). The same check tells ``m93`` apart by one gate. The eqy runs did not finish: the hierarchical one proved 27,367 of 27,370 partitions but not the dead bits, and the flattened one with ``abc pdr`` was stopped with 1,803 of 13,385 partitions proved and none failed.
 - The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.
 - The key unit's command gate is open for the whole command, including entropy waits and the drain, as the plan gives it. Its words load only in the check, expand and finish states, so a narrower enable would save more.

@@ -401,8 +401,10 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | One line alone, every mode, integrity on and off | each gate opens exactly as the plan's budget row gives | `make test TEST=cg_single_line` |
 | Gated top against a top with every gate open | every port identical in every cycle in 11 runs | `dv/tests/cg.list` (`twin_*`) |
 | Figures of the release table with the gates on | every one read from this run equals the release 1.3 figure above (throughput, latency, sharing, isolation, forwarding, re-key); a line-by-line comparison with release 1.3's logs was not made | `make coverage` |
-| Gated units at 425 MHz, ASAP7 slow corner | key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1, MAC check +925.0, CSR block +304.7, linked top +50.9 ps with no failing endpoint | `make synth` (its cross-unit report fails, see Known issues) |
-| Flops behind a gate, per unit | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440 | `make synth` |
+| Every unit and the linked top at 425 MHz, ASAP7 slow corner, with the clock gates | every unit positive, the gated ones at key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1 and MAC check +925.0, the CSR block +300.9 and the other units as in release 1.3. Linked top +50.9 ps with no failing endpoint, its worst path the RDB request loop from the coherent intake through the read lanes to the I/O intake | `make synth` |
+| Clock gate cells | 137 `ICGx1_ASAP7_75t_R` (key unit 2, tweak engine 38, write lanes 15, MAC generator 26, read lanes 30, MAC check 26), every enable timed as a gating check, worst enable slack +1,330.6 ps (write lanes), no latch other than a clock gate in any unit | `make synth` |
+| Flops behind a gate | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440, in all 59,081 of the top's 202,087 flops (29.2%) | `make synth` |
+| Report of the paths between units | 119 unit output buses reach another unit through logic or a wire, the tightest the RDB request and grant at +50.9 ps | `make synth` |
 | Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
 | Key unit layout with its gates | global route with no overflow, 19,706 cells, +469.6 ps setup and +40.5 ps hold as the flow reports them. Detailed route was killed for memory twice (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
