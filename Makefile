@@ -19,9 +19,13 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(FILES)
 	slang --top $(TOP) -f $(FILES) -Wextra --error-limit=50
 
+# The committed gate bits table must equal the one built from the RTL
 elab:
 	mkdir -p $(BUILD_DIR)
 	yosys -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
+	GATE_BITS=$(BUILD_DIR)/gate_bits.txt yosys -q -l $(BUILD_DIR)/gate_bits.log -c syn/gate_bits.tcl
+	diff -u dv/tests/cases/gate_bits.txt $(BUILD_DIR)/gate_bits.txt || \
+	  { echo "dv/tests/cases/gate_bits.txt is stale, copy $(BUILD_DIR)/gate_bits.txt over it"; exit 1; }
 
 test:
 	BUILD_DIR=$(BUILD_DIR) dv/run_tests.sh $(TEST) $(SEED)
