@@ -8,6 +8,7 @@
       "cg_test_en": cg_test_en();
       "cg_ctrl": cg_ctrl();
       "cg_key_commands": cg_key_commands();
+      "cg_flop_bits": cg_flop_bits();
       "cg_mix": cg_mix(0);
       "cg_mix_ctrl": cg_mix(1);
       default: found = 0;
@@ -485,6 +486,180 @@
     write_read_kid(cancelled, 8);
     stop_traffic();
     check_copy_chain();
+  endtask
+
+  // CLOCKED FLOP BITS
+
+  localparam int BITS_LINES = 2048;
+  localparam int BITS_WARMUP = 400;  // cycles of traffic before a window
+  localparam int BITS_WINDOW = 2000;
+
+  longint bank_bits[string];  // flop bits behind each gate, from the generated table
+  longint unit_free_bits[string];  // flop bits of each gated unit on the free-running clock
+  int unsigned bits_state;
+
+  // Own generator, so that the gated and the open run of a load offer the same requests
+  function int bits_draw(int range);
+    bits_state ^= bits_state << 13;
+    bits_state ^= bits_state >> 17;
+    bits_state ^= bits_state << 5;
+    return int'(bits_state % range);
+  endfunction
+
+  task read_gate_bits();
+    string path;
+    string text;
+    string kind;
+    string name;
+    int bits;
+    int fd;
+    if (!$value$plusargs("GATE_BITS=%s", path)) tb_fail("no gate bits table, +GATE_BITS is missing");
+    fd = $fopen(path, "r");
+    if (fd == 0) tb_fail($sformatf("cannot open the gate bits table %s", path));
+    while ($fgets(text, fd) != 0) begin
+      if (text.len() == 0 || text[0] == "#" || text[0] == "\n") continue;
+      if ($sscanf(text, "%s %s %d", kind, name, bits) != 3) tb_fail($sformatf("%s: line '%s' unreadable", path, text));
+      if (kind == "gate") bank_bits[name] = bits;
+      else if (kind == "unit") unit_free_bits[name] = bits;
+      else tb_fail($sformatf("%s: unknown row kind %s", path, kind));
+    end
+    $fclose(fd);
+  endtask
+
+  // Every probe needs a table row and every row a probe
+  task match_gate_bits();
+    bit probed[string];
+    foreach (gate_paths[i]) begin
+      probed[gate_paths[i]] = 1;
+      if (!bank_bits.exists(gate_paths[i]))
+        tb_fail($sformatf("clock gate %s has no row in the gate bits table", gate_paths[i]));
+      if (!unit_free_bits.exists(first_part(gate_paths[i])))
+        tb_fail($sformatf("unit of clock gate %s has no row in the gate bits table", gate_paths[i]));
+    end
+    foreach (bank_bits[name]) if (!probed.exists(name)) tb_fail($sformatf("gate bits table row %s has no probe", name));
+  endtask
+
+  // A read and a full-line write are each offered with the given percent chance in every cycle, on
+  // a random port. A port that already holds 8 unsent requests of that kind is not offered more.
+  task paced_traffic(int percent, line_idx_t first, kid_t line_kid[$]);
+    while (!stop_background) begin
+      for (int write = 0; write < 2; write++) begin
+        int port;
+        int i;
+        if (bits_draw(100) >= percent) continue;
+        port = bits_draw(NUM_PORTS);
+        i = bits_draw(line_kid.size());
+        if (!write && up[port].ar_queue.size() < 8) void'(up[port].read(addr_of(first + i), 0, line_kid[i]));
+        if (write && up[port].aw_queue.size() < 8)
+          void'(up[port].write_line(addr_of(first + i), line_kid[i], random_line()));
+      end
+      @(posedge env.ctrl.clk);
+    end
+  endtask
+
+  function longint lines_finished();
+    return up[0].r_beats + up[1].r_beats + up[0].b_count + up[1].b_count;
+  endfunction
+
+  // One window at one load, from a quiet engine, with the gates on or held open by i_test_en
+  task bits_window(int percent, bit open, line_idx_t first, kid_t line_kid[$], output longint unsigned edges[$],
+                   output longint lines);
+    longint unsigned earlier[$];
+    longint unsigned later[$];
+    env.wait_idle();
+    while (cycle < last_response() + CG_QUIET) @(posedge env.ctrl.clk);
+    if (open) begin
+      @(posedge env.ctrl.clk);
+      env.ctrl.test_en <= 1'b1;
+    end
+
+    bits_state = 32'h9e37_79b9 ^ (test_seed * 32'd1000 + 32'(percent));
+    stop_background = 0;
+    fork
+      paced_traffic(percent, first, line_kid);
+    join_none
+    env.wait_cycles(BITS_WARMUP);
+    lines = lines_finished();
+    gate_window(BITS_WINDOW, earlier, later);
+    lines = lines_finished() - lines;
+    stop_background = 1;
+    env.wait_idle();
+
+    if (open) begin
+      @(posedge env.ctrl.clk);
+      env.ctrl.test_en <= 1'b0;
+    end
+    edges.delete();
+    foreach (later[i]) edges.push_back(later[i] - earlier[i]);
+  endtask
+
+  task cg_flop_bits();
+    int loads[4];
+    line_idx_t first;
+    kid_t line_kid[$];
+    longint free;
+    longint total;
+    real gated_on[4];
+    start();
+    check_gates_found();
+    read_gate_bits();
+    match_gate_bits();
+    expect_reads(REG_CG_CTRL, 1, "CG_CTRL after reset");
+    free = 0;
+    foreach (unit_free_bits[name]) free += unit_free_bits[name];
+    total = 0;
+    foreach (bank_bits[name]) total += bank_bits[name];
+    tb_info($sformatf("%0d gated banks of %0d flop bits, %0d free-running flop bits in %0d gated units",
+                      bank_bits.size(), total, free, unit_free_bits.size()));
+
+    mixed_setup(BITS_LINES, first, line_kid);
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 60;
+    foreach (up[p]) begin
+      up[p].set_timing(0, 100);
+      up[p].w_early_rate = 0;
+    end
+
+    loads = '{0, 25, 50, 100};
+    foreach (loads[load]) begin
+      longint unsigned edges[2][$];
+      longint lines[2];
+      longint clocked[2];
+      real bits[2];
+      real saving;
+      for (int open = 0; open < 2; open++) begin
+        bits_window(loads[load], open, first, line_kid, edges[open], lines[open]);
+        clocked[open] = 0;
+        foreach (gate_paths[i]) clocked[open] += longint'(edges[open][i]) * bank_bits[gate_paths[i]];
+        bits[open] = real'(clocked[open]) / real'(BITS_WINDOW);
+      end
+
+      // held open, every bank loads in every cycle
+      foreach (gate_paths[i])
+        if (edges[1][i] != BITS_WINDOW)
+          tb_fail($sformatf("i_test_en high at %0d%% load: clock gate %s gave %0d edges in %0d cycles", loads[load],
+                            gate_paths[i], edges[1][i], BITS_WINDOW));
+      if (clocked[1] != total * BITS_WINDOW)
+        tb_fail($sformatf("gates open: %0d bits clocked in %0d cycles, the banks hold %0d", clocked[1], BITS_WINDOW,
+                          total));
+
+      // gates on
+      if (loads[load] == 0)
+        foreach (gate_paths[i])
+          if (edges[0][i] != 0) tb_fail($sformatf("idle: clock gate %s gave %0d edges", gate_paths[i], edges[0][i]));
+      if (loads[load] != 0 && (lines[0] == 0 || lines[1] == 0))
+        tb_fail($sformatf("no line completed in the windows at %0d%% load", loads[load]));
+      if (load > 0 && bits[0] <= gated_on[load-1])
+        tb_fail($sformatf("gated bits per cycle %0.1f at %0d%% load, not above %0.1f at %0d%%", bits[0], loads[load],
+                          gated_on[load-1], loads[load-1]));
+      gated_on[load] = bits[0];
+
+      saving = 100.0 * (bits[1] - bits[0]) / (bits[1] + real'(free));
+      $display("FIGURE %s", $sformatf({"cg_flop_bits_load_%0d gated_on %0.1f gated_open %0.1f free %0d ",
+                                        "saving_percent %0.1f lines_per_cycle %0.3f %0.3f"}, loads[load], bits[0],
+                                       bits[1], free, saving, real'(lines[0]) / real'(BITS_WINDOW),
+                                       real'(lines[1]) / real'(BITS_WINDOW)));
+    end
   endtask
 
   // MIXED TRAFFIC FOR THE TWIN TOPS
