@@ -398,6 +398,9 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | Figures of the release table with the gates on | every one read from this run equals the release 1.3 figure above (throughput, latency, sharing, isolation, forwarding, re-key); a line-by-line comparison with release 1.3's logs was not made | `make coverage` |
 | Gated units at 425 MHz, ASAP7 slow corner | key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1, MAC check +925.0, CSR block +304.7, linked top +50.9 ps with no failing endpoint | `make synth` (its cross-unit report fails, see Known issues) |
 | Flops behind a gate, per unit | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440 | `make synth` |
+| Flop bits of the gated units in the RTL | 137 gated banks of 62,296 bits (6 to 1,024 bits each) and 30,182 bits on the free-running clock, every gate clocking at least one flop | `make elab` (`dv/tests/cases/gate_bits.txt`) |
+| Gated bank bits clocked per cycle at idle, 25%, 50% and full line rate, gates on | 0, 12,800.5, 25,745.1 and 53,481.2, against 62,296 in every cycle with `i_test_en` high, at 0, 0.491, 0.995 and 1.974 lines per cycle | `make test TEST=cg_flop_bits` |
+| Saving in flop bits clocked per cycle in the gated units, same loads | 67.4%, 53.5%, 39.5% and 9.5% | `make test TEST=cg_flop_bits` |
 | Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
 
 ## Known issues
