@@ -405,6 +405,9 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | Clock gate cells | 137 `ICGx1_ASAP7_75t_R` (key unit 2, tweak engine 38, write lanes 15, MAC generator 26, read lanes 30, MAC check 26), every enable timed as a gating check, worst enable slack +1,330.6 ps (write lanes), no latch other than a clock gate in any unit | `make synth` |
 | Flops behind a gate | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440, in all 59,081 of the top's 202,087 flops (29.2%) | `make synth` |
 | Report of the paths between units | 119 unit output buses reach another unit through logic or a wire, the tightest the RDB request and grant at +50.9 ps | `make synth` |
+| Flop bits of the gated units in the RTL | 137 gated banks of 62,296 bits (6 to 1,024 bits each) and 30,182 bits on the free-running clock, every gate clocking at least one flop | `make elab` (`dv/tests/cases/gate_bits.txt`) |
+| Gated bank bits clocked per cycle at idle, 25%, 50% and full line rate, gates on | 0, 12,800.5, 25,745.1 and 53,481.2, against 62,296 in every cycle with `i_test_en` high, at 0, 0.491, 0.995 and 1.974 lines per cycle | `make test TEST=cg_flop_bits` |
+| Saving in flop bits clocked per cycle in the gated units, same loads | 67.4%, 53.5%, 39.5% and 9.5% | `make test TEST=cg_flop_bits` |
 | Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
 | Key unit layout with its gates | global route with no overflow, 19,706 cells, +469.6 ps setup and +40.5 ps hold as the flow reports them. Detailed route was killed for memory twice (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
