@@ -285,18 +285,18 @@ The figures are from `make coverage` on this release's RTL and tests (559 runs, 
 | `ime_rekey` | 15,385 | 1,995 | +80.4 |
 | `ime_tracker` with the hazard CAM | 399,655 | 53,715 | +148.3 |
 | `ime_key_store` (24 RAM macros) | 71,895 | 46,409 | +310.8 |
-| `ime_key_unit` | 12,781 | 1,657 | +586.1 |
-| `ime_tweak_engine` | 142,239 | 20,242 | +296.4 |
-| `ime_write_lanes` (20 register files) | 351,642 | 55,699 | +581.5 |
-| `ime_mac_gen` (8 register files) | 189,782 | 26,300 | +908.6 |
-| `ime_read_lanes` (20 register files) | 310,144 | 51,854 | +290.0 |
-| `ime_mac_check` | 192,793 | 24,723 | +899.0 |
+| `ime_key_unit` (2 clock gates) | 12,586 | 1,647 | +556.5 |
+| `ime_tweak_engine` (38 clock gates) | 142,603 | 20,298 | +241.8 |
+| `ime_write_lanes` (20 register files, 15 clock gates) | 351,604 | 55,702 | +426.6 |
+| `ime_mac_gen` (8 register files, 26 clock gates) | 189,937 | 26,349 | +923.1 |
+| `ime_read_lanes` (20 register files, 30 clock gates) | 310,088 | 51,844 | +298.1 |
+| `ime_mac_check` (26 clock gates) | 192,812 | 24,731 | +925.0 |
 | `ime_rmw_engine` | 75,335 | 11,256 | +1045.3 |
 | `ime_ds_port` | 11,872 | 1,799 | +615.4 |
-| `ime_csr` | 12,865 | 1,627 | +233.3 |
-| `ime_top`, all units linked, one run | about 1,988,000 | | +72.7 |
+| `ime_csr` | 12,824 | 1,630 | +300.9 |
+| `ime_top`, all units linked, one run | about 1,988,000 | | +50.9 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this release's RTL, in which the write lanes, the tracker, the key store and the top were synthesized a second time after the last RTL change to them. The tightest path between two units (+72.7 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +102.8 ps in release 1.2, and the read lanes' select between the RDB and the FDB now sits on it. Forwarding put the tracker's write-side admission index on the linked top's worst path, because the late rmw bit of the admitted line chose between the two pool heads and one weak gate drove the index decoders of the write lanes and the RMW engine (-112.6 ps, then -7.3 ps with the RMW engine fixed). The RMW engine, the re-key unit and the read lanes now take the RMW pool's head, and the write lanes decode each admission entry from the head of its own pool, with the rmw bit only gating the result. The worst path of the I/O intake (+65.7 ps) runs from AWSIZE at its port to its write-open output, through the burst's line count. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.4 GB and 523 s in OpenSTA.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this release's RTL. The 137 clock gates map to `ICGx1_ASAP7_75t_R`, and the script fails on any other latch. OpenSTA times each gate's enable as a clock gating check, and the worst enable slack is +1,330.6 ps (write lanes), so the enables, which are built from each bank's own valid and load terms, are far from critical. Of the top's 202,087 flops, 59,081 (29.2%) are behind a gate: key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438 and MAC check 4,527 of 5,440. Against release 1.3 the write lanes lost 155 ps and the tweak engine 55 ps, and the read lanes and the MAC units gained a little. The cause of each move was not traced, and every gated unit stays above +240 ps. The units that clock gating did not change give the figures of release 1.3. The tightest path between two units (+50.9 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +72.7 ps in release 1.3 and +102.8 ps in release 1.2,. Forwarding once put the tracker's write-side admission index on the linked top's worst path (-112.6 ps), which release 1.3 fixed by decoding each write lanes admission entry from the head of its own pool. The worst path of the I/O intake (+65.7 ps) runs from AWSIZE at its port to its write-open output, through the burst's line count. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.5 GB and 470 s in OpenSTA.
 
 ### Layout
 
