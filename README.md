@@ -57,6 +57,7 @@ The list below says what the current RTL does. Features not built yet are in the
 - Per-line integrity MAC for key IDs programmed with KEY_CMD.INTEGRITY. A 32-bit MAC over the ciphertext, bound to the line's address and key ID (GHASH under H, then AES-128 under Km), is written beside each line on the controller's WUSER and checked from RUSER on every read and read-modify-write fetch. A failed check returns SLVERR with zero data, or fails the read-modify-write without a write, and is logged with cause MAC and counted per port. Integrity reads keep their latency, and integrity writes take 14 cycles longer.
 - Background re-key engine. A job re-encrypts a region of up to 2^32 lines in place from key ID SRC to key ID DST while both ports run. Host operations of SRC or DST on the region are remapped at admission (DST below the job's pointer PTR, SRC at and above it and on holes), an operation on a line with a job line in flight waits for it, and the job is a third requester of the write pick with its own weight, cap and number of RMW contexts. A failed job line becomes a hole that firmware reads back over APB, and the job stops. SRC and DST are held against key commands until RELEASE.
 - Read-after-write forwarding. A read of a line whose full-line host write is still in the engine, with that write's key reads back and good and the same served key ID, takes the write's plaintext from a copy of the write data buffer into a forward data buffer beside the read lanes (the arrow between the lanes above). It issues no AR and returns its first R beat 10 cycles after its AR handshake when the engine is idle, where a read behind the write would otherwise wait for the write's B and a controller read. Key commands clear forwarding only for writes of their own key ID. FWD_CTRL.ENABLE (on after reset) turns it off, and PORT0_RD_FWD and PORT1_RD_FWD count forwarded lines.
+- Clock gating of idle lanes. 137 integrated clock gates (`ime_clock_gate`, the library's `ICGx1_ASAP7_75t_R` in synthesis) hold the clock of the stage register banks of the encrypt pipes (write lanes, both tweak pipes and the MAC units' AES), the inverse pipe, the tweak engine's copy chain, the MAC cores' side and data banks, the entry register of each pipe, and the key unit's staging words and command state. Each gate opens only for a cycle in which its own bank loads, so an idle engine clocks none of them, and the valid bits and control flops stay on the free-running clock. CG_CTRL.ENABLE (on after reset) turns gating off, and the top input `i_test_en` opens every gate for scan. Nothing seen at the ports changes by a cycle.
 - Key commands (program, random from the entropy port, zeroize, with or without integrity) over APB4, KEY_INFO with a key ID's valid, mode and integrity flags, an error log FIFO, interrupts, ECC and per-port counters, and a C register header (`sw/ime_regs.h`) with the firmware sequences.
 
 ## Using it
@@ -82,9 +83,9 @@ The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `mak
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the design review `doc/design_review.rst` and the known issues `doc/known_issues.rst`.
 
-## Release 1.3
+## Release 1.4
 
-This is release 1.3 of Guiro-IME. It adds read-after-write forwarding to release 1.2, which added the background re-key engine, and release 1.1 the per-line integrity MAC, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements, of the re-key engine and of forwarding beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. Clock gating of idle lanes and one key store shared by two subchannels, the last two items that the requirements leave to later work, are not in this release.
+This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 1.3, which added read-after-write forwarding, release 1.2 the background re-key engine, and release 1.1 the per-line integrity MAC, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements, of the re-key engine, of forwarding and of clock gating beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. One key store shared by two subchannels, the last item that the requirements leave to later work, is not in this release.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
@@ -106,7 +107,15 @@ This is release 1.3 of Guiro-IME. It adds read-after-write forwarding to release
 | RAW stream: both ports write lines and read each back about 32 cycles after the write's handshake, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 write and 0.95 read line/cycle for both ports together over 20,000 cycles, every read forwarded, no AR for them | 1.000 write and 1.000 read line/cycle, no AR for the 22,017 reads, every one counted in PORTn_RD_FWD | `make test TEST=raw_thru` |
 | Program and zeroize of a key ID outside the RAW stream, during it | the stream's reads stay forwarded, their worst R latency at most 4 cycles above the rest of the stream | every read forwarded, worst 16 cycles during the commands and 16 otherwise | `make test TEST=raw_isolation` |
 | Every figure above with forwarding off (FWD_CTRL.ENABLE cleared before any traffic) | still meets its target, idle read latency unchanged at 24 / 32 | every target met, idle read latency 24 / 32, and no read forwarded (PORTn_RD_FWD 0) | the `*_fwd_off` runs of `make coverage` |
-| One 425 MHz clock at the ASAP7 slow corner, full size | no negative slack | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`) and by the linked top (+72.7 ps) | `make synth` |
+| Idle engine with the gates on | no edge at any gate output | none at any of the 137 gates, from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
+| One line alone in each mode (XTS-128, XTS-256, bypass), integrity on and off, read and write | each gate on its path opens once per stage register the line enters, as the plan's budget gives it | exactly so at every gate | `make test TEST=cg_single_line` |
+| A gated top beside a top with every gate open (`i_test_en` high), one stimulus: mixed traffic with every feature, the RAW stream, re-key jobs, key commands with uncorrectable key words, CG_CTRL written mid-traffic, reset mid-traffic | every port identical in every cycle | identical in all 11 runs | the `twin_*` tests of `dv/tests/cg.list` |
+| Every figure line of the figure tests | identical to release 1.3 | FIGCMP | `make coverage` |
+| Clocked flop bits per cycle in the gated units, idle, 25%, 50% and full line rate (one read and one write line per cycle) | given | gated banks 0, 12,800, 25,745 and 53,481 bits per cycle with the gates on against 62,296 held open, beside 30,182 free-running bits, so 67.4%, 53.5%, 39.5% and 9.5% fewer flop bits clocked | `make test TEST=cg_flop_bits` |
+| Gates, and the share of the top's flops behind one | given | 137 gates, 59,081 of 202,087 flops (29.2%) | `make synth` |
+| Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | KULAYOUT | `make pnr PNR_UNITS=ime_key_unit` |
+| Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | KUPOWER | `make power` |
+| One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit, the CSR block and the regulator of this release are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On this release's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units, `ime_rekey` and the units of forwarding at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
@@ -383,24 +392,17 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 | `mac_mixed` | 11.8 s | 25.8 s, 25.8 s | 11.4 s | 38.0 s, 33.1 s |
 | `rekey_basic` | 4.5 s | 10.0 s, 10.6 s | 4.0 s | 11.8 s, 11.9 s |
 
-## Since release 1.3
+### Clock gating
 
-Main holds release 1.3 with these changes. None of them adds a feature to the list above yet.
+Every unit bench of a gated unit runs a gated copy of the unit beside one whose gates are held open, on the same stimulus, and compares every control output in every cycle and every payload in every cycle its valid is high. The same benches count the edges at every gate output against the lines that the bench sent into each stage, so a gate enable stuck open, which changes no data, fails. The twin-top bench (`dv/bench/twin`, the `twin_*` tests of `dv/tests/cg.list`) does the same for two whole tops, the second with `i_test_en` high, and compares every port in every cycle. On the top bench a probe bound into every `ime_clock_gate` counts its output edges, and `make elab` writes the flop bits behind each gate to `dv/tests/cases/gate_bits.txt`, which `cg_flop_bits` uses to weight the edges and which `make elab` fails on when it is stale.
 
-- Clock gating of idle lanes is in the RTL and on after reset: 137 integrated clock gates (`ime_clock_gate`, `ICGx1_ASAP7_75t_R` in synthesis) on the stage registers of the five encrypt pipes, the inverse pipe, the tweak engine's copy chain, the MAC cores (side and data banks) and the entry registers, and two in the key unit. CG_CTRL (0x020) turns it off, and the top input `i_test_en` opens every gate. The interface, the microarchitecture notes and the design review (rows 34 to 38) describe it. The key unit with its two gates reached global route and its power was measured there, but its detailed route did not finish, and most of the other figures are not done yet (see Known issues).
-- Every unit bench of a gated unit runs a gated copy beside one with its gates held open and checks the predicted gate openings, and the twin-top bench (`dv/tests/cg.list`) compares a gated top with one whose gates are open, port by port, in every cycle.
-- The reference model closes five of its six forwarding gaps and narrows the sixth, each with a self-test case, and the C header's key sequences wait for an idle unit, tell a refused command from a finished one and bound every poll.
-- `make mutants MUTANTS=changed` runs a row only when an input of its own bench changed, and only the benches that use the reference model's C link it.
-- `make power` measures the key unit's dynamic power. The key store bench runs one test on the RTL in Verilator and records the ports of the gated key unit (its open twin is left out), and Icarus replays the inputs on the laid-out gates from X at the SDC clock period, with every output compared in every cycle. The program window runs from the first taken PROGRAM command to the cycle after its done pulse, and the idle window is 200 cycles from the middle of the longest stretch with no register write, no command and none running. Each window is replayed twice, once as recorded and once with `i_test_en` held high, which opens both gates without touching the bench. OpenSTA reads each dump onto the layout with the TT RVT Liberty (0.7 V) and the routed SPEF, or with `POWER_STAGE=grt` with parasitics estimated from placement, and the run fails on any pin without activity from the dump, on a replay mismatch, or if a gate does not drive flops through the clock tree. The figures in the table are from `ku_program`, seed 1 (10,255 cycles, idle window cycles 159 to 359, program window 532 to 582). Held open, the idle unit spends 1,415.7 uW against 243.7 uW with the gates on, almost all of it in the flops and the clock tree behind the gates. During a program command both gates are open in either case, and the two figures differ by 2%.
-- The three forwarding figures were run on seeds 1, 2 and 3 outside CI (`make test TEST=raw_latency SEED=n` and likewise `raw_thru` and `raw_isolation`). Each printed the same figure line on every seed, so the worst of the three equals the seed 1 figure in the release table: 10 cycles in every mode, 1.0000 write and 1.0000 read line/cycle with no AR for 22,017 reads, and 16 cycles during key commands against 16 otherwise.
+`make power` measures the key unit's dynamic power. The key store bench runs one test on the RTL in Verilator and records the ports of the gated key unit (its open twin is left out), and Icarus replays the inputs on the laid-out gates from X at the SDC clock period, with every output compared in every cycle. The program window runs from the first taken PROGRAM command to the cycle after its done pulse, and the idle window is 200 cycles from the middle of the longest stretch with no register write, no command and none running. Each window is replayed twice, once as recorded and once with `i_test_en` held high, which opens both gates without touching the bench. OpenSTA reads each dump onto the layout with the TT RVT Liberty (0.7 V) and the routed SPEF, or with `POWER_STAGE=grt` with parasitics estimated from placement, and the run fails on any pin without activity from the dump, on a replay mismatch, or if a gate does not drive flops through the clock tree. The figures in the table are from `ku_program`, seed 1 (10,255 cycles, idle window cycles 159 to 359, program window 532 to 582). Held open, the idle unit spends 1,415.7 uW against 243.7 uW with the gates on, almost all of it in the flops and the clock tree behind the gates. During a program command both gates are open in either case, and the two figures differ by 2%.
 
 | Figure | Measured | Measured by |
 |---|---|---|
-| Tests with the gates on | 606 runs, 0 failed, every unit at least 97.1% of lines and 95.2% of branches, `ime_clock_gate` and every gated unit at 100% | `make coverage` |
 | Gates found, idle engine | 137 gates, no edge at any gate output from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
 | One line alone, every mode, integrity on and off | each gate opens exactly as the plan's budget row gives | `make test TEST=cg_single_line` |
 | Gated top against a top with every gate open | every port identical in every cycle in 11 runs | `dv/tests/cg.list` (`twin_*`) |
-| Figures of the release table with the gates on | every one read from this run equals the release 1.3 figure above (throughput, latency, sharing, isolation, forwarding, re-key); a line-by-line comparison with release 1.3's logs was not made | `make coverage` |
 | Every unit and the linked top at 425 MHz, ASAP7 slow corner, with the clock gates | every unit positive, the gated ones at key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1 and MAC check +925.0, the CSR block +300.9 and the other units as in release 1.3. Linked top +50.9 ps with no failing endpoint, its worst path the RDB request loop from the coherent intake through the read lanes to the I/O intake | `make synth` |
 | Clock gate cells | 137 `ICGx1_ASAP7_75t_R` (key unit 2, tweak engine 38, write lanes 15, MAC generator 26, read lanes 30, MAC check 26), every enable timed as a gating check, worst enable slack +1,330.6 ps (write lanes), no latch other than a clock gate in any unit | `make synth` |
 | Flops behind a gate | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440, in all 59,081 of the top's 202,087 flops (29.2%) | `make synth` |
@@ -412,6 +414,14 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | Key unit layout with its gates | global route with no overflow, 19,706 cells, +469.6 ps setup and +40.5 ps hold as the flow reports them. Detailed route was killed for memory twice (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
 | Key unit dynamic power, TT, 425 MHz, gates on and held open | idle 243.7 and 1,415.7 uW, program command 2,504.5 and 2,550.5 uW, on the layout after global route with parasitics estimated from placement. Every one of the 69,101 pins got its activity from the dump | `POWER_STAGE=grt make power` |
+
+### Other changes in this release
+
+- The reference model closes five of its six forwarding gaps and narrows the sixth, each with a self-test case in `model_forward` that fails on the old model (see Known issues).
+- The C header's key sequences wait, with a bound, for an idle unit, tell a refused KEY_CMD from a finished one and return a distinct result for each case, checked by `regs_header` on ten broken copies of the header.
+- `ime_write_data_buffer` also checks the cycle of its WDB-F read against admission writes, and `ime_tracker_fwd` stops elaboration when `NUM_PORTS` is not 2.
+- `make mutants MUTANTS=changed` runs a row only when an input of its own bench changed (see Mutants).
+- The three forwarding figures were run on seeds 1, 2 and 3 outside CI (`make test TEST=raw_latency SEED=n` and likewise `raw_thru` and `raw_isolation`). Each printed the same figure line on every seed, so the worst of the three equals the seed 1 figure in the release table: 10 cycles in every mode, 1.0000 write and 1.0000 read line/cycle with no AR for 22,017 reads, and 16 cycles during key commands against 16 otherwise.
 
 ## Known issues
 
