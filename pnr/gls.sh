@@ -82,7 +82,9 @@ netlist_ports() {
     inside && /^ *endmodule/ { exit }' "$2" | sort -k3
 }
 
-# Verilator module bound into a unit, writing its ports every cycle under +CAPTURE
+# Verilator module bound into a unit, writing its ports every cycle under +CAPTURE. With
+# +CAPTURE_SCOPE only the instance of that path opens the file, and each instance that opens it
+# says so in the transcript.
 capture_module() {
   local unit=$1 ports=$2
   awk -v unit="$unit" '{ dir[NR] = $1; width[NR] = $2; name[NR] = $3 }
@@ -92,9 +94,14 @@ capture_module() {
         printf "    input logic [%d:0] %s%s\n", width[i] - 1, name[i], i < NR ? "," : ""
       print ");"
       print "  integer trace = 0;"
+      print "  string path;"
+      print "  string scope;"
       print "  initial begin"
-      print "    string path;"
-      print "    if ($value$plusargs(\"CAPTURE=%s\", path)) trace = $fopen({path, \"." unit "\"}, \"w\");"
+      print "    if ($value$plusargs(\"CAPTURE=%s\", path) && (!$value$plusargs(\"CAPTURE_SCOPE=%s\", scope)"
+      print "        || $sformatf(\"%m\") == {scope, \".u_gls_capture\"})) begin"
+      print "      trace = $fopen({path, \"." unit "\"}, \"w\");"
+      print "      $display(\"GLS CAPTURE %m %s." unit "\", path);"
+      print "    end"
       print "  end"
       print "  always @(posedge i_clk) if (trace != 0) $fwrite(trace, \"%h %h\\n\", {"
       sep = "      "
@@ -107,6 +114,77 @@ capture_module() {
       print "endmodule"
       print "bind " unit " gls_capture_" unit " u_gls_capture (.*);"
     }' "$ports"
+}
+
+# Instances that opened one trace, from the transcript of the capture run
+opened() {
+  awk -v file="$2" '$1 == "GLS" && $2 == "CAPTURE" && $4 == file' "$1" | wc -l
+}
+
+# Icarus module beside the gate replay that counts the cycles after the first reset edge in which
+# a flop behind a clock gate is X, per gate. Reset opens every gate, so none may be X after it.
+# Buffers of a routed clock tree between a gate and its flops are followed.
+gated_module() {
+  awk '
+    NF == 3 && $3 == "(" { cell = $1; inst = $2; clk = q = gclk = a = y = ""; next }
+    /^ *\.(CLK|Q|GCLK|A|Y)\(/ {
+      port = $0; sub(/^ *\./, "", port); sub(/\(.*/, "", port)
+      net = $0; sub(/^ *\.[A-Z]+\(/, "", net); sub(/\),?$/, "", net)
+      if (port == "CLK") clk = net; else if (port == "Q") q = net
+      else if (port == "GCLK") gclk = net; else if (port == "A") a = net; else y = net
+    }
+    /^ *\);/ {
+      if (cell ~ /^ICG/) { name = inst; sub(/^\\/, "", name); sub(/\.u_icg$/, "", name)
+        gsub(/[^A-Za-z0-9_]/, "_", name); gate[gclk] = name; order[++gates] = gclk }
+      else if (cell ~ /^BUF/ && a != "" && y != "") driver[y] = a
+      else if (clk != "" && q != "") { flop_clk[++flops] = clk; flop_q[flops] = q }
+      cell = ""
+    }
+    END {
+      for (i = 1; i <= flops; i++)
+        for (step = 0; step < 64 && !(flop_clk[i] in gate) && (flop_clk[i] in driver); step++)
+          flop_clk[i] = driver[flop_clk[i]]
+      print "module gls_gated_flops;"
+      for (g = 1; g <= gates; g++) {
+        bank = gate[order[g]]; n = 0; list = ""
+        for (i = 1; i <= flops; i++) if (flop_clk[i] == order[g]) {
+          list = list (n ? ",\n      " : "") "gls_replay.dut." flop_q[i]; n++ }
+        if (n == 0) { print "no flop behind " bank > "/dev/stderr"; exit 1 }
+        width[g] = n
+        printf "  wire [%d:0] %s = {\n      %s\n  };\n", n - 1, bank, list
+        printf "  integer %s_unknown = 0;\n", bank
+        printf "  integer %s_edges = 0;\n", bank
+      }
+      if (gates == 0) { print "no clock gate in the netlist" > "/dev/stderr"; exit 1 }
+      print "  integer cycles = 0;"
+      print ""
+      print "  always @(negedge gls_replay.clk) begin"
+      print "    if (gls_replay.reset_seen) begin"
+      print "      cycles = cycles + 1;"
+      for (g = 1; g <= gates; g++)
+        printf "      if ((^%s) === 1'"'"'bx) %s_unknown = %s_unknown + 1;\n", gate[order[g]], gate[order[g]], gate[order[g]]
+      print "    end"
+      print "  end"
+      for (g = 1; g <= gates; g++)
+        printf "  always @(posedge gls_replay.dut.%s) if (gls_replay.reset_seen) %s_edges = %s_edges + 1;\n", order[g], gate[order[g]], gate[order[g]]
+      print ""
+      print "  final begin"
+      printf "    $display(\"gate edges in %%0d cycles:"
+      for (g = 1; g <= gates; g++) printf "%s %s %%0d (%d flops)", (g > 1 ? "," : ""), gate[order[g]], width[g]
+      printf "\", cycles"
+      for (g = 1; g <= gates; g++) printf ", %s_edges", gate[order[g]]
+      print ");"
+      printf "    $display(\"gated X cycles:"
+      for (g = 1; g <= gates; g++) printf "%s %s %%0d", (g > 1 ? "," : ""), gate[order[g]]
+      printf "\""
+      for (g = 1; g <= gates; g++) printf ", %s_unknown", gate[order[g]]
+      print ");"
+      sum = ""
+      for (g = 1; g <= gates; g++) sum = sum (g > 1 ? " + " : "") gate[order[g]] "_unknown"
+      print "    if (" sum " != 0) $display(\"TEST FAILED\");"
+      print "  end"
+      print "endmodule"
+    }' "$1"
 }
 
 # Icarus bench that replays a capture on the unit gates from X
@@ -236,7 +314,27 @@ fi
 
 # KEY UNIT
 # The key store bench runs on the RTL in Verilator with the key unit ports recorded. The RTL
-# model and the gates replay the inputs and must give the recorded outputs.
+# model and the gates replay the inputs and must give the recorded outputs. The bench holds two
+# twins of the unit, u_key_unit with working gates (i_test_en low) and u_key_unit_open with its
+# gates held open, by i_test_en on odd seeds and by a clear i_cg_enable on even ones. Each twin is
+# recorded in a run of its own and replayed on its own.
+declare -A ku_scope=([gated]=tb_key_store.u_key_unit [open]=tb_key_store.u_key_unit_open)
+declare -A ku_row=([gated]=u_key_unit [open]=u_key_unit_open)
+
+# Capture of one twin in one test, then its two replays
+ku_run() {
+  local name=$1 seed=$2 twin=$3
+  local run=$out/${name}_${seed}_$twin
+
+  # Both twins bind the same capture module, so the scope picks the one that writes the file.
+  "$capture/Vtb_key_store" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +CAPTURE="$run" +CAPTURE_SCOPE="${ku_scope[$twin]}" \
+    >"${run}_capture.log" 2>&1
+  for model in rtl gates; do
+    vvp -n "$out/key_unit_$model.vvp" +TRACE="$run.ime_key_unit" >"${run}_$model.log" 2>&1
+  done
+}
+
 if [[ " $parts " != *" key_unit "* ]]; then
   :
 elif gates=$(netlist ime_key_unit) && rtl_model ime_key_unit; then
@@ -244,6 +342,7 @@ elif gates=$(netlist ime_key_unit) && rtl_model ime_key_unit; then
   netlist_ports ime_key_unit "$gates" >"$out/ku_ports.txt"
   capture_module ime_key_unit "$out/ku_ports.txt" >"$out/ku_capture.sv"
   replay_module ime_key_unit "$out/ku_ports.txt" >"$out/ku_replay.v" || status=1
+  gated_module "$gates" >"$out/ku_gated.v" || status=1
   rm -rf "$capture"
   if ! {
     verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -257,31 +356,48 @@ elif gates=$(netlist ime_key_unit) && rtl_model ime_key_unit; then
     status=1
   fi
   for model in rtl gates; do
-    if [[ $model == rtl ]]; then design=$out/ime_key_unit_rtl.v; else design="$gates"; fi
-    iverilog -g2012 -o "$out/key_unit_$model.vvp" -s gls_replay "$out/ku_replay.v" "$design" \
+    if [[ $model == rtl ]]; then
+      design=(-s gls_replay "$out/ime_key_unit_rtl.v")
+    else
+      design=(-s gls_replay -s gls_gated_flops "$gates" "$out/ku_gated.v")
+    fi
+    iverilog -g2012 -o "$out/key_unit_$model.vvp" "${design[@]}" "$out/ku_replay.v" \
       "$cells"/*RVT*.v "$cells/empty.v" >"$out/key_unit_$model.build.log" 2>&1 || {
       echo "GLS FAILED: key unit $model did not build (see $out/key_unit_$model.build.log)"
       status=1
     }
   done
   while read -r name seed; do
-    trace=$out/ku_${name}_${seed}.ime_key_unit
-    "$capture/Vtb_key_store" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 +CAPTURE="$out/ku_${name}_${seed}" \
-      >"$out/${name}_${seed}_capture.log" 2>&1
-    bench=$(result "$out/${name}_${seed}_capture.log")
-    lines=$(cat "$trace" 2>/dev/null | wc -l)
-    for model in rtl gates; do
-      log=$out/${name}_${seed}_$model.log
-      vvp -n "$out/key_unit_$model.vvp" +TRACE="$trace" >"$log" 2>&1
-      replay[$model]=$(result "$log")
-      grep -q "^cycles: $lines " "$log" || replay[$model]=FAIL
+    for twin in gated open; do
+      while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+      ku_run "$name" "$seed" "$twin" &
     done
-    rtl=${replay[rtl]}
-    [[ $bench == PASS ]] || rtl="FAIL(bench)"
-    [[ $rtl == PASS && ${replay[gates]} == PASS ]] && rm -f "$trace"
-    rows+=("ime_key_unit $name $seed $rtl ${replay[gates]} $(grep -o \
-      'unknown: [0-9]* mismatches: [0-9]*' "$out/${name}_${seed}_gates.log" || echo 'no summary')")
+  done < <(list_runs key_store ku_ 0)
+  wait
+  while read -r name seed; do
+    for twin in gated open; do
+      run=$out/${name}_${seed}_$twin
+      trace=$run.ime_key_unit
+      bench=$(result "${run}_capture.log")
+      lines=$(cat "$trace" 2>/dev/null | wc -l)
+      for model in rtl gates; do
+        replay[$model]=$(result "${run}_$model.log")
+        grep -q "^cycles: $lines " "${run}_$model.log" || replay[$model]=FAIL
+      done
+      gated=$(awk '/^gate edges in / { for (i = 5; i < NF; i++) if ($(i + 1) ~ /^\(/) edges = edges (edges ? "/" : "") $i
+        cycles = $4 }
+        /^gated X cycles: / { for (i = 5; i <= NF; i += 2) { n = $i; sub(/,/, "", n); x = x (x ? "/" : "") n } }
+        END { if (x != "" && edges != "") print "gated X " x " edges " edges " of " cycles }' "${run}_gates.log")
+      [[ -n $gated ]] || replay[gates]=FAIL
+      rtl=${replay[rtl]}
+      [[ $bench == PASS ]] || rtl="FAIL(bench)"
+      count=$(opened "${run}_capture.log" "$trace")
+      [[ $count == 1 ]] || rtl="FAIL(opened:$count)"
+      [[ $rtl == PASS && ${replay[gates]} == PASS ]] && rm -f "$trace"
+      summary=$(grep -o 'unknown: [0-9]* mismatches: [0-9]*' "${run}_gates.log" || echo 'no summary')
+      [[ $summary == "no summary" ]] || summary+=" $gated"
+      rows+=("${ku_row[$twin]} $name $seed $rtl ${replay[gates]} $summary")
+    done
   done < <(list_runs key_store ku_ 0)
 else
   status=1
@@ -381,6 +497,8 @@ if ((top_ok)); then
       vvp -n "$out/${unit}_replay.vvp" +TRACE="$trace" >"$log" 2>&1
       replay=$(result "$log")
       grep -q "^cycles: $lines " "$log" || replay=FAIL
+      count=$(opened "$out/top_${name}_${seed}_rtl.log" "$trace")
+      [[ $count == 1 ]] || replay="FAIL(opened:$count)"
       [[ $replay == PASS ]] && rm -f "$trace"
       rows+=("$unit $name $seed $rtl $replay $(grep -o 'unknown: [0-9]* mismatches: [0-9]*' \
         "$log" || echo 'no summary')")
@@ -392,10 +510,10 @@ elif [[ " $parts " == *" top "* ]]; then
 fi
 
 # SUMMARY
-printf '%-14s %-22s %4s %-12s %-6s %s\n' unit test seed rtl gates "against rtl"
+printf '%-16s %-22s %4s %-12s %-6s %s\n' unit test seed rtl gates "against rtl"
 for row in "${rows[@]}"; do
   read -r unit name seed rtl gate rest <<<"$row"
-  printf '%-14s %-22s %4s %-12s %-6s %s\n' "$unit" "$name" "$seed" "$rtl" "$gate" "$rest"
+  printf '%-16s %-22s %4s %-12s %-6s %s\n' "$unit" "$name" "$seed" "$rtl" "$gate" "$rest"
   [[ $rtl == PASS && $gate == PASS && $rest != DIFFERENT && $rest != "no summary" ]] || status=1
 done
 if [[ ${#rows[@]} -eq 0 || $status -ne 0 ]]; then
