@@ -16,13 +16,13 @@ Missed targets
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
 - The requirement that the synthesized netlist passes one top-level test is met only in part. On release 1.3 ``make gls`` ran the six default top tests and ``raw_basic`` with the routed CSR block and the synthesized regulator, downstream port and key unit, which all passed and replayed from X with every control output known, and the regulator and key unit benches on gates. The re-key engine as a fifth unit was not run again on release 1.3. What follows describes the runs of release 1.2. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.2 six top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm``, ``mac_mixed`` and ``rekey_basic``) pass on the synthesized netlists of the four units with both flop starts, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The six tests also pass with the re-key engine's gates as a fifth unit, which replays them in the same way, but the engine is left out of the default units, because a top test then takes 2.9 to 3.3 times the CPU time of its RTL run against 2.2 to 2.8 times without it (3.5 times in one ``rmw_storm`` run). Every unit ran as a synthesized netlist. The routed regulator and key unit of this release were laid out after these runs and were not run on gates. The four-unit top run stopped on a shell syntax error after its last test, because its script was edited while it ran, so its results were read from its logs and not from the script's summary (see the README). The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The two mutant rows on the write lanes bench (``m62`` and ``m63``) take about 10 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
-- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,251 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (405 lines) is the largest that is left.
+- The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,469 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (523 lines) is the largest that is left. Recording the key unit's two twins apart and checking the flops behind its gates added 118 of them.
 
 Not built or not run
 --------------------
 
 - One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
-- Clock gating of idle lanes is built in the RTL, wired through the top and on after reset (CG_CTRL.ENABLE), with 137 gates, and every test passes with the gates on, but it is not finished as a feature and is not in the README's feature list. Not done yet: the clocked flop bits per cycle at idle, 25%, 50% and full line rate, the layout of the key unit with its gates and its dynamic power from OpenSTA, and the full set of its figures in the README. The key unit's gates were replayed from X in ``make gls`` (``GLS_PARTS=key_unit``, every key store test, no unknown control output and no mismatch), and ``make synth`` of the gated units has every unit positive.
+- Clock gating of idle lanes is built in the RTL, wired through the top and on after reset (CG_CTRL.ENABLE), with 137 gates, and every test passes with the gates on, but it is not finished as a feature and is not in the README's feature list. Not done yet: the clocked flop bits per cycle at idle, 25%, 50% and full line rate, the layout of the key unit with its gates and its dynamic power from OpenSTA, and the full set of its figures in the README. The key unit's gates were replayed from X in ``make gls`` (``GLS_PARTS=key_unit``, both twins of the key store bench recorded apart in the 12 ``ku_`` tests, no unknown control output, no mismatch and no flop behind a gate X after the first reset edge), and ``make synth`` of the gated units has every unit positive.
 - ``make synth`` on the gated RTL ends with SYNTH FAILED because the cross-unit path report (``syn/cross.tcl``) stops with OpenSTA error 2200 (get_property of a null object) on the linked top. The top's own timing was read from the same log before the error: WNS +50.9 ps, no failing endpoint, worst path intake0 to read lanes to intake1 as in release 1.3. The cause in the report script was not found.
 - ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test. Its change reaches only flops whose outputs nothing reads, and eqy proved 27,367 of its 27,370 partitions in 1,802 s but not those flops, because ``dv/mutants/equiv.sh`` does not flatten the design and so keeps them. No waiver is left for it (two are in use), so it stands as a survivor until a flattened proof is run.
 - The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.

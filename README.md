@@ -338,7 +338,7 @@ The RMW engine and the tracker have no parameters, and the intake has only the c
 
 ### Gate-level simulation
 
-`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench runs on the RTL in Verilator and records the key unit's ports, and Icarus replays them on the key unit twice, once as the RTL written out by Yosys and once as gates, with every known output bit compared. The replay must cover every recorded cycle.
+`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench runs on the RTL in Verilator and records the key unit's ports, and Icarus replays them on the key unit twice, once as the RTL written out by Yosys and once as gates, with every known output bit compared. The replay must cover every recorded cycle. The key store bench holds two key units, `u_key_unit` with working gates and `u_key_unit_open` with its gates held open (by `i_test_en` on odd seeds and by a clear `i_cg_enable` on even ones). Both bind the capture module, so `+CAPTURE_SCOPE` names the instance that writes the trace, each twin is recorded in a run of its own and the two are replayed apart. A run fails when no instance or more than one opened its trace. On gates, every flop behind the key unit's two clock gates must also be known from the first reset edge on, because reset opens both gates, and the replay counts the clock edges of each gate. With `JOBS=2` the key unit part took 5 min 11 s and 599 CPU seconds beside a full mutant run.
 
 There is one capture and replay mechanism. `pnr/gls.sh` generates both modules from the port list of a unit's netlist: a capture module bound into the unit in the Verilator build, which writes its inputs and outputs in every cycle under `+CAPTURE`, and an Icarus bench that drives the recorded inputs into the unit and checks its outputs. The key unit part and the top part below use the same pair.
 
@@ -359,7 +359,7 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 | Unit | Netlist | Runs | Result |
 |---|---|---|---|
 | `ime_regulator`, this release | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
-| `ime_key_unit`, this release | synthesized | 8 tests, 17 runs | no mismatch, every control known after reset |
+| `ime_key_unit`, this release, both twins | synthesized | 12 tests, 26 runs per twin, 224,727 cycles each | no mismatch, every control known after reset, no flop behind a gate X after the first reset edge |
 | `ime_top` with four unit netlists, this release | CSR block routed, the others synthesized | seven tests, seed 1, two flop starts each | all pass, same output as the RTL, and the four units replayed 170,695 cycles each with every control known after the first reset edge and no mismatch |
 | `ime_regulator`, release 1.2 | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
 | `ime_key_unit`, release 1.2 | synthesized | 8 tests, 17 runs | no mismatch, every control known after reset |
@@ -398,7 +398,7 @@ Main holds release 1.3 with these changes. None of them adds a feature to the li
 | Figures of the release table with the gates on | every one read from this run equals the release 1.3 figure above (throughput, latency, sharing, isolation, forwarding, re-key); a line-by-line comparison with release 1.3's logs was not made | `make coverage` |
 | Gated units at 425 MHz, ASAP7 slow corner | key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1, MAC check +925.0, CSR block +304.7, linked top +50.9 ps with no failing endpoint | `make synth` (its cross-unit report fails, see Known issues) |
 | Flops behind a gate, per unit | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440 | `make synth` |
-| Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
+| Key unit gates replayed from X | both twins of the key store bench, each recorded alone, in the 12 `ku_` tests on 26 seeds (224,727 cycles each). Every trace begins in reset. No unknown control output, no mismatch, and no flop behind a gate X after the first reset edge. The gated twin's gates clocked in 84.2% (command) and 85.3% (staging) of the cycles, the open twin's in every cycle | `GLS_PARTS=key_unit make gls` |
 
 ## Known issues
 
