@@ -351,7 +351,7 @@ The RMW engine and the tracker have no parameters, and the intake has only the c
 
 ### Gate-level simulation
 
-`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench runs on the RTL in Verilator and records the key unit's ports, and Icarus replays them on the key unit twice, once as the RTL written out by Yosys and once as gates, with every known output bit compared. The replay must cover every recorded cycle.
+`make gls` runs the gates of `ime_regulator` and `ime_key_unit` in Icarus Verilog with the ASAP7 RVT cell models, in which every flop starts at X. It takes the routed netlist of `make pnr` where there is one and the netlist of `make synth` otherwise. The regulator bench runs closed-loop on the gates and must print the same lines as on the RTL, and a second check requires the grants and admission controls to be known in every cycle after reset. The key unit tests need DPI, so the key store bench runs on the RTL in Verilator and records the key unit's ports, and Icarus replays them on the key unit twice, once as the RTL written out by Yosys and once as gates, with every known output bit compared. The replay must cover every recorded cycle. The key store bench holds two key units, `u_key_unit` with working gates and `u_key_unit_open` with its gates held open (by `i_test_en` on odd seeds and by a clear `i_cg_enable` on even ones). Both bind the capture module, so `+CAPTURE_SCOPE` names the instance that writes the trace, each twin is recorded in a run of its own and the two are replayed apart. A run fails when no instance or more than one opened its trace. On gates, every flop behind the key unit's two clock gates must also be known from the first reset edge on, because reset opens both gates, and the replay counts the clock edges of each gate. With `JOBS=2` the key unit part took 5 min 11 s and 599 CPU seconds beside a full mutant run.
 
 There is one capture and replay mechanism. `pnr/gls.sh` generates both modules from the port list of a unit's netlist: a capture module bound into the unit in the Verilator build, which writes its inputs and outputs in every cycle under `+CAPTURE`, and an Icarus bench that drives the recorded inputs into the unit and checks its outputs. The key unit part and the top part below use the same pair.
 
@@ -372,7 +372,7 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 | Unit | Netlist | Runs | Result |
 |---|---|---|---|
 | `ime_regulator`, this release | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
-| `ime_key_unit`, this release | synthesized | 8 tests, 17 runs | no mismatch, every control known after reset |
+| `ime_key_unit`, this release, both twins | synthesized | 12 tests, 26 runs per twin, 224,727 cycles each | no mismatch, every control known after reset, no flop behind a gate X after the first reset edge |
 | `ime_top` with four unit netlists, this release | CSR block routed, the others synthesized | seven tests, seed 1, two flop starts each | all pass, same output as the RTL, and the four units replayed 170,695 cycles each with every control known after the first reset edge and no mismatch |
 | `ime_regulator`, release 1.2 | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
 | `ime_key_unit`, release 1.2 | synthesized | 8 tests, 17 runs | no mismatch, every control known after reset |
@@ -410,7 +410,7 @@ Every unit bench of a gated unit runs a gated copy of the unit beside one whose 
 | Flop bits of the gated units in the RTL | 137 gated banks of 62,296 bits (6 to 1,024 bits each) and 30,182 bits on the free-running clock, every gate clocking at least one flop | `make elab` (`dv/tests/cases/gate_bits.txt`) |
 | Gated bank bits clocked per cycle at idle, 25%, 50% and full line rate, gates on | 0, 12,800.5, 25,745.1 and 53,481.2, against 62,296 in every cycle with `i_test_en` high, at 0, 0.491, 0.995 and 1.974 lines per cycle | `make test TEST=cg_flop_bits` |
 | Saving in flop bits clocked per cycle in the gated units, same loads | 67.4%, 53.5%, 39.5% and 9.5% | `make test TEST=cg_flop_bits` |
-| Key unit gates replayed from X | every key store test, no unknown control output, no mismatch | `GLS_PARTS=key_unit make gls` |
+| Key unit gates replayed from X | both twins of the key store bench, each recorded alone, in the 12 `ku_` tests on 26 seeds (224,727 cycles each). Every trace begins in reset. No unknown control output, no mismatch, and no flop behind a gate X after the first reset edge. The gated twin's gates clocked in 84.2% (command) and 85.3% (staging) of the cycles, the open twin's in every cycle | `GLS_PARTS=key_unit make gls` |
 | Key unit layout with its gates | global route with no overflow, 19,706 cells, +469.6 ps setup and +40.5 ps hold as the flow reports them. Detailed route was killed for memory twice (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
 | Key unit dynamic power, TT, 425 MHz, gates on and held open | idle 243.7 and 1,415.7 uW, program command 2,504.5 and 2,550.5 uW, on the layout after global route with parasitics estimated from placement. Every one of the 69,101 pins got its activity from the dump | `POWER_STAGE=grt make power` |
