@@ -110,7 +110,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Idle engine with the gates on | no edge at any gate output | none at any of the 137 gates, from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
 | One line alone in each mode (XTS-128, XTS-256, bypass), integrity on and off, read and write | each gate on its path opens once per stage register the line enters, as the plan's budget gives it | exactly so at every gate | `make test TEST=cg_single_line` |
 | A gated top beside a top with every gate open (`i_test_en` high), one stimulus: mixed traffic with every feature, the RAW stream, re-key jobs, key commands with uncorrectable key words, CG_CTRL written mid-traffic, reset mid-traffic | every port identical in every cycle | identical in all 11 runs | the `twin_*` tests of `dv/tests/cg.list` |
-| Every figure line of the figure tests | identical to release 1.3 | FIGCMP | `make coverage` |
+| Every figure line of the figure tests | identical to release 1.3 | the 370 figure lines of the 88 figure test runs of the release table (throughput, latency, sharing, isolation, re-key, forwarding, each with forwarding off) are identical to those of release 1.3's RTL on the same seeds. The other runs that print figure lines were compared as described under Clock gating | `make coverage` |
 | Clocked flop bits per cycle in the gated units, idle, 25%, 50% and full line rate (one read and one write line per cycle) | given | gated banks 0, 12,800, 25,745 and 53,481 bits per cycle with the gates on against 62,296 held open, beside 30,182 free-running bits, so 67.4%, 53.5%, 39.5% and 9.5% fewer flop bits clocked | `make test TEST=cg_flop_bits` |
 | Gates, and the share of the top's flops behind one | given | 137 gates, 59,081 of 202,087 flops (29.2%) | `make synth` |
 | Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | KULAYOUT | `make pnr PNR_UNITS=ime_key_unit` |
@@ -118,11 +118,11 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit, the CSR block and the regulator of this release are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On this release's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
-| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units, `ime_rekey` and the units of forwarding at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
+| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 87 rows, 46 in control: 81 killed, 4 proved equivalent, 2 waived in the full run of this release. `m94` survived that run and is proved equivalent by identical netlists on the next commit, and `m14`, `m37` and `m41` rest on reasoning as much as on their eqy proofs (see Known issues) | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | at most 90 minutes on two cores, and about half an hour on eight | 65 min 03 s on two cores (128 CPU minutes) on this release, on a shared machine and with the 11 mutant rows of the key store bench, which changed after the full run of the table. 55 min 32 s on two cores (109 CPU minutes) with the CAM's forward decision alone, and 9 min 55 s on eight cores (76 CPU minutes) and 41 min 03 s on two cores (81 CPU minutes) on release 1.2 as released, and 30 min 07 s on two cores (59 CPU minutes) before the re-key engine joined, with the mutant rows that changed since the last full run (none at these commits) | `.ci/run` |
+| CI time | at most 90 minutes on two cores, and about half an hour on eight | 62 min 14 s on two cores (122 CPU minutes) on this release, 687 passed, 0 failed, with the one mutant row whose table line changed after the full run (`m94`), on a machine shared with a full mutant run and helper builds on the other six cores. Release 1.3 took 101 min 54 s there because every mutant row ran (see CI time and cost) | `.ci/run` |
 
 Not met, or met only in part:
 
@@ -184,8 +184,9 @@ The `secded` test moved from the key store bench to its own bench (`dv/bench/sec
 | two cores (`taskset -c 0,1`), with the re-key engine and its tests | `04958c4` | 41 min 03 s | 81 | 527 passed, 0 failed |
 | two cores (`taskset -c 0,1`), with the CAM's forward decision, its tests and proofs | `2c3aa3f` | 55 min 32 s | 109 | 571 passed, 0 failed |
 | two cores (`taskset -c 0,1`), release 1.3 with forwarding, its tests and the forwarding-off figure runs | `6f8de56` | 65 min 03 s | 128 | 648 passed, 0 failed |
+| two cores (`taskset -c 0,1`), release 1.4 with clock gating, its unit twins, the twin top and `cg_flop_bits` | `fe296d2` | 62 min 14 s | 122 | 687 passed, 0 failed |
 
-Each run is `.ci/run` on a clean clone with an empty HOME. The run of `6f8de56` shared the machine with a full mutant run, a layout and a gate-level run on the other six cores. Its `make coverage` took 3,244 s (559 runs), `make formal` 1,293 CPU seconds, and the 11 mutant rows of the key store bench, whose testbench changed after the full run of the table, 1,227 CPU seconds (9 killed, 2 proved equivalent). Later commits change documents, a comment in the top testbench package and the layout of the model's forwarding self-test, after which `make lint`, the four C model entries and `raw_basic`, `raw_fwd_off` and `latency_idle_fwd_off` were run again and passed. The run of `2c3aa3f` shared the machine with a layout, two synthesis runs and RTL builds, which were not pinned away from its two cores. Its `make formal` took 1,374 CPU seconds, because the CAM's proof task grew with the forward properties and has seven more planted faults, and it ran the 20 mutant rows whose files changed since the last full run of the table (715 CPU seconds, 19 killed and `m41` proved equivalent again). Later commits change only documents. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In the first three runs all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
+Each run is `.ci/run` on a clean clone with an empty HOME. The run of `fe296d2` had a full mutant run (three rows at a time) and helper builds on the other six cores. Its `make coverage` took 3,642 s (603 runs, 5,618 CPU seconds), `make formal` 1,138 CPU seconds, `make elab` 414 CPU seconds with the gate bits table, and `make mutants` ran only `m94` (92 CPU seconds), whose row gained its proof after the full run. Release 1.3's own two-core run on a clean clone of `e9b1746` took 101 min 54 s and 203 CPU minutes, because `dv/mutants/run.sh` then ran every row after any change under `dv/model`. A row now runs only when an input of its own bench changed, and a landing that changes `rtl/ime_pkg.sv` or `rtl/ime.f` lands with a full run of the table and its header moved, as this release did. Later commits change documents and the gate-level scripts, which CI does not run. The run of `6f8de56` shared the machine with a full mutant run, a layout and a gate-level run on the other six cores. Its `make coverage` took 3,244 s (559 runs), `make formal` 1,293 CPU seconds, and the 11 mutant rows of the key store bench, whose testbench changed after the full run of the table, 1,227 CPU seconds (9 killed, 2 proved equivalent). Later commits change documents, a comment in the top testbench package and the layout of the model's forwarding self-test, after which `make lint`, the four C model entries and `raw_basic`, `raw_fwd_off` and `latency_idle_fwd_off` were run again and passed. The run of `2c3aa3f` shared the machine with a layout, two synthesis runs and RTL builds, which were not pinned away from its two cores. Its `make formal` took 1,374 CPU seconds, because the CAM's proof task grew with the forward properties and has seven more planted faults, and it ran the 20 mutant rows whose files changed since the last full run of the table (715 CPU seconds, 19 killed and `m41` proved equivalent again). Later commits change only documents. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In the first three runs all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
 
 | Part | CPU seconds before (`4e982cb`, two cores) | After (`8ef4a8a`, two cores) | What changed |
 |---|---|---|---|
