@@ -110,7 +110,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Idle engine with the gates on | no edge at any gate output | none at any of the 137 gates, from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
 | One line alone in each mode (XTS-128, XTS-256, bypass), integrity on and off, read and write | each gate on its path opens once per stage register the line enters, as the plan's budget gives it | exactly so at every gate | `make test TEST=cg_single_line` |
 | A gated top beside a top with every gate open (`i_test_en` high), one stimulus: mixed traffic with every feature, the RAW stream, re-key jobs, key commands with uncorrectable key words, CG_CTRL written mid-traffic, reset mid-traffic | every port identical in every cycle | identical in all 11 runs | the `twin_*` tests of `dv/tests/cg.list` |
-| Every figure line of the figure tests | identical to release 1.3 | the 370 figure lines of the 88 figure test runs of the release table (throughput, latency, sharing, isolation, re-key, forwarding, each with forwarding off) are identical to those of release 1.3's RTL on the same seeds. The other runs that print figure lines were compared as described under Clock gating | `make coverage` |
+| Every figure line of the figure tests | identical to release 1.3 | every one of the 572 figure lines that 108 top bench runs print (every run that prints one, but for the new `cg_flop_bits` and `twin_raw_tag_reuse`) is identical to the line of the same test and seed on release 1.3's RTL, run outside CI with `make test` on a plain build. The coverage builds print the same figures as plain builds (see Coverage) | `make coverage` |
 | Clocked flop bits per cycle in the gated units, idle, 25%, 50% and full line rate (one read and one write line per cycle) | given | gated banks 0, 12,800, 25,745 and 53,481 bits per cycle with the gates on against 62,296 held open, beside 30,182 free-running bits, so 67.4%, 53.5%, 39.5% and 9.5% fewer flop bits clocked | `make test TEST=cg_flop_bits` |
 | Gates, and the share of the top's flops behind one | given | 137 gates, 59,081 of 202,087 flops (29.2%) | `make synth` |
 | Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | KULAYOUT | `make pnr PNR_UNITS=ime_key_unit` |
