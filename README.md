@@ -313,10 +313,11 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
 
-Five units and one GHASH multiply are laid out at full size, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The first CSR row is from this release's RTL, with FWD_CTRL and the PORTn_RD_FWD counters, as one run of `make pnr PNR_UNITS=ime_csr` with three threads beside a full mutant run and CI. The rows of `ime_rekey`, the key unit, the regulator and the CSR block of release 1.2 are from release 1.2's RTL, which this release did not change but for the CSR block, and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The release 1.2 CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
+Five units and one GHASH multiply are laid out at full size, the key unit also with its clock gates, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The first CSR row is from this release's RTL, with FWD_CTRL and the PORTn_RD_FWD counters, as one run of `make pnr PNR_UNITS=ime_csr` with three threads beside a full mutant run and CI. The rows of `ime_rekey`, the key unit, the regulator and the CSR block of release 1.2 are from release 1.2's RTL, which this release did not change but for the CSR block, and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The release 1.2 CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
 
 | Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
+| `ime_key_unit` with its 2 clock gates | 19,706 | 8,803 | 26.3% | +477.9 | 0 | +42.7 | 0 | 150,547 | 35 min, 7.9 GB |
 | `ime_rekey` | 16,447 | 7,060 | 31.0% | +107.5 | 0 | +40.9 | 0 | 109,324 | 45 min, 6.5 GB |
 | `ime_regulator` | 10,512 | 6,979 | 14.7% | +55.9 | 0 | +44.3 | 0 | 76,981 | 18 min, 5.3 GB |
 | `ime_key_unit` | 18,599 | 8,803 | 24.9% | +479.8 | 0 | +53.4 | 0 | 137,385 | 54 min, 7.5 GB |
@@ -335,17 +336,16 @@ The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the
 
 The CAM and the two AES rounds were run side by side with two threads each on release 1.1's RTL, the rounds with the leaf SDC described below. Each detailed route took five passes and ended with 0 violations (CAM 4,488, 617, 538, 10 and 0, encrypt round 8,417, 1,141, 784, 12 and 0, inverse round 6,897, 778, 465, 3 and 0). Setup and hold are positive at both corners in all three, and the smallest hold slack at either corner is the CAM's +15.5 ps at WC. The first runs of the CAM at 16 tags and of the inverse round were killed for memory by the kernel in their first detailed route pass, while the machine was shared with CI and mutant runs, and the rows are from their second runs.
 
-Three more layouts did not finish, the key store, the key unit with its two clock gates and the CAM at 32 tags, whose configuration is now the 16-tag one above. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
+Two more layouts did not finish, the key store and the CAM at 32 tags, whose configuration is now the 16-tag one above. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
 | Unit | Size | Cells | Core (um2) | Util | Setup (ps) | Hold (ps) | Furthest step |
 |---|---|---|---|---|---|---|---|
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
 | `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | third detailed route pass (1,947 violations after the second) |
-| `ime_key_unit` with its clock gates | whole | 19,706 | 8,803 | 26.3% | +469.6 | +40.5 | first detailed route pass |
 
 The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine did not have free at any time.
 
-The key unit with its two clock gates was laid out once by `make pnr PNR_UNITS=ime_key_unit` with three threads, beside CI, a mutant run and RTL builds. Synthesis kept both `ICGx1_ASAP7_75t_R` cells, and clock tree synthesis found `staging_clk` (512 flops) and `command_clk` (522 flops) as clock nets of their own next to the 64 ungated flops, built a tree under each gate and balanced the three. Global route ended with no overflow about 10 minutes after the start. The kernel killed the first detailed route pass at 5.9 GB, and again at 6.2 GB when the flow was resumed from global route, while the other jobs held about 16 of the machine's 23 GB. The row above gives the flow's figures at global route. Timed again on that layout with parasitics estimated from placement, setup is +484.8 ps at WC and hold +38.3 ps at BC.
+The key unit with its two clock gates was laid out three times by `make pnr PNR_UNITS=ime_key_unit` with three threads. Synthesis kept both `ICGx1_ASAP7_75t_R` cells, and clock tree synthesis found `staging_clk` (512 flops) and `command_clk` (522 flops) as clock nets of their own next to the 64 ungated flops, built a tree under each gate and balanced the three. In the first two runs the kernel killed the first detailed route pass at 5.9 GB, and again at 6.2 GB when the flow was resumed from global route, while other jobs held about 16 of the machine's 23 GB. The third run, with the memory free, routed in five passes (6,200, 1,162, 743, 18 and 0 violations) in 35 minutes and peaked at 7.9 GB. Its row is the first of the table.
 
 The hazard CAM is laid out at 16 tags, 8 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. At 32 tags, its second run reached global route after 28 minutes, with no overflow and the same figures as the first. Detailed route left 10,450 violations after its first pass and 1,947 after its second, and early in the third pass, 95 minutes into the step, the kernel killed it for memory at 9.2 GB while the machine was shared with other builds. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it both rounds route and meet the clock at both corners. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
 
