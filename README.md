@@ -113,7 +113,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Every figure line of the figure tests | identical to release 1.3 | every one of the 572 figure lines that 108 top bench runs print (every run that prints one, but for the new `cg_flop_bits` and `twin_raw_tag_reuse`) is identical to the line of the same test and seed on release 1.3's RTL, run outside CI with `make test` on a plain build. The coverage builds print the same figures as plain builds (see Coverage) | `make coverage` |
 | Clocked flop bits per cycle in the gated units, idle, 25%, 50% and full line rate (one read and one write line per cycle) | given | gated banks 0, 12,800, 25,745 and 53,481 bits per cycle with the gates on against 62,296 held open, beside 30,182 free-running bits, so 67.4%, 53.5%, 39.5% and 9.5% fewer flop bits clocked | `make test TEST=cg_flop_bits` |
 | Gates, and the share of the top's flops behind one | given | 137 gates, 59,081 of 202,087 flops (29.2%) | `make synth` |
-| Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | KULAYOUT | `make pnr PNR_UNITS=ime_key_unit` |
+| Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | met on the third run (the first two were killed for memory in detailed route): 19,706 cells, 0 DRC, +477.9 ps setup at WC, +42.7 ps hold at BC, and a clock tree of its own under each gate, 522 and 512 flops | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | KUPOWER | `make power` |
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit, the CSR block and the regulator of this release are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
@@ -320,7 +320,7 @@ Five units and one GHASH multiply are laid out at full size, the key unit also w
 | `ime_key_unit` with its 2 clock gates | 19,706 | 8,803 | 26.3% | +477.9 | 0 | +42.7 | 0 | 150,547 | 35 min, 7.9 GB |
 | `ime_rekey` | 16,447 | 7,060 | 31.0% | +107.5 | 0 | +40.9 | 0 | 109,324 | 45 min, 6.5 GB |
 | `ime_regulator` | 10,512 | 6,979 | 14.7% | +55.9 | 0 | +44.3 | 0 | 76,981 | 18 min, 5.3 GB |
-| `ime_key_unit` | 18,599 | 8,803 | 24.9% | +479.8 | 0 | +53.4 | 0 | 137,385 | 54 min, 7.5 GB |
+| `ime_key_unit`, release 1.2 | 18,599 | 8,803 | 24.9% | +479.8 | 0 | +53.4 | 0 | 137,385 | 54 min, 7.5 GB |
 | `ime_regulator`, release 1.1 | 8,950 | 5,777 | 14.9% | +156.8 | 0 | +43.9 | 0 | 72,252 | 42 min, 4.6 GB |
 | `ime_ds_port` | 14,994 | 6,152 | 33.2% | +477.6 | 0 | +28.0 | 0 | 76,648 | 73 min, 5.8 GB |
 | `ime_csr` | 13,926 | 4,290 | 41.3% | +59.0 | 0 | +48.4 | 0 | 82,662 | 35 min, 5.4 GB |
