@@ -116,7 +116,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | met on the third run (the first two were killed for memory in detailed route): 19,706 cells, 0 DRC, +477.9 ps setup at WC, +42.7 ps hold at BC, and a clock tree of its own under each gate, 522 and 512 flops | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | KUPOWER | `make power` |
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit, the CSR block and the regulator of this release are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit with its clock gates on this release's RTL, the re-key engine and the regulator on RTL that this release did not change, and the CSR block of release 1.3 (before CG_CTRL) are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On this release's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
@@ -128,7 +128,7 @@ Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished at full size for the CSR block on this release's RTL, for `ime_rekey`, the key unit and the regulator on RTL that this release did not change, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- Layout is finished at full size for the key unit with its clock gates on this release's RTL, for the CSR block on release 1.3's RTL, which this release changed only by CG_CTRL, for `ime_rekey` and the regulator on RTL that this release did not change, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release's RTL the top tests passed with the routed CSR block and the synthesized regulator, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The re-key engine passed as a fifth unit on release 1.2 and is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `a9748d6` with this release's RTL and benches, where 86 of its 87 rows passed and `m94` survived until its proof was added to its row.
