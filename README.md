@@ -114,7 +114,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Clocked flop bits per cycle in the gated units, idle, 25%, 50% and full line rate (one read and one write line per cycle) | given | gated banks 0, 12,800, 25,745 and 53,481 bits per cycle with the gates on against 62,296 held open, beside 30,182 free-running bits, so 67.4%, 53.5%, 39.5% and 9.5% fewer flop bits clocked | `make test TEST=cg_flop_bits` |
 | Gates, and the share of the top's flops behind one | given | 137 gates, 59,081 of 202,087 flops (29.2%) | `make synth` |
 | Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | met on the third run (the first two were killed for memory in detailed route): 19,706 cells, 0 DRC, +477.9 ps setup at WC, +42.7 ps hold at BC, and a clock tree of its own under each gate, 522 and 512 flops | `make pnr PNR_UNITS=ime_key_unit` |
-| Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | KUPOWER | `make power` |
+| Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | on the routed netlist at TT and 425 MHz: idle 238.4 uW with the gates on against 1,402.9 uW held open, during a program command 2,479.9 against 2,525.7 uW | `make power` |
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit with its clock gates on this release's RTL, the re-key engine and the regulator on RTL that this release did not change, and the CSR block of release 1.3 (before CG_CTRL) are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On this release's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
@@ -398,7 +398,7 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 
 Every unit bench of a gated unit runs a gated copy of the unit beside one whose gates are held open, on the same stimulus, and compares every control output in every cycle and every payload in every cycle its valid is high. The same benches count the edges at every gate output against the lines that the bench sent into each stage, so a gate enable stuck open, which changes no data, fails. The twin-top bench (`dv/bench/twin`, the `twin_*` tests of `dv/tests/cg.list`) does the same for two whole tops, the second with `i_test_en` high, and compares every port in every cycle. On the top bench a probe bound into every `ime_clock_gate` counts its output edges, and `make elab` writes the flop bits behind each gate to `dv/tests/cases/gate_bits.txt`, which `cg_flop_bits` uses to weight the edges and which `make elab` fails on when it is stale.
 
-`make power` measures the key unit's dynamic power. The key store bench runs one test on the RTL in Verilator and records the ports of the gated key unit (its open twin is left out), and Icarus replays the inputs on the laid-out gates from X at the SDC clock period, with every output compared in every cycle. The program window runs from the first taken PROGRAM command to the cycle after its done pulse, and the idle window is 200 cycles from the middle of the longest stretch with no register write, no command and none running. Each window is replayed twice, once as recorded and once with `i_test_en` held high, which opens both gates without touching the bench. OpenSTA reads each dump onto the layout with the TT RVT Liberty (0.7 V) and the routed SPEF, or with `POWER_STAGE=grt` with parasitics estimated from placement, and the run fails on any pin without activity from the dump, on a replay mismatch, or if a gate does not drive flops through the clock tree. The figures in the table are from `ku_program`, seed 1 (10,255 cycles, idle window cycles 159 to 359, program window 532 to 582). Held open, the idle unit spends 1,415.7 uW against 243.7 uW with the gates on, almost all of it in the flops and the clock tree behind the gates. During a program command both gates are open in either case, and the two figures differ by 2%.
+`make power` measures the key unit's dynamic power. The key store bench runs one test on the RTL in Verilator and records the ports of the gated key unit (its open twin is left out), and Icarus replays the inputs on the laid-out gates from X at the SDC clock period, with every output compared in every cycle. The program window runs from the first taken PROGRAM command to the cycle after its done pulse, and the idle window is 200 cycles from the middle of the longest stretch with no register write, no command and none running. Each window is replayed twice, once as recorded and once with `i_test_en` held high, which opens both gates without touching the bench. OpenSTA reads each dump onto the layout with the TT RVT Liberty (0.7 V) and the routed SPEF, or with `POWER_STAGE=grt` with parasitics estimated from placement, and the run fails on any pin without activity from the dump, on a replay mismatch, or if a gate does not drive flops through the clock tree. The figures in the table are from `ku_program`, seed 1 (10,255 cycles, idle window cycles 159 to 359, program window 532 to 582), on the routed key unit. Held open, the idle unit spends 1,402.9 uW against 238.4 uW with the gates on, almost all of it in the flops and the clock tree behind the gates. During a program command both gates are open in either case, and the two figures differ by 2%. On the layout after global route, before the third run routed it, the four figures were 243.7, 1,415.7, 2,504.5 and 2,550.5 uW. The activity is zero-delay, so glitches are not in it.
 
 | Figure | Measured | Measured by |
 |---|---|---|
@@ -413,9 +413,9 @@ Every unit bench of a gated unit runs a gated copy of the unit beside one whose 
 | Gated bank bits clocked per cycle at idle, 25%, 50% and full line rate, gates on | 0, 12,800.5, 25,745.1 and 53,481.2, against 62,296 in every cycle with `i_test_en` high, at 0, 0.491, 0.995 and 1.974 lines per cycle | `make test TEST=cg_flop_bits` |
 | Saving in flop bits clocked per cycle in the gated units, same loads | 67.4%, 53.5%, 39.5% and 9.5% | `make test TEST=cg_flop_bits` |
 | Key unit gates replayed from X | both twins of the key store bench, each recorded alone, in the 12 `ku_` tests on 26 seeds (224,727 cycles each). Every trace begins in reset. No unknown control output, no mismatch, and no flop behind a gate X after the first reset edge. The gated twin's gates clocked in 84.2% (command) and 85.3% (staging) of the cycles, the open twin's in every cycle | `GLS_PARTS=key_unit make gls` |
-| Key unit layout with its gates | global route with no overflow, 19,706 cells, +469.6 ps setup and +40.5 ps hold as the flow reports them. Detailed route was killed for memory twice (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
+| Key unit layout with its gates | routed on the third run, 19,706 cells, 0 DRC, +477.9 ps setup at WC and +42.7 ps hold at BC (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
-| Key unit dynamic power, TT, 425 MHz, gates on and held open | idle 243.7 and 1,415.7 uW, program command 2,504.5 and 2,550.5 uW, on the layout after global route with parasitics estimated from placement. Every one of the 69,101 pins got its activity from the dump | `POWER_STAGE=grt make power` |
+| Key unit dynamic power, TT, 425 MHz, gates on and held open | idle 238.4 and 1,402.9 uW, program command 2,479.9 and 2,525.7 uW, on the routed netlist with its SPEF. Every one of the 69,101 pins got its activity from the dump | `make power` |
 
 ### Other changes in this release
 
