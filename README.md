@@ -250,20 +250,20 @@ The whole target, with its 29 planted faults, took 1,374 CPU seconds in a two-co
 
 ### Coverage
 
-`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. In the coverage run of this release every unit reaches at least 97.1% of lines and 94.7% of branches, and 39 of the 42 measured units reach 100% of both, `ime_rekey`, the MAC units and the units that forwarding added (`ime_hazard_cam_fwd`, `ime_tracker_fwd` and `ime_write_data_buffer`) among them.
+`make coverage` builds every bench with Verilator line and covergroup coverage, runs every test list, merges the data with `verilator_coverage` and reports each RTL file. It is the test run of CI. The figures are counted in cycles, so the coverage builds give them unchanged: `thru_read`, `thru_write`, `latency_idle`, `fair_share` and `key_isolation` (seeds 1 and 2) printed the same 21 figure lines on the plain and on the coverage build of the top bench. A branch is one arm of an if, case item or `?:`. The exclusions, each with its reason, are in `dv/coverage_waivers.txt`. The target is 90% of lines and of branches in every unit. In the coverage run of this release every unit reaches at least 97.1% of lines and 94.7% of branches, and 40 of the 43 measured units reach 100% of both, `ime_clock_gate`, every unit with a clock gate, `ime_rekey`, the MAC units and the units that forwarding added (`ime_hazard_cam_fwd`, `ime_tracker_fwd` and `ime_write_data_buffer`) among them.
 
 | Unit | Lines | Branches |
 |---|---|---|
 | `ime_intake` | 141 of 145 (97.2%) | 71 of 75 (94.7%) |
 | `ime_top` | 34 of 35 (97.1%) | 20 of 21 (95.2%) |
 | `ime_rekey` | 158 of 158 (100%) | 72 of 72 (100%) |
-| `ime_csr` | 197 of 197 (100%) | 105 of 106 (99.1%) |
-| `ime_mac_check` | 46 of 46 (100%) | 29 of 29 (100%) |
-| `ime_mac_core` | 38 of 38 (100%) | 10 of 10 (100%) |
-| `ime_mac_gen` | 3 of 3 (100%) | 2 of 2 (100%) |
+| `ime_csr` | 202 of 202 (100%) | 108 of 109 (99.1%) |
+| `ime_mac_check` | 49 of 49 (100%) | 31 of 31 (100%) |
+| `ime_mac_core` | 51 of 51 (100%) | 16 of 16 (100%) |
+| `ime_mac_gen` | 6 of 6 (100%) | 4 of 4 (100%) |
 | every other unit | 100% | 100% |
 
-The three lines of `ime_mac_gen` are its assertion code, because the rest of it is instances and assignments.
+The six lines of `ime_mac_gen` are its gating register and its assertion code, because the rest of it is instances and assignments.
 
 Three code exclusions are waived: the pairwise line check of the CAM array, which feeds one assertion and is built only at the sizes of the formal proofs, the default arm of the key unit's full state case, and the arm of the CAM's spare logic that would refill both candidates with fewer than two free entries, which cannot be reached (known issues).
 
@@ -282,7 +282,7 @@ The top bench samples eight covergroups from what it sees at the ports. The figu
 | integrity line outcome (pass, MAC fail, controller error, key UE) x read, RMW fetch or write x port | 16 of 16 | 0 | 0 |
 | controller tamper kind (data bit, MAC bit, swap, replay, never written, other key ID, older key) | 7 of 7 | 0 | 0 |
 
-The figures are from `make coverage` on this release's RTL and tests (559 runs, every test list on the coverage builds, 559 passed).
+The figures are from `make coverage` in the two-core `.ci/run` of `fe296d2`, this release's RTL and tests (603 runs, every test list on the coverage builds, all passed).
 
 ### Synthesis
 
