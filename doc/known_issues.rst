@@ -23,6 +23,7 @@ Not built or not run
 
 - One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
 - Clock gating (release 1.4) has these limits. The key unit's layout routed only on its third run, because the first two were killed for memory in detailed route on the shared machine. Its power (``make power``) comes from one test and seed (``ku_program``, seed 1) at the TT corner with zero-delay activity, so glitch power is not in it, and no other gated unit is laid out or has a power figure. The CSR block, which gained CG_CTRL, was not laid out again. The flop bits of ``cg_flop_bits`` come from the elaborated RTL, which keeps register arrays as flops on the free-running clock, leaves out the RAM arrays that synthesis maps to register files and drops flops that are never read, so its counts differ a little from the flops of ``make synth`` (tweak engine free-running bits 857 against 472). The figure traffic offers full-line reads and writes only, with no read-modify-write.
+- The twin unit benches repeat code. The tweak engine and write lanes benches share about 20 runs of six or more lines (the twin compare and the edge count checks), and the key store, write lanes and read lanes benches each repeat their own check blocks for the gated and the open copy. They were not folded into shared code for this release, because any edit of a bench makes CI run its mutant rows again, and the release's full mutant run was made on these benches.
 - ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test and is proved equivalent by identical netlists, not by eqy. Its change reaches only the side bits of the pipe's stage registers, and the pipe's side outputs are left open in ``ime_mac_core``, whose own ``o_side`` comes from its side chain. ``EQUIV_SAME=1 dv/mutants/equiv.sh m94 ime_mac_core`` flattens both sides, cuts the flops into bits, drops what reaches no output and finds the two netlists the same but for source attributes (23,140 cells, 34 s). The same check tells ``m93`` apart by one gate. The eqy runs did not finish: the hierarchical one proved 27,367 of 27,370 partitions but not the dead bits, and the flattened one with ``abc pdr`` was stopped with 1,803 of 13,385 partitions proved and none failed.
 - The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.
 - The key unit's command gate is open for the whole command, including entropy waits and the drain, as the plan gives it. Its words load only in the check, expand and finish states, so a narrower enable would save more.
