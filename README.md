@@ -117,7 +117,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | KUPOWER | `make power` |
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the re-key engine, the key unit, the CSR block and the regulator of this release are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
-| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On this release's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
+| Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On release 1.3's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. On this release's RTL, with the key unit's two clock gates, `err_log` fails in Verilator with the four synthesized units in the top, although each unit replays it from X with no mismatch (see Known issues). The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, the MAC units, `ime_rekey` and the units of forwarding at 100%, with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 77 rows, 40 in control: 72 killed, 3 proved equivalent, 2 waived. `m33` survived the full run and is killed since its test was made to reach it | `make mutants` |
@@ -129,7 +129,7 @@ Not met, or met only in part:
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
 - Layout is finished at full size for the CSR block on this release's RTL, for `ime_rekey`, the key unit and the regulator on RTL that this release did not change, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
-- The gate-level runs cover four units of the top, not the whole synthesized netlist. On this release's RTL the top tests passed with the routed CSR block and the synthesized regulator, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. The re-key engine passed as a fifth unit on release 1.2 and is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
+- The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.3's RTL the top tests passed with the routed CSR block and the synthesized regulator, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. On this release's RTL the top bench fails `err_log` in Verilator with the four synthesized units, while each unit's replay of the same test passes. The re-key engine passed as a fifth unit on release 1.2 and is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `2960137`, where 76 of its 77 rows passed and `m33` survived until its test was changed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
@@ -367,13 +367,14 @@ As a deliberate test fault, the reset was taken out of the `o_irq` flop in a cop
 
 `ime_rekey` (15,385 cells) goes into the top as a fifth unit when `GLS_TOP_UNITS` names it. Its job line is a payload output qualified by `o_req_valid` and its hole line one qualified by `o_hole_valid`, and every other output is a control output. The top bench reads the job line from the top's `job_line` net rather than from the unit's port, because a netlist port is a plain vector without the fields. We leave the unit out of the default set, because with its gates a top test takes 2.9 to 3.3 times the CPU time of the RTL run, against 2.2 to 2.8 times with the four units alone (3.5 times in one `rmw_storm` run).
 
-The first three rows are from this release, run with `GLS_TOP_TESTS` set to the six default tests and `raw_basic`, which forwards reads and reads FWD_CTRL and PORTn_RD_FWD through the CSR block's gates. The CSR block's gates are its routed netlist from `make pnr` (see Layout). The netlists of the regulator, the downstream port and the key unit are from the `make synth` run of this release's RTL before its last change, which set VERSION in the package and touched none of these three units. The top benches took 642 s to build, and the seven tests took 11 s (`err_log`) to 495 s (`rmw_storm`) each, with the RTL run, both gate runs and the four replays. The other rows are from release 1.2's RTL, on unit netlists built by `make synth` for those runs.
+The regulator and key unit rows and the first top row are from this release. The release 1.3 top row was run with `GLS_TOP_TESTS` set to the six default tests and `raw_basic`, which forwards reads and reads FWD_CTRL and PORTn_RD_FWD through the CSR block's gates. The CSR block's gates are its routed netlist from `make pnr` (see Layout). The netlists of the regulator, the downstream port and the key unit were from the `make synth` run of release 1.3's RTL before its last change, which set VERSION in the package and touched none of these three units. The top benches took 642 s to build, and the seven tests took 11 s (`err_log`) to 495 s (`rmw_storm`) each, with the RTL run, both gate runs and the four replays. The other rows are from release 1.2's RTL, on unit netlists built by `make synth` for those runs.
 
 | Unit | Netlist | Runs | Result |
 |---|---|---|---|
 | `ime_regulator`, this release | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
 | `ime_key_unit`, this release, both twins | synthesized | 12 tests, 26 runs per twin, 224,727 cycles each | no mismatch, every control known after reset, no flop behind a gate X after the first reset edge |
-| `ime_top` with four unit netlists, this release | CSR block routed, the others synthesized | seven tests, seed 1, two flop starts each | all pass, same output as the RTL, and the four units replayed 170,695 cycles each with every control known after the first reset edge and no mismatch |
+| `ime_top` with four unit netlists, this release | all four synthesized | `err_log`, seed 1, two flop starts | fails in cycle 557 of 1,398 with both starts (the key store's `a_switch_not_kid0`), while the four units replayed the RTL run's 1,398 cycles each with every control known after the first reset edge and no mismatch |
+| `ime_top` with four unit netlists, release 1.3 | CSR block routed, the others synthesized | seven tests, seed 1, two flop starts each | all pass, same output as the RTL, and the four units replayed 170,695 cycles each with every control known after the first reset edge and no mismatch |
 | `ime_regulator`, release 1.2 | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
 | `ime_key_unit`, release 1.2 | synthesized | 8 tests, 17 runs | no mismatch, every control known after reset |
 | `ime_top` with four unit netlists, release 1.2 | all four synthesized | the six default tests, seed 1, two flop starts each | all pass, same output as the RTL |
@@ -381,7 +382,9 @@ The first three rows are from this release, run with `GLS_TOP_TESTS` set to the 
 | `ime_top` with five unit netlists, release 1.2 | all five synthesized, `ime_rekey` added | the six default tests, seed 1, two flop starts each | all pass, same output as the RTL |
 | the five units in the top, replayed, release 1.2 | all five synthesized | 160,265 cycles per unit | every control known after the first reset edge, no mismatch |
 
-`GLS_PARTS=top make gls` ran the four-unit top in 37 min 20 s. The script file was edited while that run still read it, so it stopped with a shell syntax error after the last test, before its summary, and its results were read from its logs by the same checks the script applies (each test passed, the transcripts equal the RTL run's but for the run-time lines, and each replay had no unknown value and no mismatch). That run was not repeated with the committed script. The five-unit run, which includes the same four units, printed its own `GLS PASSED` with it. The four-unit run took 37 min 20 s, of which 13 min went to the two Verilator builds and 24 min to the six tests. `GLS_PARTS="regulator key_unit"` ran beside it with `JOBS=1` in 31 min 18 s, 24 min of it for the regulator. The five-unit top (`GLS_TOP_UNITS` with `ime_rekey` added) ran with `JOBS=1` in 63 min, of which 39 min went to the two builds and 24 min to the tests. The machine was shared with a layout and other builds throughout, so these times are longer than they would be alone. The table gives the CPU time of each top test in Verilator, with the two flop starts of each gate-level run. The Icarus replays took 43% of the six tests' time with four units and 53% with five. The regulator's cap window test takes its caps in list order on Icarus, because Icarus has no `shuffle()`.
+On this release `GLS_PARTS=top GLS_TOP_TESTS=err_log make gls` took 16 min 49 s (1,522 CPU seconds, nearly all of it in the two Verilator builds) and ended with `GLS FAILED`. The all-RTL run passes, and on the gates the key store's assertion `a_switch_not_kid0` fails with both flop starts. A capture of the unit ports on the gate run, compared with the RTL run, first differs after reset in cycle 556, counted from the start of the trace. There the key unit already shows itself busy (`o_kd_allowed` and `o_cmd_allowed` low) with the same inputs as the RTL up to that cycle, so the CSR block refuses the KEY_CMD write, and in the next cycle the key unit raises `o_sw_req` with key ID 0. A functional model of `ICGx1_ASAP7_75t_R` (a latch and an AND, as in the RTL wrapper) in place of the library's gave the same failure in the same cycle, and the library cell passed the clock gate wrapper's own bench in Verilator, so the clock gate cell is not the cause. Verilator turns the cells' flop primitives into blocking assignments, and with the gates the key unit has flops on three clocks (`i_clk` and its two gated clocks) that all switch in the same time step, so we suspect that a gated flop reads a flop written in the same edge. This is not confirmed, and the other five default tests were not run.
+
+On release 1.3 `GLS_PARTS=top make gls` ran the four-unit top in 37 min 20 s. The script file was edited while that run still read it, so it stopped with a shell syntax error after the last test, before its summary, and its results were read from its logs by the same checks the script applies (each test passed, the transcripts equal the RTL run's but for the run-time lines, and each replay had no unknown value and no mismatch). That run was not repeated with the committed script. The five-unit run, which includes the same four units, printed its own `GLS PASSED` with it. The four-unit run took 37 min 20 s, of which 13 min went to the two Verilator builds and 24 min to the six tests. `GLS_PARTS="regulator key_unit"` ran beside it with `JOBS=1` in 31 min 18 s, 24 min of it for the regulator. The five-unit top (`GLS_TOP_UNITS` with `ime_rekey` added) ran with `JOBS=1` in 63 min, of which 39 min went to the two builds and 24 min to the tests. The machine was shared with a layout and other builds throughout, so these times are longer than they would be alone. The table gives the CPU time of each top test in Verilator, with the two flop starts of each gate-level run. The Icarus replays took 43% of the six tests' time with four units and 53% with five. The regulator's cap window test takes its caps in list order on Icarus, because Icarus has no `shuffle()`.
 
 | Test | RTL, four-unit run | four units' gates | RTL, five-unit run | five units' gates |
 |---|---|---|---|---|
