@@ -132,7 +132,7 @@ Not met, or met only in part:
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.3's RTL the top tests passed with the routed CSR block and the synthesized regulator, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. On this release's RTL the top bench fails `err_log` in Verilator with the four synthesized units, while each unit's replay of the same test passes. The re-key engine passed as a fifth unit on release 1.2 and is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `a9748d6` with this release's RTL and benches, where 86 of its 87 rows passed and `m94` survived until its proof was added to its row.
-- `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
+- `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). Its proof and those of `m14` and `m37` used eqy's `sat` strategy, which was found unable to fail a partition that holds a flop, so the three rest on the reasoning in their rows as much as on eqy (see Known issues). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
 
