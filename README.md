@@ -369,11 +369,11 @@ As a deliberate test fault, the reset was taken out of the `o_irq` flop in a cop
 
 `ime_rekey` (15,385 cells) goes into the top as a fifth unit when `GLS_TOP_UNITS` names it. Its job line is a payload output qualified by `o_req_valid` and its hole line one qualified by `o_hole_valid`, and every other output is a control output. The top bench reads the job line from the top's `job_line` net rather than from the unit's port, because a netlist port is a plain vector without the fields. We leave the unit out of the default set, because with its gates a top test takes 2.9 to 3.3 times the CPU time of the RTL run, against 2.2 to 2.8 times with the four units alone (3.5 times in one `rmw_storm` run).
 
-The regulator and key unit rows and the first top row are from this release. The release 1.3 top row was run with `GLS_TOP_TESTS` set to the six default tests and `raw_basic`, which forwards reads and reads FWD_CTRL and PORTn_RD_FWD through the CSR block's gates. The CSR block's gates are its routed netlist from `make pnr` (see Layout). The netlists of the regulator, the downstream port and the key unit were from the `make synth` run of release 1.3's RTL before its last change, which set VERSION in the package and touched none of these three units. The top benches took 642 s to build, and the seven tests took 11 s (`err_log`) to 495 s (`rmw_storm`) each, with the RTL run, both gate runs and the four replays. The other rows are from release 1.2's RTL, on unit netlists built by `make synth` for those runs.
+The key unit row and the first top row are from this release, and the regulator row is from release 1.3, whose regulator RTL this release did not change. The release 1.3 top row was run with `GLS_TOP_TESTS` set to the six default tests and `raw_basic`, which forwards reads and reads FWD_CTRL and PORTn_RD_FWD through the CSR block's gates. The CSR block's gates are its routed netlist from `make pnr` (see Layout). The netlists of the regulator, the downstream port and the key unit were from the `make synth` run of release 1.3's RTL before its last change, which set VERSION in the package and touched none of these three units. The top benches took 642 s to build, and the seven tests took 11 s (`err_log`) to 495 s (`rmw_storm`) each, with the RTL run, both gate runs and the four replays. The other rows are from release 1.2's RTL, on unit netlists built by `make synth` for those runs.
 
 | Unit | Netlist | Runs | Result |
 |---|---|---|---|
-| `ime_regulator`, this release | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
+| `ime_regulator`, release 1.3 | synthesized | 18 tests, seed 1 | all pass, same output as the RTL, every control known after reset |
 | `ime_key_unit`, this release, both twins | synthesized | 12 tests, 26 runs per twin, 224,727 cycles each | no mismatch, every control known after reset, no flop behind a gate X after the first reset edge |
 | `ime_top` with four unit netlists, this release | all four synthesized | `err_log`, seed 1, two flop starts | fails in cycle 557 of 1,398 with both starts (the key store's `a_switch_not_kid0`), while the four units replayed the RTL run's 1,398 cycles each with every control known after the first reset edge and no mismatch |
 | `ime_top` with four unit netlists, release 1.3 | CSR block routed, the others synthesized | seven tests, seed 1, two flop starts each | all pass, same output as the RTL, and the four units replayed 170,695 cycles each with every control known after the first reset edge and no mismatch |
