@@ -14,7 +14,7 @@ Missed targets
 - The units that forwarding changed other than the CSR block (the tracker, the write and read lanes) are beyond the layout budget, and their timing rests on ``make synth``.
 - The units above about 40,000 cells and the whole top are not laid out, because they are beyond this machine's layout budget (see the README). The MAC units (``ime_mac_gen``, 189,782 cells, and ``ime_mac_check``, 192,793) are among them. The RMW engine and the tracker have no parameters and the intake has only the choice of its port, so they cannot be laid out at a reduced size without editing their RTL. Their timing rests on ``make synth``.
 - The wait bound of the hazard CAM is checked by ``make formal`` to a depth of 10 cycles only. Its proof needs a ranking invariant over the wait lists, the wake picks and the round-robin pointer, which is not written. The other CAM properties are proved at the reduced size.
-- The requirement that the synthesized netlist passes one top-level test is met only in part. On this release ``GLS_PARTS=top GLS_TOP_TESTS=err_log make gls`` fails. With the synthesized regulator, CSR block, downstream port and key unit in the top, ``err_log`` seed 1 stops in cycle 557 with both flop starts on the key store's assertion ``a_switch_not_kid0``, because the key unit raises a switch request with key ID 0. The four units replay the RTL run of the same test from X with no mismatch, and the key unit's gates pass every key store test in the replay, so the fault lies in how Verilator runs the gates. Replacing the library's clock gate cell by a functional model did not change it. We suspect the order in which Verilator runs the cells' flop primitives, which it turns into blocking assignments, across the key unit's free-running and two gated clocks. The other five default top tests were not run on this release. On release 1.3 ``make gls`` ran the six default top tests and ``raw_basic`` with the routed CSR block and the synthesized regulator, downstream port and key unit, which all passed and replayed from X with every control output known, and the regulator and key unit benches on gates. The re-key engine as a fifth unit was not run again on release 1.3. What follows describes the runs of release 1.2. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.2 six top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm``, ``mac_mixed`` and ``rekey_basic``) pass on the synthesized netlists of the four units with both flop starts, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The six tests also pass with the re-key engine's gates as a fifth unit, which replays them in the same way, but the engine is left out of the default units, because a top test then takes 2.9 to 3.3 times the CPU time of its RTL run against 2.2 to 2.8 times without it (3.5 times in one ``rmw_storm`` run). Every unit ran as a synthesized netlist. The routed regulator and key unit of this release were laid out after these runs and were not run on gates. The four-unit top run stopped on a shell syntax error after its last test, because its script was edited while it ran, so its results were read from its logs and not from the script's summary (see the README). The whole synthesized top, about 1.99 million cells, is too large to simulate here.
+- The requirement that the synthesized netlist passes one top-level test is met only in part. On this release ``GLS_PARTS=top GLS_TOP_TESTS=err_log make gls`` fails. With the synthesized regulator, CSR block, downstream port and key unit in the top, ``err_log`` seed 1 stops in cycle 557 with both flop starts on the key store's assertion ``a_switch_not_kid0``, because the key unit raises a switch request with key ID 0. The four units replay the RTL run of the same test from X with no mismatch, and the key unit's gates pass every key store test in the replay, so the fault lies in how Verilator runs the gates. Replacing the library's clock gate cell by a functional model did not change it. We suspect the order in which Verilator runs the cells' flop primitives, which it turns into blocking assignments, across the key unit's free-running and two gated clocks. The other five default top tests were not run on this release. On release 1.3 ``make gls`` ran the six default top tests and ``raw_basic`` with the routed CSR block and the synthesized regulator, downstream port and key unit, which all passed and replayed from X with every control output known, and the regulator and key unit benches on gates. The re-key engine as a fifth unit was not run again on release 1.3. What follows describes the runs of release 1.2. ``make gls`` runs the top bench with the gates of the regulator, the CSR block, the downstream port and the key unit in place of their RTL, and the rest of the top stays RTL. On release 1.2 six top tests (``err_log``, ``key_reprogram_traffic``, ``thru_read``, ``rmw_storm``, ``mac_mixed`` and ``rekey_basic``) pass on the synthesized netlists of the four units with both flop starts, and the four units replay them from X with every control output known and no mismatch. Only seed 1 of each top test is run. The six tests also pass with the re-key engine's gates as a fifth unit, which replays them in the same way, but the engine is left out of the default units, because a top test then takes 2.9 to 3.3 times the CPU time of its RTL run against 2.2 to 2.8 times without it (3.5 times in one ``rmw_storm`` run). Every unit ran as a synthesized netlist. The routed regulator and key unit of this release were laid out after these runs and were not run on gates. The four-unit top run stopped on a shell syntax error after its last test, because its script was edited while it ran, so its results were read from its logs and not from the script's summary (see the README). The whole synthesized top, about 1.99 million cells, is too large to simulate here. Without the key unit in the top (the regulator, CSR block and downstream port netlists only) ``err_log`` fails as well, on the key store's ``a_no_underflow``, while the three units' Icarus replays pass, so the failure does not need the key unit's gates. We suspect Verilator's ordering of the cell models' flop primitives beside the gated clocks of the RTL units, which is not confirmed.
 - The two mutant rows on the write lanes bench (``m62`` and ``m63``) take about 10 CPU minutes each in a full ``make mutants``, because that bench takes that long to build, and no smaller bench contains the write lanes.
 - The scripts (shell, Python, Tcl, Perl, the make files and ``.ci/run``) come to 2,469 lines against an aim of under 1,600. The CPU time records of the test, mutant and CI scripts and the rule for changed mutant rows added 59 lines. The formal fault runners are merged into ``formal/run.sh`` and the gate-level key unit replay uses the generated capture, which took them from about 2,430 lines, and ``pnr/gls.sh`` (523 lines) is the largest that is left. Recording the key unit's two twins apart and checking the flops behind its gates added 118 of them.
 

@@ -384,7 +384,7 @@ The key unit row and the first top row are from this release, and the regulator 
 | `ime_top` with five unit netlists, release 1.2 | all five synthesized, `ime_rekey` added | the six default tests, seed 1, two flop starts each | all pass, same output as the RTL |
 | the five units in the top, replayed, release 1.2 | all five synthesized | 160,265 cycles per unit | every control known after the first reset edge, no mismatch |
 
-On this release `GLS_PARTS=top GLS_TOP_TESTS=err_log make gls` took 16 min 49 s (1,522 CPU seconds, nearly all of it in the two Verilator builds) and ended with `GLS FAILED`. The all-RTL run passes, and on the gates the key store's assertion `a_switch_not_kid0` fails with both flop starts. A capture of the unit ports on the gate run, compared with the RTL run, first differs after reset in cycle 556, counted from the start of the trace. There the key unit already shows itself busy (`o_kd_allowed` and `o_cmd_allowed` low) with the same inputs as the RTL up to that cycle, so the CSR block refuses the KEY_CMD write, and in the next cycle the key unit raises `o_sw_req` with key ID 0. A functional model of `ICGx1_ASAP7_75t_R` (a latch and an AND, as in the RTL wrapper) in place of the library's gave the same failure in the same cycle, and the library cell passed the clock gate wrapper's own bench in Verilator, so the clock gate cell is not the cause. Verilator turns the cells' flop primitives into blocking assignments, and with the gates the key unit has flops on three clocks (`i_clk` and its two gated clocks) that all switch in the same time step, so we suspect that a gated flop reads a flop written in the same edge. This is not confirmed, and the other five default tests were not run.
+On this release `GLS_PARTS=top GLS_TOP_TESTS=err_log make gls` took 16 min 49 s (1,522 CPU seconds, nearly all of it in the two Verilator builds) and ended with `GLS FAILED`. The all-RTL run passes, and on the gates the key store's assertion `a_switch_not_kid0` fails with both flop starts. A capture of the unit ports on the gate run, compared with the RTL run, first differs after reset in cycle 556, counted from the start of the trace. There the key unit already shows itself busy (`o_kd_allowed` and `o_cmd_allowed` low) with the same inputs as the RTL up to that cycle, so the CSR block refuses the KEY_CMD write, and in the next cycle the key unit raises `o_sw_req` with key ID 0. A functional model of `ICGx1_ASAP7_75t_R` (a latch and an AND, as in the RTL wrapper) in place of the library's gave the same failure in the same cycle, and the library cell passed the clock gate wrapper's own bench in Verilator, so the clock gate cell is not the cause. Verilator turns the cells' flop primitives into blocking assignments, and with the gates the key unit has flops on three clocks (`i_clk` and its two gated clocks) that all switch in the same time step, so we suspected that a gated flop reads a flop written in the same edge. A second run without the key unit (`GLS_TOP_UNITS` set to the regulator, the CSR block and the downstream port, this release's `make synth` netlists) fails `err_log` too, at 158,700 on the key store's `a_no_underflow` (epoch 0 count underflow), while the three units' Icarus replays of the same test pass with no unknown and no mismatch (11 min 23 s, 1,282 CPU seconds). So the failure does not need the key unit's gates. It appears when cell netlists sit in a top whose RTL now has gated clocks, and each netlist agrees with the RTL in Icarus, which points at Verilator's ordering of the cells' flop primitives beside the RTL's gated clocks rather than at the netlists. This is not confirmed, and the other five default tests were not run.
 
 On release 1.3 `GLS_PARTS=top make gls` ran the four-unit top in 37 min 20 s. The script file was edited while that run still read it, so it stopped with a shell syntax error after the last test, before its summary, and its results were read from its logs by the same checks the script applies (each test passed, the transcripts equal the RTL run's but for the run-time lines, and each replay had no unknown value and no mismatch). That run was not repeated with the committed script. The five-unit run, which includes the same four units, printed its own `GLS PASSED` with it. The four-unit run took 37 min 20 s, of which 13 min went to the two Verilator builds and 24 min to the six tests. `GLS_PARTS="regulator key_unit"` ran beside it with `JOBS=1` in 31 min 18 s, 24 min of it for the regulator. The five-unit top (`GLS_TOP_UNITS` with `ime_rekey` added) ran with `JOBS=1` in 63 min, of which 39 min went to the two builds and 24 min to the tests. The machine was shared with a layout and other builds throughout, so these times are longer than they would be alone. The table gives the CPU time of each top test in Verilator, with the two flop starts of each gate-level run. The Icarus replays took 43% of the six tests' time with four units and 53% with five. The regulator's cap window test takes its caps in list order on Icarus, because Icarus has no `shuffle()`.
 
