@@ -173,7 +173,7 @@ module ime_rekey
       else if (i_cfg.lines == '0) cmd_code = REKEY_NO_LINES;
       else if (past_top) cmd_code = REKEY_PAST_TOP;
     end else if (i_ctrl[CTRL_STOP]) begin
-      if (state_r != REKEY_RUNNING || stopping_r) cmd_code = REKEY_BAD_STATE;
+      if (state_r != REKEY_RUNNING) cmd_code = REKEY_BAD_STATE;
     end else if (i_ctrl[CTRL_RESUME]) begin
       if (state_r != REKEY_STOPPED) cmd_code = REKEY_BAD_STATE;
       else if (hole_count_r == HOLES_ALL) cmd_code = REKEY_HOLES_FULL;
