@@ -94,7 +94,7 @@ Signal          Direction Width     Notes
 ``i_m_ruser``   in        MAC_W     MAC stored with the line, returned on its R beat
 =============== ========= ========= ===============================================
 
-The controller must store WUSER with the line and return it on RUSER when the line is read. Every transfer is one line: AxLEN 0, AxSIZE 6, AxBURST INCR, a 64-byte aligned address, WSTRB all ones and WLAST 1. The ID is ``{kind[1:0], tag[6:0]}`` with kind 0 for a read, 1 for a write and 2 for the fetch or the write of a read-modify-write. At most one request per ID is outstanding, so the controller may return R and B in any order across IDs. The W beat is sent with or after its AW. RRESP or BRESP other than OKAY is an error for the request. ``m_bready`` is high except in reset. ``m_rready`` can drop for two cycles during a key switch and while the tweak of the returned line is still being computed.
+The controller must store WUSER with the line and return it on RUSER when the line is read. Every transfer is one line: AxLEN 0, AxSIZE 6, AxBURST INCR, a 64-byte aligned address, WSTRB all ones and WLAST 1. The ID is ``{kind[1:0], tag[6:0]}`` with kind 0 for a read, 1 for a write and 2 for the fetch or the write of a read-modify-write. At most one request per ID is outstanding, so the controller may return R and B in any order across IDs. WVALID is never raised before the AWVALID of its write. The controller may take W before AW. RRESP or BRESP other than OKAY is an error for the request. ``m_bready`` is high except in reset. ``m_rready`` can drop for two cycles during a key switch and while the tweak of the returned line is still being computed.
 
 APB4 and other ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -285,14 +285,14 @@ Interrupt timing, with every register value taken as a read in that cycle would 
 
 KEY_DATA is a 512-bit write-only staging register. k1 is in words 0 to 7 and k2 in words 8 to 15, and XTS-128 uses only words 0 to 3 and 8 to 11. It reads as zero and is cleared when any command ends, whether it was done or refused. A KEY_DATA write while a command runs, from the KEY_CMD write that took it until KEY_STS.BUSY clears, returns PSLVERR and is ignored. During the scrub KEY_DATA writes are taken although BUSY reads 1, as long as no command has been taken.
 
-A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command runs. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy, when its key ID is not held by a re-key job. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
+A KEY_CMD write returns PSLVERR and is ignored when OP is 0, when KID is 0, or while a command runs. The one exception is a ZEROIZE written while a RANDOM command still waits for entropy, when its key ID is not held by a re-key job. The ZEROIZE is taken, the RANDOM command is cancelled and its partial key is cleared, and the zeroize runs. A ZEROIZE in the cycle in which the last entropy word is taken still cancels the RANDOM, and that word is dropped. The cancelled command is not reported separately. When the zeroize ends, KEY_STS shows ERROR with CODE CANCELLED, and the zeroize itself has taken effect.
 
 Key commands
 ------------
 
 A command that is taken sets KEY_STS.BUSY and clears SWITCHED, DONE, ERROR and CODE. Then:
 
-- PROGRAM checks that every KEY_DATA word its mode uses has been written since the last clear (else CODE WORDS_MISSING) and that k1 differs from k2 (else CODE K1_EQ_K2). A refused command ends a few cycles after the KEY_CMD write, when its check is done, with ERROR set, and nothing changes. BUSY reads 1 until then, as for any command.
+- PROGRAM checks first that every KEY_DATA word its mode uses has been written since the last clear (else CODE WORDS_MISSING), then that k1 differs from k2 (else CODE K1_EQ_K2). A refused command ends a few cycles after the KEY_CMD write, when its check is done, with ERROR set, and nothing changes. BUSY reads 1 until then, as for any command.
 - RANDOM takes two entropy words for XTS-128 (k1, then k2) or four for XTS-256 (k1 bits [127:0], k1 bits [255:128], k2 bits [127:0], k2 bits [255:128]). Each word is taken in a cycle where ``i_ent_valid`` and ``o_ent_ready`` are both high. Bit i of the word is bit i of that key part, so key byte 0 is bits [7:0]. A key with k1 equal to k2 is refused as above. The key bits are never visible in any register.
 - ZEROIZE needs no data. The key ID becomes invalid.
 
@@ -387,11 +387,11 @@ Single-bit errors in key words are corrected and counted in ECC_CE_COUNT. The ke
 Ordering
 --------
 
-Per port, R beats and B responses of one AXI ID are returned in the order of their requests' handshakes. Requests with different IDs never wait for each other, and R beats of bursts with different IDs may interleave. A failed request keeps its place in its ID's order.
+Per port, R beats and B responses of one AXI ID are returned in the order of their requests' handshakes. Requests with different IDs never wait for each other, except that a port's later requests wait while its next operation waits at admission (see Remap). R beats of bursts with different IDs may interleave. A failed request keeps its place in its ID's order.
 
 The following rules apply where requests meet on one line:
 
-- Two requests on the same channel of the same port reach the controller in handshake order.
+- Two requests on the same channel of the same port reach the controller in handshake order, except a read-modify-write and a write or read-modify-write of the I/O port with different AXI IDs, whose order is free (below).
 - Between the read and the write channel, and between the two ports, the order of two requests to one line is free until the earlier one's response has left the engine. A write's B is sent only after the controller's B, so a master that needs a read to see its write waits for B.
 - A read handshaken after the B of a write to its line was received returns that write or a later one.
 - A read that overlaps writes to its line (handshaken before their B, with its last R beat after their AW handshake) returns exactly one of: the line as it was before those writes, or the line as written by one of them. It never returns a mix of two.
@@ -552,7 +552,16 @@ A RUNNING job admits one job line per line in index order, from PTR up, until PT
 - A RESUME with PTR = BASE + LINES is taken. REKEY_STATUS reads RUNNING from the next cycle and DONE from the cycle after, because no job line is in flight.
 - Holes left by earlier runs are kept in the hole list and counted in HOLES, but they do not keep a later run from ending in DONE.
 
-REKEY_STATUS.STATE changes to DONE or STOPPED in the cycle the last job line in flight ends, and IRQ_STATUS.REKEY follows as the interrupt timing states. A STOP taken with no job line in flight ends the run from the next cycle.
+With the host idle, REKEY_STATUS.STATE first reads DONE or STOPPED a set number of cycles after the last job line in flight ends, as the table gives, and IRQ_STATUS.REKEY follows as the interrupt timing states. Key ID 0 counts as XTS-128, and integrity on either side changes no figure. A STOP taken with no job line in flight ends the run from the next cycle.
+
+============================================================================ ============================ =================================================================
+The last job line in flight                                                  Counted from                 Cycles
+============================================================================ ============================ =================================================================
+is written, or its write gets BRESP other than OKAY                          the controller's B handshake 4
+fails on its fetch's RRESP, on its MAC check or on SRC's R-K1D or R-MAC word the fetch's R handshake      28, or 36 for SRC XTS-256
+fails on DST's W-K1 or W-MAC word                                            the fetch's R handshake      33, or 41 for SRC XTS-256
+fails on SRC's or DST's W-K2 word, and sends no fetch                        its admission                18, or 21 for SRC XTS-256 with DST XTS-128, or 22 for DST XTS-256
+============================================================================ ============================ =================================================================
 
 From the START that is taken until the RELEASE, the job holds SRC and DST. The rule for a KEY_CMD written while a command runs is applied first. A ZEROIZE of a held key ID written while a RANDOM command waits for entropy therefore returns PSLVERR and is ignored, and the RANDOM command goes on. Otherwise a PROGRAM, RANDOM or ZEROIZE of a held key ID is taken and refused with KEY_STS CODE 4 (REKEY_HELD), with KEY_STS ERROR and DONE set and IRQ_STATUS.KEY_DONE, as any refused command. Commands on other key IDs run as usual.
 
@@ -601,7 +610,7 @@ A host read of a region line that is not a hole returns the line's last plaintex
 Share
 ~~~~~
 
-The job is a third requester of write admission beside the two ports, with its own REKEY_SHARE WEIGHT in the deficit round-robin and its own CAP, under the same rules as a port's. A job line costs two units and two write admission slots (the cycle of its grant and the next), because its two tweaks are computed one after the other. Its CAP counts job lines, and a CAP of 0 stops admission without changing the state. The job and the I/O port share the 16 read-modify-write entries, and the job holds at most CONTEXTS of them.
+The job is a third requester of write admission beside the two ports, with its own REKEY_SHARE WEIGHT in the deficit round-robin and its own CAP, under the same rules as a port's. A job line costs two units and two write admission slots (the cycle of its grant and the next), because its two tweaks are computed one after the other. With both ports saturated, a backlogged job therefore admits (WEIGHTj / 2) / (WEIGHT0 + WEIGHT1 + WEIGHTj) of the write slots, where WEIGHTj is its own weight, or its rate alone where that is lower. That is 66 lines per 4,096-cycle window at weights 15:15:1 and 228 at 8:8:2, within 5% as for the port shares. Its CAP counts job lines, and a CAP of 0 stops admission without changing the state. The job and the I/O port share the 16 read-modify-write entries, and the job holds at most CONTEXTS of them.
 
 Firmware sequences
 ~~~~~~~~~~~~~~~~~~
@@ -640,7 +649,7 @@ Performance
 
 These are the targets of the block, measured by the tests named in the README.
 
-- One read line and one write line per cycle can be admitted. Sustained throughput is at least 0.95 line per cycle for an all-read and for an all-full-line-write stream, over 20,000 cycles, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency without backpressure.
+- One read line and one write line per cycle can be admitted. Sustained throughput is at least 0.95 line per cycle for an all-read and for an all-full-line-write stream, over 20,000 cycles, with 64 key IDs mixing XTS-128 and XTS-256 and a controller at 60-cycle latency without backpressure. The read figure holds with both ports reading at any weights, or with one port whose weight gives it enough read entries (15:1), because the read quota (see Sharing between ports) applies at all times. One port reading alone at 1:1 may hold only 64 read entries and reads about 0.63 line per cycle.
 - Added read latency, from the controller's R handshake to the upstream RVALID, is at most 26 cycles for XTS-128 and 34 for XTS-256 when the engine is idle. Added write latency, from the upstream W handshake to the downstream WVALID, is held to the same figures. Key ID 0 has the XTS-128 latency.
 - A key command stalls other key IDs for at most 4 cycles.
 - With integrity on, the read throughput and latency targets above hold unchanged, and so does write throughput. The MAC of a write line is formed over its finished ciphertext, so a line with integrity on is ready in the output buffer 14 cycles after the same line without integrity would be. The 14 cycles are 3 GHASH stages, 10 AES-128 rounds under Km and 1 cycle in which the MAC is joined to its line in the buffer. With the engine idle, the added write latency of such a line is therefore exactly 14 cycles above that of a line without integrity, and at most 40 cycles for XTS-128 and 48 for XTS-256. The requirements hold these lines to 26 and 34 cycles as well, so integrity writes are listed as a missed target. Lines without integrity keep the figures above.
