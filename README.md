@@ -89,9 +89,9 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
-| Read throughput, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 line/cycle over 20,000 cycles | 1.000 | `make test TEST=thru_read` |
-| Write throughput, same conditions | at least 0.95 line/cycle | 1.000 | `make test TEST=thru_write` |
-| Read and write throughput with all 64 key IDs on integrity, and with half of them | at least 0.95 line/cycle | 1.000 in all four | `make test TEST=mac_thru_read_all` (and `_half`, `mac_thru_write_all`, `_half`) |
+| Read throughput, one port at 15:1, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 line/cycle over 20,000 cycles | 1.000 | `make test TEST=thru_read` |
+| Write throughput, one port at 15:1, same conditions | at least 0.95 line/cycle | 1.000 | `make test TEST=thru_write` |
+| Read and write throughput, one port at 15:1, with all 64 key IDs on integrity, and with half of them | at least 0.95 line/cycle | 1.000 in all four | `make test TEST=mac_thru_read_all` (and `_half`, `mac_thru_write_all`, `_half`) |
 | Added read latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32, with and without integrity | `make test TEST=latency_idle`, `mac_latency_idle` |
 | Added write latency, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 25 / 33 without integrity, 39 / 47 with it (missed) | `make test TEST=latency_idle`, `mac_latency_idle` |
 | Accepted lines per 4,096-cycle window, both ports saturated at 3:1 and 1:1 | within 5% of the share | 0.44% and 0.12% off | `make test TEST=fair_share` |
@@ -104,7 +104,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Stall of other key IDs during a key command with a job running | at most 4 cycles | 3 | `make test TEST=rekey_key_held` |
 | Every figure above with no job | unchanged | the 158 figure lines of the other tests are the same as without the re-key engine | `make coverage` |
 | Forwarded read latency, engine idle, a one-line read of a line whose full-line write waits for its B, every mode, with and without integrity | first R beat at most 16 cycles after the AR handshake | 10 cycles in every mode, with and without integrity | `make test TEST=raw_latency` |
-| RAW stream: both ports write lines and read each back about 32 cycles after the write's handshake, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 write and 0.95 read line/cycle for both ports together over 20,000 cycles, every read forwarded, no AR for them | 1.000 write and 1.000 read line/cycle, no AR for the 22,017 reads, every one counted in PORTn_RD_FWD | `make test TEST=raw_thru` |
+| RAW stream: both ports at 1:1 write lines and read each back about 32 cycles after the write's handshake, 64 key IDs mixing XTS-128 and XTS-256, 60-cycle controller | at least 0.95 write and 0.95 read line/cycle for both ports together over 20,000 cycles, every read forwarded, no AR for them | 1.000 write and 1.000 read line/cycle, no AR for the 22,017 reads, every one counted in PORTn_RD_FWD | `make test TEST=raw_thru` |
 | Program and zeroize of a key ID outside the RAW stream, during it | the stream's reads stay forwarded, their worst R latency at most 4 cycles above the rest of the stream | every read forwarded, worst 16 cycles during the commands and 16 otherwise | `make test TEST=raw_isolation` |
 | Every figure above with forwarding off (FWD_CTRL.ENABLE cleared before any traffic) | still meets its target, idle read latency unchanged at 24 / 32 | every target met, idle read latency 24 / 32, and no read forwarded (PORTn_RD_FWD 0) | the `*_fwd_off` runs of `make coverage` |
 | Idle engine with the gates on | no edge at any gate output | none at any of the 137 gates, from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
@@ -142,13 +142,13 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| Read throughput, one port, 64 key IDs mixing XTS-128 and XTS-256 | at least 0.95 line/cycle | 1.000 | `thru_read` |
-| Write throughput, one port, same mix | at least 0.95 line/cycle | 1.000 | `thru_write` |
+| Read throughput, one port at 15:1, 64 key IDs mixing XTS-128 and XTS-256 | at least 0.95 line/cycle | 1.000 | `thru_read` |
+| Write throughput, one port at 15:1, same mix | at least 0.95 line/cycle | 1.000 | `thru_write` |
 | Read and write throughput, both ports at 1:1 | at least 0.95 line/cycle | 1.000 and 1.000 | `thru_read_both`, `thru_write_both` |
 | Added read latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 24 / 24 / 32 | `latency_idle` |
 | Added write latency, idle, XTS-128 / bypass / XTS-256 | at most 26 / 26 / 34 cycles | 25 / 25 / 33 | `latency_idle` |
-| Read throughput, one port, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_read_all`, `mac_thru_read_half` |
-| Write throughput, one port, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_write_all`, `mac_thru_write_half` |
+| Read throughput, one port at 15:1, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_read_all`, `mac_thru_read_half` |
+| Write throughput, one port at 15:1, 64 key IDs on integrity, and 32 of them | at least 0.95 line/cycle | 1.000 and 1.000 | `mac_thru_write_all`, `mac_thru_write_half` |
 | Added read latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles | 24 / 32 | `mac_latency_idle` |
 | Added write latency of integrity lines, idle, XTS-128 / XTS-256 | at most 26 / 34 cycles (missed), and the interface's 14 cycles above a plain line, at most 40 / 48 | 39 / 47, 14 above 25 / 33 | `mac_latency_idle` |
 | Worst deviation from share per 4,096-cycle window, 3:1 and 1:1 | within 5% | 0.44% and 0.12% | `fair_share` |
@@ -160,7 +160,7 @@ The figures below are from the tests named in the table, run by `make test` (`ma
 | Coherent read rate while the I/O master stalls RREADY at 3:1 | at least 0.9 line/cycle, the test's own bound for design review rows 5 and 13 | 0.933 | `rready_stall_share` |
 | RMWs in flight under a pure RMW stream, and its line rate | 16 contexts | 16, 0.084 line/cycle | `rmw_occupancy` |
 | First R beat of a forwarded read after its AR handshake, idle, bypass / XTS-128 / XTS-256, without and with integrity | at most 16 cycles | 10 in all five | `raw_latency` |
-| RAW stream, both ports, reads 32 cycles behind their writes | at least 0.95 write and 0.95 read line/cycle, every read forwarded | 1.000 and 1.000, 0 ARs for 22,017 reads | `raw_thru` |
+| RAW stream, both ports at 1:1, reads 32 cycles behind their writes | at least 0.95 write and 0.95 read line/cycle, every read forwarded | 1.000 and 1.000, 0 ARs for 22,017 reads | `raw_thru` |
 | Worst R latency of the RAW stream's reads during a program or zeroize of another key ID, and otherwise | at most 4 cycles above the rest | 16 and 16, 202 of 5,069 reads during the commands | `raw_isolation` |
 
 Every figure test also runs with forwarding off (the `*_fwd_off` runs in the same lists). `+FWD_OFF` clears FWD_CTRL.ENABLE with an APB write before any traffic, and the run fails unless PORTn_RD_FWD reads 0 at its end. That write moves the test's stimulus by a few cycles, so the figures differ slightly between the two runs (`fair_share` at 3:1 0.51% off against 0.44%, `mac_thru_write_half` 0.9999 against 1.0000, `key_isolation` seed 2 a stall of 2 against 3), and every one meets its target in both. With forwarding on, only `key_isolation`, `port_cap` and `rekey_key_held` forward any read. Against release 1.2, `fair_share` at 1:1 moved from 0.10% to 0.12%, `rready_stall_share` from 0.94 to 0.933 and `rekey_fair_share` at 3:1 from 0.25% to 0.30%. The release 1.2 RTL was not run again to find out which change moved them.
