@@ -66,7 +66,7 @@ CSR block                    ime_csr                          registers, error l
 Re-key job                   ime_rekey                        job registers and states, line walker, hole list, remap and wait compares for the regulator
 ============================ ================================ =====================================================================
 
-Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the AES round stages (``ime_aes_enc_round`` in every encrypt pipe ``ime_aes_enc_pipe`` of the tweak engine and the write lanes, ``ime_aes_dec_round`` in ``ime_read_pipe``), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, ``ime_fifo``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
+Shared pieces are ``ime_pkg`` (sizes and types), ``ime_aes_pkg`` (GF(2^8) arithmetic, S-box, MixColumn and its inverse), the AES round stages (``ime_aes_enc_round`` in every encrypt pipe ``ime_aes_enc_pipe`` of the tweak engine and the write lanes, ``ime_aes_dec_round`` in ``ime_read_pipe``), the SECDED encoder and decoder, the RAM wrappers ``ime_ram_1rw`` and ``ime_ram_1r1w``, and the pickers ``ime_rr_pick`` and ``ime_pick_first``. The top is ``ime_top``.
 
 Tags
 ----

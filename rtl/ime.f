@@ -3,7 +3,6 @@ rtl/ime_aes_pkg.sv
 rtl/ime_ghash_pkg.sv
 rtl/ime_secded_pkg.sv
 rtl/ime_clock_gate.sv
-rtl/ime_fifo.sv
 rtl/ime_ram_1rw.sv
 rtl/ime_ram_1r1w.sv
 rtl/ime_secded_enc.sv

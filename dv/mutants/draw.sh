@@ -48,7 +48,6 @@ ime_aes_enc_pipe  tweak_engine  tweak_mix             1
 ime_aes_enc_round tweak_engine  tweak_mix             1
 ime_write_lanes   write_lanes   wl_mac_reset          29
 ime_write_data_buffer  write_lanes  wl_forward      31
-ime_fifo          write_lanes   wl_errors_stalls      9
 ime_rmw_engine    rmw_engine    rmw_engine_merge      1
 ime_rr_candidate  rmw_engine    rmw_engine_merge      1
 ime_mac_core      mac           mac_random            2
