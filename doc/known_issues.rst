@@ -47,7 +47,7 @@ Weaknesses found by probes and by reasoning
 - When both k2 words of one job line are uncorrectable, the interface lets the log entry carry either key ID, and the tests accept either. The RTL logs SRC in that case.
 - REKEY_WRITTEN read while a job runs may lag the lines whose B has arrived by a few cycles, so the tests check it exactly only once the job has ended, and mid-job only against the range between the lines ended and the lines the controller has taken.
 - The covergroup gaps are printed by ``make coverage`` but do not fail CI. Only the line and branch target per unit and the waivers fail it.
-- A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so ``make coverage`` lists it as not measured and does not fail on it. This holds for the GHASH multiplier, the GHASH maps and their package. Their bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways.
+- A unit built only of continuous assignments and elaboration-time functions has no line or branch point, so line coverage says nothing of it, and ``make coverage`` passes it only because the coverage waivers name it. This holds for the GHASH multiplier, the GHASH maps and the SECDED encoder. The GHASH bits are checked through the MAC of every line in three benches, and a toggle build of the mac bench, run once outside CI, toggles every bit of both modules both ways. The encoder is checked through the decoder in the secded bench, which corrects every single flip and detects every double flip of 300 code words.
 - The time limits of tests (1,800 s), mutants (1,800 s) and solvers (900 s) are in CPU seconds, so that a loaded machine does not fail a run, with ten times the limit in wall time against a hang. The CAM proof task ``all`` takes about 180 CPU seconds, and it took up to 591 for one of the five tasks it replaces on a loaded machine, so it is far from its limit. The two window cap faults of the regulator run abc bmc3 to depth 40. Should a change stop them from failing, bmc3 would run to its time limit and report the fault as surviving, never as killed.
 - At full write rate with half of the lines on integrity, lines without integrity wait behind MAC lines for the one output per cycle. In the write lanes bench (``wl_mac_half``) they take 37.3 cycles on average and at most 43 from admission to the output, against 31 at full rate without integrity (``wl_throughput``) and 23 when idle. Throughput stays at line rate, and the idle latency targets are not affected.
 - Under full-rate mixed traffic almost every XTS-128 line rides to the last stage of its pipe, because the last-stage slot is nearly always taken. Throughput is not affected, but loaded XTS-128 latency equals XTS-256 latency. The latency target is for an idle engine and is met.

@@ -19,19 +19,22 @@ def error(text):
 
 
 def read_waivers():
-    code, bins = [], []
+    code, bins, no_points = [], [], {}
     for number, line in enumerate(open(WAIVERS), 1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
         match = re.match(r"(rtl/[^:\s]+):/(.+?)/\s+(\S.*)$", text)
+        units = re.match(r"((?:rtl/\S+\.sv\s+)+)(\S.*)$", text)
         if match:
             code.append({"file": match[1], "pattern": re.compile(match[2]), "reason": match[3], "used": 0})
+        elif units:
+            no_points.update((unit, number) for unit in units[1].split())
         elif re.match(r"cg_\S+\s+\S", text):
             bins.append(text.split(None, 1))
         else:
             error(f"{WAIVERS}:{number}: not a waiver with its reason")
-    return code, bins
+    return code, bins, no_points
 
 
 def parse(path):
@@ -155,7 +158,7 @@ def main():
         print(f"coverage: 0 passed, {len(errors)} failed")
         return 1
     points = parse(merged)
-    waivers, bin_reasons = read_waivers()
+    waivers, bin_reasons, no_points = read_waivers()
 
     # CODE BY UNIT
     units, missed = code_coverage(points, waivers)
@@ -170,11 +173,21 @@ def main():
         passed, failed = passed + (not below), failed + below
         print(f"{os.path.basename(unit):<28} {lines_hit:>5}/{lines_total:<5} {line_pct:5.1f}% {stats['hit']:>5}/"
               f"{stats['total']:<5} {branch_pct:5.1f}% {stats['waived']:>6}{'  BELOW TARGET' if below else ''}")
-    # Continuous assignments and elaboration-time functions carry no line or branch point
-    unmeasured = [os.path.basename(unit) for unit in (line.strip() for line in open("rtl/ime.f"))
-                  if unit.endswith(".sv") and unit not in units]
-    if unmeasured:
-        print("no line or branch point in these runs, so not measured: " + ", ".join(unmeasured))
+
+    # UNITS WITHOUT POINTS
+    # A run of one test also gives no point for the units that its bench does not build
+    file_list = [line.strip() for line in open("rtl/ime.f") if line.strip().endswith(".sv")]
+    for unit in file_list:
+        if unit not in units and unit not in no_points:
+            error(f"{unit}: no line or branch point in these runs, and {WAIVERS} does not name it")
+    for unit, number in sorted(no_points.items(), key=lambda item: item[1]):
+        if unit not in file_list:
+            error(f"{WAIVERS}:{number}: {unit} is not a unit of rtl/ime.f")
+        elif unit in units:
+            error(f"{WAIVERS}:{number}: {unit} is named as a unit without points but has line or branch points")
+    waived = [os.path.basename(unit) for unit in file_list if unit in no_points and unit not in units]
+    if waived:
+        print("no line or branch point, waived: " + ", ".join(waived))
     with open(f"{build}/uncovered.txt", "w") as out:
         out.writelines(point + "\n" for point in missed)
     print(f"uncovered points, one a line: {build}/uncovered.txt")

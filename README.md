@@ -79,7 +79,7 @@ The list below says what the current RTL does. Features not built yet are in the
 | `make power` | replays a key store test on the key unit's laid-out gates, dumps an idle and a program window with the gates on and held open, and reports their power with OpenSTA (outside CI, `POWER_STAGE=grt` takes the layout after global route) |
 | `make model` | runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 
-The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants MUTANTS=changed`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. CI runs only the mutant rows that changed since the last full run of the table, and the full table runs outside CI (see Mutants). The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
+The CI command is `.ci/run`. It installs its Debian packages (`libssl-dev`, `make`, `gcc`, `g++`, `ccache`, `python3`, `perl`, `time`) and runs `make formal`, `make lint` and `make elab` beside `make coverage`, and then `make mutants MUTANTS=changed`. `make coverage` is the test run of CI, so every test runs once, on the coverage builds, and no second pass is needed for the report. Every check prints a line `N passed, N failed`, and `.ci/run` ends with their sum. CI fails on a failing test, a unit under 90% of lines or branches, a unit without line or branch points that no waiver names, a waiver without its reason, a proof that is not proved (a bounded task must hold to its stated depth), a planted fault that does not fail its property, a surviving mutant and a check that cannot run. The Verilator C++ builds go through ccache, so a mutant build compiles again only the files that its change touches. CI runs only the mutant rows that changed since the last full run of the table, and the full table runs outside CI (see Mutants). The rows of `dv/mutants/mutants.tsv` and of `formal/*/faults.tsv` are deliberate test bugs, applied only to copies of the RTL to measure the testbenches and the proofs.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the design review `doc/design_review.rst` and the known issues `doc/known_issues.rst`.
 
@@ -118,7 +118,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit with its clock gates on this release's RTL, the re-key engine and the regulator on RTL that this release did not change, and the CSR block of release 1.3 (before CG_CTRL) are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On release 1.3's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. On this release's RTL, with the key unit's two clock gates, `err_log` fails in Verilator with the four synthesized units in the top, although each unit replays it from X with no mismatch (see Known issues). The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
-| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
+| Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. The seven units without a line or branch point are waived by name with their reason (see Coverage) | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 87 rows, 46 in control: 81 killed, 4 proved equivalent, 2 waived in the full run of this release. `m94` survived that run and is proved equivalent by identical netlists on the next commit, and `m14`, `m37` and `m41` rest on reasoning as much as on their eqy proofs (see Known issues) | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
@@ -267,7 +267,7 @@ The six lines of `ime_mac_gen` are its gating register and its assertion code, b
 
 Three code exclusions are waived: the pairwise line check of the CAM array, which feeds one assertion and is built only at the sizes of the formal proofs, the default arm of the key unit's full state case, and the arm of the CAM's spare logic that would refill both candidates with fewer than two free entries, which cannot be reached (known issues).
 
-Verilator counts no line or branch in a continuous assignment or in a function that runs only at elaboration, so a unit built only of these has no figure. `make coverage` lists such units as not measured. Among the MAC units these are `ime_ghash_mul`, `ime_ghash_map` and `ime_ghash_pkg`. A wrong row in their tables changes the MAC of nearly every random line, and the mac, write lanes and read lanes benches compare with the C model on every line. A toggle coverage build of the mac bench (`--coverage-toggle`, not part of `make coverage`) shows that its seven runs toggle every bit of every signal of both modules both ways.
+Verilator counts no line or branch in a continuous assignment or in a function that runs only at elaboration, and line coverage is off in the packages, so seven units have no figure: `ime_ghash_mul`, `ime_ghash_map`, `ime_secded_enc` and the four packages. `make coverage` fails on a unit of `rtl/ime.f` without line or branch points unless `dv/coverage_waivers.txt` names it with its reason, and these seven are named there. A named unit that has points, or a name that is not in `rtl/ime.f`, fails as well. With `TEST=name` the check also fails on every unit that the test's bench does not build. A wrong row in the GHASH tables changes the MAC of nearly every random line, and the mac, write lanes and read lanes benches compare with the C model on every line. A toggle coverage build of the mac bench (`--coverage-toggle`, not part of `make coverage`) shows that its seven runs toggle every bit of every signal of both modules both ways.
 
 The top bench samples eight covergroups from what it sees at the ports. The figures are bins hit of all bins, with the bins that cannot be reached by design counted apart.
 
