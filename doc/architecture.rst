@@ -570,12 +570,16 @@ With forwarding on, two lines do not fit the time, so ``make model`` runs ``line
 - a write-type op never has its fetch or its write at the controller together with another op of its line,
 - a free tag is named by no wait list, no link and no controller request.
 
-``key_switch.m`` follows requests from their handshake through every key read of every line, against PROGRAM, RANDOM and ZEROIZE commands and an entropy source that can stop for good. It checks the following:
+``key_switch.m`` follows requests from their handshake through the intake, their admission and every key read of every line, against PROGRAM, RANDOM and ZEROIZE commands and an entropy source that can stop for good. A line is counted from its admission, in the retiring epoch if its request is marked old and in the current epoch otherwise. S+1 marks every request of the switched key ID that still waits in the intake, and the command ends when the retiring count is zero and no request is marked. A master can hold a one-line request in the intake for good, with no fairness assumed for it. It lets go only after a switch of the request's own key ID has marked it, because that command must wait for it. The model checks the following:
 
 - every key read of a request returns the one key that applied at its handshake,
+- a request waiting in the intake holds the key it will be admitted with, which is the shadow key when it is marked and the bank key otherwise,
 - no op of an old epoch reads after the shadow is cleared,
-- the two counters match the live lines, and no switch starts while the previous one drains,
-- from every state the running command can complete and every request can complete.
+- old marks are only on requests of the key ID whose command drains,
+- the two counters match the admitted lines, and no switch starts while the previous one drains,
+- from every state the running command can complete, although a held request never moves before it is marked, and every request that is not held can complete.
+
+Two cover points must each be reached, or the run fails. In the first, a command ends while a request of another key ID is held that has waited since before the switch. In the second, a request held across such a command meets a command on its own key ID and is marked. With lines counted from the handshake instead, neither point is reached, and with the points removed the command check fails. The shortest case has 9 steps. Key ID 1 is programmed, a read of key ID 1 is handshaken and held, the command ends, and a program of key ID 0 then waits for ever on the held read, which is counted in the retiring epoch.
 
 The key-switch model also has forwarding. A request is a read or a write, and a write has one line. A write line sets its forward flag at its W-K2 read unless it uses the retiring-key shadow, closes its count at W-K1 and is then held until its B, so any number of commands, a zeroize among them, can switch its key ID while it is held. S+1 clears the flag of every write line of the switched key ID. A read line not yet admitted can be forwarded from any held write line of its key ID whose flag is set, provided the read does not use the shadow. The forwarded line then waits for its forward outcome and its R-K2 result in either order, and its R-K2 word can fail. The model also checks the following:
 
@@ -583,22 +587,23 @@ The key-switch model also has forwarding. A request is a read or a write, and a 
 - a forward flag is set exactly when its write's key is still the current key of its key ID, so a switch of another key ID never clears it,
 - a forwarded read closes its count once, after both its outcome and its R-K2 result, and every count returns to zero without wrapping.
 
-================ ============================================================================================== ========= =============
-Model            Size                                                                                           States    CPU time
-================ ============================================================================================== ========= =============
-``line_order.m`` 1 line, 2 read and 2 write tags, 2 CAM entries, 4 line values, 2 key IDs                       151,680   about 15 s
-``line_order.m`` 2 lines without forwarding, 2 read and 2 write tags, 2 CAM entries, 4 line values              953,757   about 2.6 min
-``rmw_order.m``  1 line, 2 read, 1 write and 2 RMW tags, 1 CAM entry, 4 line values                             1,009,845 about 3 min
-``key_switch.m`` 2 key IDs, 2 requests (reads of 1 or 2 lines, writes of 1), 2 key reads per line, 4 key values 3,026,748 about 2.6 min
-================ ============================================================================================== ========= =============
+================ ======================================================================================================== ========= =============
+Model            Size                                                                                                     States    CPU time
+================ ======================================================================================================== ========= =============
+``line_order.m`` 1 line, 2 read and 2 write tags, 2 CAM entries, 4 line values, 2 key IDs                                 151,680   about 15 s
+``line_order.m`` 2 lines without forwarding, 2 read and 2 write tags, 2 CAM entries, 4 line values                        953,757   about 2.6 min
+``rmw_order.m``  1 line, 2 read, 1 write and 2 RMW tags, 1 CAM entry, 4 line values                                       1,009,845 about 3 min
+``key_switch.m`` 2 key IDs, 2 requests (reads of 1 or 2 lines, writes of 1, one held), 2 key reads per line, 4 key values 1,971,300 about 3.5 min
+================ ======================================================================================================== ========= =============
 
-No model found an error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. The proof of the liveness properties runs on one thread after the search, so the key-switch model also takes about 2.4 minutes of wall time. The RMW model is the smallest in which an RMW meets a read, a write and another RMW on one line.
+No model found an error. CPU time is the total over all verifier threads, so each finishes inside five minutes even on one core. The proof of the liveness properties runs on one thread after the search, so the key-switch model also takes about 2 minutes of wall time. Its two request slots are a scalarset, so states that differ only in the order of the slots are counted once. The RMW model is the smallest in which an RMW meets a read, a write and another RMW on one line.
 
 Forwarding made the line-order and key-switch models smaller than before. The line-order model with forwarding has 1 line, and the key-switch model had 3 requests of 1 or 2 lines (2,299,336 states). These sizes did not finish inside five minutes:
 
 - line order with forwarding, 2 lines, had passed 4.8 million states after 5 minutes on two threads, and 1.2 million after 3 minutes with the second line kept to key ID 0 and host writes,
 - line order with 1 line and 3 read tags had passed 1.2 million states after 3 minutes, and with 3 write tags 0.8 million after 2 minutes, each with its queue still growing,
-- key switch with 3 requests of one line each explored 3.5 million states in 3 minutes, in an earlier version that dropped the keys of held writes sooner, and was still proving liveness a minute later.
+- key switch with 3 requests of one line each explored 3.5 million states in 3 minutes, in an earlier version that dropped the keys of held writes sooner, and was still proving liveness a minute later,
+- key switch with holds on any request at any time, two at once included, had 3,073,524 states and took 5.0 minutes on one thread.
 
 With the RMW tags set to zero, the rules of ``rmw_order.m`` gave the same 953,757 states as the two-line ``line_order.m`` before forwarding was added.
 
@@ -609,6 +614,8 @@ The models leave out the following:
 - Forwarding on two lines. Entries of two lines, and a tag reused by a write of another line, are left to the CAM proofs and the top tests. The model's WDB-F also holds the line of each word, so a forwarded read that takes another line's data would fail the check.
 - Writes of two key IDs in ``line_order.m``. Every write is served with key ID 0 and reads with key ID 0 or 1, which gives both results of the key ID compare.
 - Forward flags cleared by a switch in ``line_order.m``. There a write's flag is chosen at admission (a host write that uses the shadow has it clear), and the clear at S+1 is checked in ``key_switch.m``.
+- Holds in ``key_switch.m`` other than one one-line request before its admission. A two-line read whose second line waits after the first was admitted, and a second held request, wait only for a finite number of steps.
+- Intake order. Requests are admitted in any order, so nothing waits behind a held request. A request queued behind it in the same intake would be a second held request.
 - Line addresses in ``key_switch.m``. A read may be forwarded from any held write of its key ID, which covers every youngest write of its line.
 - The cycle count of the write tag's return delay. The model returns the tag after the WDB-F reads of its forwarded reads, and the RTL assertion checks that the fixed delay covers them.
 - The forwarding enable bit, PORTn_RD_FWD, the FDB and the read-data arbiter, and DS_WR after a write forwarded.
@@ -627,6 +634,7 @@ Writing the models forced a few decisions, and the design follows them:
 - A failed op at the head of a list wakes under the normal condition for its kind, so a failed write waits for the reads in flight.
 - A failed read's SLVERR may leave before its CAM completion. The tag is freed after both.
 - A read ordered after a failed write returns the last write before it that succeeded.
+- A line takes its epoch at its own admission, so across a switch of another key ID the two lines of one request can be counted in different epochs. Only a request of the switched key ID keeps its lines in one epoch, through its old mark.
 - A request that fails at its handshake is not counted in an epoch counter. A k2 failure closes the line at once, and a k1 failure counts as the last key read.
 - k2 reads follow line order within a request (lines are admitted in order), while k1 reads may come in any order.
 - An RMW holds the write flag of its entry from its grant to its B or its abort. A read admitted behind it waits through the fetch and the merge and returns the merged line, although DRAM still holds the old line until the write.

@@ -8,7 +8,7 @@ const
 
 type
   kid_t: scalarset(KIDS);
-  op_id_t: 0..OPS-1;
+  op_id_t: scalarset(OPS);
   line_idx_t: 0..MAX_LINES-1;
   line_count_t: 1..MAX_LINES;
   key_t: 0..KEYS;
@@ -33,17 +33,20 @@ type
     CMD_ENTROPY,   -- random key waits for entropy words
     CMD_READY,     -- words prepared
     CMD_S,         -- shadow copied, bank write next
-    CMD_DRAIN      -- waits for the retiring count
+    CMD_DRAIN      -- waits for the retiring count and the old marks
   };
 
   op_t: record
     live: boolean;
     write: boolean;
     kid: kid_t;
-    epoch: epoch_t;
     key: key_t;                                -- the one key all its reads must see
     phase: array [line_idx_t] of line_phase_t; -- undefined past the last line
+    epoch: array [line_idx_t] of epoch_t;      -- from admission until the count closes
     flag: array [line_idx_t] of boolean;       -- forward flag of an admitted write line
+    old: boolean;                              -- while a line waits in the intake
+    stalled: boolean;                          -- while a line waits in the intake
+    crossed: boolean;                          -- stalled across a switch of another key ID
   end;
 
 var
@@ -107,15 +110,47 @@ begin
   error "no free op slot";
 end;
 
--- The retiring-key shadow serves an op of the switched key ID from an older epoch.
-function uses_shadow(o: op_id_t): boolean;
+-- The retiring-key shadow serves a line of the switched key ID from an older epoch.
+function uses_shadow(o: op_id_t; e: epoch_t): boolean;
 begin
-  return shadow_live & op[o].kid = shadow_kid & op[o].epoch != epoch;
+  return shadow_live & op[o].kid = shadow_kid & e != epoch;
+end;
+
+-- The intake fields are defined exactly while a line waits.
+function waiting(o: op_id_t): boolean;
+begin
+  return !isundefined(op[o].old);
+end;
+
+function marked(o: op_id_t): boolean;
+begin
+  return waiting(o) & op[o].old;
+end;
+
+function stalls(o: op_id_t): boolean;
+begin
+  return waiting(o) & op[o].stalled;
+end;
+
+function admission_epoch(o: op_id_t): epoch_t;
+begin
+  if op[o].old then
+    return retiring();
+  end;
+  return epoch;
+end;
+
+-- Line i leaves the intake. Lines go in order, and never while the master stalls.
+function can_admit(o: op_id_t; i: line_idx_t): boolean;
+begin
+  return op[o].live & !isundefined(op[o].phase[i]) & op[o].phase[i] = NEEDS_K2 &
+         !op[o].stalled &
+         (i > 0 -> op[o].phase[i-1] != NEEDS_K2);
 end;
 
 function counted(p: line_phase_t): boolean;
 begin
-  return p != HELD & p != LINE_DONE;
+  return p != NEEDS_K2 & p != HELD & p != LINE_DONE;
 end;
 
 -- A held write reads no key again. Once its key is retired and held by
@@ -150,8 +185,9 @@ end;
 -- Close the line's epoch count, then hold it or end it
 procedure close_line(o: op_id_t; i: line_idx_t; hold: boolean);
 begin
-  assert in_flight[op[o].epoch] > 0 "in-flight count underflow";
-  in_flight[op[o].epoch] := in_flight[op[o].epoch] - 1;
+  assert in_flight[op[o].epoch[i]] > 0 "in-flight count underflow";
+  in_flight[op[o].epoch[i]] := in_flight[op[o].epoch[i]] - 1;
+  undefine op[o].epoch[i];
   if hold then
     op[o].phase[i] := HELD;
     drop_stale_keys();
@@ -160,14 +196,28 @@ begin
   end;
 end;
 
+-- Admission takes the epoch and opens the count
+procedure admit(o: op_id_t; i: line_idx_t; next: line_phase_t);
+var e: epoch_t;
+begin
+  e := admission_epoch(o);
+  op[o].epoch[i] := e;
+  in_flight[e] := in_flight[e] + 1;
+  op[o].phase[i] := next;
+  if !exists j: line_idx_t do !isundefined(op[o].phase[j]) & op[o].phase[j] = NEEDS_K2 end then
+    undefine op[o].old;
+    undefine op[o].stalled;
+  end;
+end;
+
 -- Check a key read against the key latched at the handshake
-procedure read_key(o: op_id_t);
+procedure read_key(o: op_id_t; i: line_idx_t);
 var word: key_t;
 begin
-  if op[o].epoch != epoch then
+  if op[o].epoch[i] != epoch then
     assert shadow_live "old op reads after the shadow was cleared";
   end;
-  if uses_shadow(o) then
+  if uses_shadow(o, op[o].epoch[i]) then
     word := shadow_key;
   else
     word := bank[op[o].kid];
@@ -178,7 +228,7 @@ end;
 -- A held write line of the read's key ID that a lookup may forward from
 function can_forward(o: op_id_t): boolean;
 begin
-  return !uses_shadow(o) &
+  return !uses_shadow(o, admission_epoch(o)) &
          exists w: op_id_t do exists j: line_idx_t do
            op[w].live & op[w].write & op[w].kid = op[o].kid &
            !isundefined(op[w].phase[j]) & op[w].phase[j] = HELD & op[w].flag[j]
@@ -209,7 +259,8 @@ begin
   entropy_dead := false;
 end;
 
--- AR or AW handshake. Valid flag, epoch and key are latched once for every line.
+-- AR or AW handshake. The valid flag and the key are latched once for every line,
+-- and no count opens before admission.
 ruleset k: kid_t; lines: line_count_t; write: boolean do
   rule "handshake"
     !switching() & valid[k] & exists o: op_id_t do !op[o].live end &
@@ -221,45 +272,72 @@ ruleset k: kid_t; lines: line_count_t; write: boolean do
     op[o].live := true;
     op[o].write := write;
     op[o].kid := k;
-    op[o].epoch := epoch;
     op[o].key := bank[k];
     for i: line_idx_t do
       if i < lines then
         op[o].phase[i] := NEEDS_K2;
       end;
     end;
-    in_flight[epoch] := in_flight[epoch] + lines;
+    op[o].old := false;
+    op[o].stalled := false;
   end;
 end;
 
--- Lines are admitted in order, so k2 reads follow line order. k1 reads do not.
-ruleset o: op_id_t; i: line_idx_t do
-  rule "key read"
-    !switching() & op[o].live & !isundefined(op[o].phase[i]) &
-    (op[o].phase[i] = NEEDS_K2 | op[o].phase[i] = NEEDS_K1) &
-    (op[o].phase[i] = NEEDS_K2 & i > 0 -> op[o].phase[i-1] != NEEDS_K2)
+-- A master can hold a one-line request in its intake for good, with no
+-- fairness. It lets go only once a switch of the request's own key ID has
+-- marked it old, because that command must wait for it. One held request at
+-- a time keeps the run inside five minutes.
+ruleset o: op_id_t do
+  rule "master stalls"
+    waiting(o) & !op[o].stalled & isundefined(op[o].phase[1]) &
+    !exists p: op_id_t do stalls(p) end
   ==>
   begin
-    read_key(o);
+    op[o].stalled := true;
+    op[o].crossed := false;
+  end;
+
+  rule "master lets go"
+    stalls(o) & op[o].old
+  ==>
+  begin
+    op[o].stalled := false;
+    undefine op[o].crossed;
+  end;
+end;
+
+-- The k2 read comes with admission, so k2 reads follow line order. k1 reads do not.
+ruleset o: op_id_t; i: line_idx_t do
+  rule "key read"
+    !switching() &
+    (can_admit(o, i) |
+     op[o].live & !isundefined(op[o].phase[i]) & op[o].phase[i] = NEEDS_K1)
+  ==>
+  begin
     if op[o].phase[i] = NEEDS_K2 then
-      op[o].phase[i] := NEEDS_K1;
+      admit(o, i, NEEDS_K1);
+      read_key(o, i);
 
       -- Forward flag of a write, set unless it uses the shadow
       if op[o].write then
-        op[o].flag[i] := !uses_shadow(o);
+        op[o].flag[i] := !uses_shadow(o, op[o].epoch[i]);
       end;
     else
+      read_key(o, i);
       close_line(o, i, op[o].write);
     end;
   end;
 
   -- Uncorrectable k2 word, or k1 word: the line fails
   rule "key read fails"
-    !switching() & op[o].live & !isundefined(op[o].phase[i]) &
-    (op[o].phase[i] = NEEDS_K2 | op[o].phase[i] = NEEDS_K1) &
-    (op[o].phase[i] = NEEDS_K2 & i > 0 -> op[o].phase[i-1] != NEEDS_K2)
+    !switching() &
+    (can_admit(o, i) |
+     op[o].live & !isundefined(op[o].phase[i]) & op[o].phase[i] = NEEDS_K1)
   ==>
   begin
+    if op[o].phase[i] = NEEDS_K2 then
+      admit(o, i, NEEDS_K1);
+    end;
     close_line(o, i, false);
   end;
 
@@ -272,10 +350,7 @@ ruleset o: op_id_t; i: line_idx_t do
 
   -- Read lookup that hits a forwardable write: the line takes that write's data
   rule "forward lookup"
-    !switching() & op[o].live & !op[o].write & !isundefined(op[o].phase[i]) &
-    op[o].phase[i] = NEEDS_K2 &
-    (i > 0 -> op[o].phase[i-1] != NEEDS_K2) &
-    can_forward(o)
+    !switching() & can_admit(o, i) & !op[o].write & can_forward(o)
   ==>
   begin
     for w: op_id_t do for j: line_idx_t do
@@ -284,7 +359,7 @@ ruleset o: op_id_t; i: line_idx_t do
         assert !isundefined(op[w].key) & op[w].key = op[o].key "forwarded read served with another key than its write";
       end;
     end end;
-    op[o].phase[i] := FWD_BOTH;
+    admit(o, i, FWD_BOTH);
   end;
 
   rule "forwarded R-K2 read"
@@ -292,7 +367,7 @@ ruleset o: op_id_t; i: line_idx_t do
     (op[o].phase[i] = FWD_BOTH | op[o].phase[i] = FWD_K2)
   ==>
   begin
-    read_key(o);
+    read_key(o, i);
     if op[o].phase[i] = FWD_BOTH then
       op[o].phase[i] := FWD_OUTCOME;
     else
@@ -376,7 +451,8 @@ rule "switch S"
   cmd_state = CMD_READY
 ==>
 begin
-  assert !shadow_live & in_flight[retiring()] = 0 "switch while the last one drains";
+  assert !shadow_live & in_flight[retiring()] = 0 & !exists o: op_id_t do marked(o) end
+    "switch while the last one drains";
   shadow_key := bank[cmd_kid];
   shadow_kid := cmd_kid;
   shadow_live := true;
@@ -397,15 +473,31 @@ begin
     end;
   end end;
   drop_stale_keys();
+
+  -- Old marks of the switched key ID
+  cover "stalled request across a command of another key ID meets a command of its own"
+    exists o: op_id_t do stalls(o) & op[o].kid = cmd_kid & op[o].crossed end;
+  for o: op_id_t do
+    if waiting(o) then
+      if op[o].kid = cmd_kid then
+        op[o].old := true;
+      elsif op[o].stalled then
+        op[o].crossed := true;
+      end;
+    end;
+  end;
+
   epoch := retiring();
   undefine cmd_key;
   cmd_state := CMD_DRAIN;
 end;
 
 rule "command done"
-  cmd_state = CMD_DRAIN & in_flight[retiring()] = 0
+  cmd_state = CMD_DRAIN & in_flight[retiring()] = 0 & !exists o: op_id_t do marked(o) end
 ==>
 begin
+  cover "command ends while a request of another key ID stalls from before its switch"
+    exists o: op_id_t do stalls(o) & op[o].crossed & op[o].kid != cmd_kid end;
   shadow_live := false;
   undefine shadow_kid;
   undefine shadow_key;
@@ -421,10 +513,15 @@ var n: count_t;
 begin
   n := 0;
   for o: op_id_t do
-    if op[o].live & op[o].epoch = e then
-      for i: line_idx_t do
-        if !isundefined(op[o].phase[i]) & counted(op[o].phase[i]) then
-          n := n + 1;
+    for i: line_idx_t do
+      if op[o].live & !isundefined(op[o].phase[i]) then
+        if counted(op[o].phase[i]) then
+          assert !isundefined(op[o].epoch[i]) "counted line without an epoch";
+          if op[o].epoch[i] = e then
+            n := n + 1;
+          end;
+        else
+          assert isundefined(op[o].epoch[i]) "epoch kept outside the count";
         end;
       end;
     end;
@@ -437,6 +534,25 @@ invariant "counts match the live lines"
 
 invariant "retiring ops only while a command drains"
   in_flight[retiring()] > 0 -> (shadow_live & cmd_state = CMD_DRAIN);
+
+invariant "intake fields kept exactly while a line waits"
+  forall o: op_id_t do
+    waiting(o) = (op[o].live &
+                  exists i: line_idx_t do !isundefined(op[o].phase[i]) & op[o].phase[i] = NEEDS_K2 end) &
+    waiting(o) = !isundefined(op[o].stalled) &
+    stalls(o) = !isundefined(op[o].crossed)
+  end;
+
+invariant "old marks only on the key ID of the draining command"
+  forall o: op_id_t do
+    marked(o) -> (shadow_live & cmd_state = CMD_DRAIN & op[o].kid = shadow_kid)
+  end;
+
+invariant "a waiting request will be admitted with its own key"
+  forall o: op_id_t do
+    waiting(o) -> (marked(o) -> op[o].key = shadow_key) &
+                  (!marked(o) -> op[o].key = bank[op[o].kid])
+  end;
 
 invariant "forward flag lost only by a switch of its own key ID"
   forall o: op_id_t do forall i: line_idx_t do
@@ -452,4 +568,4 @@ liveness "command completes"
   cmd_state = CMD_IDLE;
 
 liveness "every op completes"
-  forall o: op_id_t do !op[o].live end;
+  forall o: op_id_t do !op[o].live | stalls(o) end;
