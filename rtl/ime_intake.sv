@@ -55,9 +55,16 @@ module ime_intake
     input  logic                   i_aw_kid_valid,
     input  logic                   i_aw_kid_xts256,
     input  logic                   i_aw_kid_integrity,
-    input  logic                   i_epoch,
-    output logic [BURST_CNT_W-1:0] o_rd_open,           // lines counted at AR handshake
-    output logic [BURST_CNT_W-1:0] o_wr_open,           // lines counted at AW handshake
+
+    // EPOCH COUNTS AND KEY SWITCH
+    input  logic i_epoch,
+    output logic o_rd_open,        // read line counted, a cycle after its grant
+    output logic o_rd_open_epoch,
+    output logic o_wr_open,        // write line counted, a cycle after its grant
+    output logic o_wr_open_epoch,
+    input  logic i_switch,         // key switch cycle S+1
+    input  kid_t i_switch_kid,
+    output logic o_old_pending,    // a waiting request is marked old
 
     // READ LINES TO ADMISSION
     output logic     o_rd_valid,
@@ -107,7 +114,6 @@ module ime_intake
   localparam logic [AR_PTR_W:0] AR_Q_FULL = (AR_PTR_W + 1)'(AR_Q_DEPTH);
   localparam logic [AW_PTR_W:0] AW_Q_FULL = (AW_PTR_W + 1)'(AW_Q_DEPTH);
   localparam logic [W_PTR_W:0] W_Q_FULL = (W_PTR_W + 1)'(W_Q_DEPTH);
-  localparam logic [BURST_CNT_W-1:0] MAX_LINES = BURST_CNT_W'(MAX_BURST_LINES);
   localparam logic [AXI_LEN_W-1:0] MAX_LEN_FULL = '1;  // beat limit of a 1-byte beat, minus one
 
   typedef logic [LINE_OFS_W-1:0] line_ofs_t;
@@ -123,7 +129,6 @@ module ime_intake
     kid_t                   kid;
     cipher_e                cipher;
     logic                   integrity;
-    logic                   epoch;
     err_cause_e             err;
   } req_t;
 
@@ -199,6 +204,11 @@ module ime_intake
   // A failed request carries no integrity flag, which also covers a key ID without a valid key
   function automatic logic integrity_of(kid_t kid, logic integrity, err_cause_e err);
     return (kid != '0) && integrity && (err == ERR_NONE);
+  endfunction
+
+  // A counted request of the switched key ID that waits at the switch keeps the old key
+  function automatic logic switch_hit(logic switch_now, kid_t switch_kid, kid_t kid, logic counted);
+    return switch_now && counted && (kid == switch_kid);
   endfunction
 
   // Takes the beats of one line from what is left of a burst, at most room + 1.
@@ -280,6 +290,28 @@ module ime_intake
   logic [W_PTR_W:0] wq_count_nxt;
   logic wq_push;
 
+  // OLD MARKS
+  logic [AR_Q_DEPTH-1:0] arq_live;
+  logic [AR_Q_DEPTH-1:0] arq_old_r;
+  logic [AR_Q_DEPTH-1:0] arq_old_nxt;
+  logic arq_head_old;
+  logic cur_old_r;
+  logic cur_old_nxt;
+  logic [AW_Q_DEPTH-1:0] awq_live;
+  logic [AW_Q_DEPTH-1:0] awq_old_r;
+  logic [AW_Q_DEPTH-1:0] awq_old_nxt;
+  logic w_old;  // mark of the line op being joined
+  logic [W_Q_DEPTH-1:0] wq_live;
+  logic [W_Q_DEPTH-1:0] wq_old_r;
+  logic [W_Q_DEPTH-1:0] wq_old_nxt;
+  logic wq_head_old;
+
+  // OPENS
+  logic rd_open_r;
+  logic rd_open_epoch_r;
+  logic wr_open_r;
+  logic wr_open_epoch_r;
+
   // AR HANDSHAKE CHECKS
   assign o_ar_kid = i_aruser[KID_W-1:0];
   assign o_arready = ar_space_r && i_scrub_done && !i_hs_block;
@@ -296,10 +328,8 @@ module ime_intake
           kid: o_ar_kid,
           cipher: cipher_of(o_ar_kid, i_ar_kid_xts256),
           integrity: integrity_of(o_ar_kid, i_ar_kid_integrity, ar_err),
-          epoch: i_epoch,
           err: ar_err
       };
-  assign o_rd_open = (ar_hs && (ar_err == ERR_NONE)) ? ar_span.lines : '0;
 
   // LINE SPLIT
   assign cur_last = (cur_beats_r.rest == '0);
@@ -332,7 +362,7 @@ module ime_intake
           kid: cur_r.kid,
           cipher: cur_r.cipher,
           integrity: cur_r.integrity,
-          epoch: cur_r.epoch,
+          epoch: cur_old_r ? !i_epoch : i_epoch,
           err: cur_r.err
       };
 
@@ -353,12 +383,10 @@ module ime_intake
               kid: o_aw_kid,
               cipher: cipher_of(o_aw_kid, i_aw_kid_xts256),
               integrity: integrity_of(o_aw_kid, i_aw_kid_integrity, aw_err),
-              epoch: i_epoch,
               err: aw_err
           },
           bslot: slot
       };
-  assign o_wr_open = (aw_hs && (aw_err == ERR_NONE)) ? aw_span.lines : '0;
 
   // BEAT LANES
   assign w_head = awq_r[awq_rd_r];
@@ -396,7 +424,7 @@ module ime_intake
     w_op.op.kid = w_head.req.kid;
     w_op.op.cipher = w_head.req.cipher;
     w_op.op.integrity = w_head.req.integrity;
-    w_op.op.epoch = w_head.req.epoch;
+    w_op.op.epoch = 1'b0;  // set from the mark when the line leaves
     w_op.op.err = w_head.req.err;
     w_op.op.counted = w_ok;
     w_op.op.rmw = 1'b0;
@@ -428,6 +456,7 @@ module ime_intake
   // A host line fetches and writes under one key, so the queue holds no second set
   always_comb begin
     o_wr_line = wq_r[wq_rd_r].op;
+    o_wr_line.epoch = wq_head_old ? !i_epoch : i_epoch;
     o_wr_line.src_kid = o_wr_line.kid;
     o_wr_line.src_cipher = o_wr_line.cipher;
     o_wr_line.src_integrity = o_wr_line.integrity;
@@ -436,6 +465,67 @@ module ime_intake
 
   assign o_wr_data = wq_r[wq_rd_r].data;
   assign o_wr_mask = wq_r[wq_rd_r].mask;
+
+  // OLD MARKS
+  // The key store writes the new words in S+1, and the marks are set at the end of that cycle,
+  // when the epoch flips. No request is handshaken or granted in S or S+1, so a marked line
+  // leaves with the epoch that is retiring from then on.
+  always_comb begin
+    for (int i = 0; i < AR_Q_DEPTH; i++) begin
+      arq_live[i] = ({1'b0, AR_PTR_W'(i) - arq_rd_r} < arq_count_r);
+    end
+    for (int i = 0; i < AW_Q_DEPTH; i++) begin
+      awq_live[i] = ({1'b0, AW_PTR_W'(i) - awq_rd_r} < awq_count_r);
+    end
+    for (int i = 0; i < W_Q_DEPTH; i++) begin
+      wq_live[i] = ({1'b0, W_PTR_W'(i) - wq_rd_r} < wq_count_r);
+    end
+  end
+
+  assign arq_head_old = arq_old_r[arq_rd_r]
+      || switch_hit(i_switch, i_switch_kid, arq_r[arq_rd_r].kid, arq_r[arq_rd_r].err == ERR_NONE);
+  assign w_old = awq_old_r[awq_rd_r] || switch_hit(i_switch, i_switch_kid, w_head.req.kid, w_ok);
+  assign wq_head_old = wq_old_r[wq_rd_r];
+
+  always_comb begin
+    arq_old_nxt = arq_old_r;
+    for (int i = 0; i < AR_Q_DEPTH; i++) begin
+      if (arq_live[i] && switch_hit(i_switch, i_switch_kid, arq_r[i].kid, arq_r[i].err == ERR_NONE))
+        arq_old_nxt[i] = 1'b1;
+    end
+    if (load_queued) arq_old_nxt[arq_rd_r] = 1'b0;
+    if (arq_push) arq_old_nxt[arq_wr_r] = 1'b0;
+
+    cur_old_nxt = cur_old_r
+        || (cur_valid_r && switch_hit(i_switch, i_switch_kid, cur_r.kid, cur_r.err == ERR_NONE));
+    if (cur_take) cur_old_nxt = load_queued && arq_head_old;
+
+    awq_old_nxt = awq_old_r;
+    for (int i = 0; i < AW_Q_DEPTH; i++) begin
+      if (awq_live[i] && switch_hit(i_switch, i_switch_kid, awq_r[i].req.kid,
+                                    awq_r[i].req.err == ERR_NONE))
+        awq_old_nxt[i] = 1'b1;
+    end
+    if (w_hs && w_final) awq_old_nxt[awq_rd_r] = 1'b0;
+    if (aw_hs) awq_old_nxt[awq_wr_r] = 1'b0;
+
+    wq_old_nxt = wq_old_r;
+    for (int i = 0; i < W_Q_DEPTH; i++) begin
+      if (wq_live[i] && switch_hit(i_switch, i_switch_kid, wq_r[i].op.kid, wq_r[i].op.counted))
+        wq_old_nxt[i] = 1'b1;
+    end
+    if (i_wr_grant) wq_old_nxt[wq_rd_r] = 1'b0;
+    if (wq_push) wq_old_nxt[wq_wr_r] = w_old;
+  end
+
+  assign o_old_pending = (arq_old_r != '0) || cur_old_r || (awq_old_r != '0) || (wq_old_r != '0);
+
+  // OPENS
+  // Registered, which keeps the key store's count adders off the grant path
+  assign o_rd_open = rd_open_r;
+  assign o_rd_open_epoch = rd_open_epoch_r;
+  assign o_wr_open = wr_open_r;
+  assign o_wr_open_epoch = wr_open_epoch_r;
 
   // RESPONSES
   ime_intake_rresp u_rresp (
@@ -504,6 +594,14 @@ module ime_intake
       wq_rd_r <= '0;
       wq_wr_r <= '0;
       wq_count_r <= '0;
+      arq_old_r <= '0;
+      cur_old_r <= 1'b0;
+      awq_old_r <= '0;
+      wq_old_r <= '0;
+      rd_open_r <= 1'b0;
+      rd_open_epoch_r <= 1'b0;
+      wr_open_r <= 1'b0;
+      wr_open_epoch_r <= 1'b0;
     end else begin
       ar_space_r <= (arq_count_nxt != AR_Q_FULL);
       if (arq_push) arq_wr_r <= arq_wr_r + 1'b1;
@@ -524,6 +622,16 @@ module ime_intake
       if (wq_push) wq_wr_r <= wq_wr_r + 1'b1;
       if (i_wr_grant) wq_rd_r <= wq_rd_r + 1'b1;
       wq_count_r <= wq_count_nxt;
+
+      arq_old_r <= arq_old_nxt;
+      cur_old_r <= cur_old_nxt;
+      awq_old_r <= awq_old_nxt;
+      wq_old_r <= wq_old_nxt;
+
+      rd_open_r <= i_rd_grant && (cur_r.err == ERR_NONE);
+      rd_open_epoch_r <= o_rd_line.epoch;
+      wr_open_r <= i_wr_grant && o_wr_line.counted;
+      wr_open_epoch_r <= o_wr_line.epoch;
     end
   end
 
@@ -587,21 +695,27 @@ module ime_intake
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> (i_wlast == w_final));
 
+  // A waiting line takes the new epoch at a switch unless it is marked old
+  rd_line_t rd_line_fixed;
+  wr_line_t wr_line_fixed;
+
+  always_comb begin
+    rd_line_fixed = o_rd_line;
+    rd_line_fixed.epoch = 1'b0;
+    wr_line_fixed = o_wr_line;
+    wr_line_fixed.epoch = 1'b0;
+    wr_line_fixed.src_epoch = 1'b0;
+  end
+
   a_rd_op_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rd_valid && !i_rd_grant) |=> o_rd_valid && $stable(
-      o_rd_line
-  ));
+      (o_rd_valid && !i_rd_grant) |=> o_rd_valid && $stable(rd_line_fixed)
+      && ($stable(o_rd_line.epoch) || $past(i_switch)));
 
   a_wr_op_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_wr_valid && !i_wr_grant) |=> o_wr_valid && $stable(
-      o_wr_line
-  ) && $stable(
-      o_wr_data
-  ) && $stable(
-      o_wr_mask
-  ));
+      (o_wr_valid && !i_wr_grant) |=> o_wr_valid && $stable(wr_line_fixed)
+      && ($stable(o_wr_line.epoch) || $past(i_switch)) && $stable(o_wr_data) && $stable(o_wr_mask));
 
   a_rd_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_valid);
@@ -637,9 +751,23 @@ module ime_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wq_push && w_final && w_ok) |-> (wline_r + 1'b1 == w_head.req.lines));
 
-  a_open_counts :
+  // Old marks are set only in S+1, when the intake is still, and only after the last drain ended
+  a_switch_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rd_open <= MAX_LINES) && (o_wr_open <= MAX_LINES));
+      i_switch |-> !ar_hs && !aw_hs && !i_rd_grant && !i_wr_grant && !o_old_pending);
+
+  a_old_from_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_old_pending) |-> $past(i_switch));
+
+  a_old_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((arq_old_r & ~arq_live) == '0) && ((awq_old_r & ~awq_live) == '0)
+      && ((wq_old_r & ~wq_live) == '0) && (!cur_old_r || cur_valid_r));
+
+  a_old_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_valid && cur_old_r |-> cur_r.err == ERR_NONE)
+      and (o_wr_valid && wq_head_old |-> o_wr_line.counted));
 
   a_rd_integrity_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,7 +14,12 @@ module ime_key_store
     output logic [FLAGS-1:0] o_flag_xts256,
     output logic [FLAGS-1:0] o_flag_integrity,
     output logic o_epoch,
-    input logic [3:0][BURST_CNT_W-1:0] i_open_cnt,  // lines opened in the current epoch
+
+    // OPENS (intake lines at the index of their handshake flags)
+    input logic [3:0] i_open,
+    input logic [3:0] i_open_epoch,
+    input logic       i_job_open,     // re-key job line, current epoch
+    input logic       i_old_pending,  // an intake holds a request marked old at the switch
 
     // KEY INFO QUERY
     input  kid_t i_info_kid,
@@ -50,7 +55,7 @@ module ime_key_store
     input  key_t     i_sw_k1d,
     input  mac_key_t i_sw_mac,
     output logic     o_sw_ack,        // pulse in S+1
-    output logic     o_drain_done,    // pulse when the retiring count reaches zero
+    output logic     o_drain_done,    // pulse when the retiring ops are done
 
     // RETIRING KEY
     output logic o_shadow_live,
@@ -62,7 +67,7 @@ module ime_key_store
 );
 
   localparam int CLOSE_SRCS = BANK_RMAC + 3;  // data banks and the three tracker closes
-  localparam int OPEN_SUM_W = BURST_CNT_W + 2;
+  localparam int OPEN_SUM_W = 3;  // four intake lines and a job line
   localparam int CLOSE_SUM_W = $clog2(CLOSE_SRCS + 1);
 
   typedef enum logic [2:0] {
@@ -87,6 +92,7 @@ module ime_key_store
   logic                                         sw_ack_r;
   logic                                         drain_done_r;
   logic                                         epoch_r;
+  logic                                         drain_empty;
 
   // KEY FLAGS
   logic       [  NUM_KIDS-1:0]                  valid_r;
@@ -96,7 +102,7 @@ module ime_key_store
   // IN-FLIGHT COUNTERS (indexed by epoch bit)
   epoch_cnt_t [           1:0]                  count_r;
   epoch_cnt_t [           1:0]                  count_nxt;
-  logic       [OPEN_SUM_W-1:0]                  open_sum;
+  logic       [           1:0][ OPEN_SUM_W-1:0] open_sum;
   logic       [           1:0][CLOSE_SUM_W-1:0] close_sum;
 
   // BANKS
@@ -153,7 +159,7 @@ module ime_key_store
       SW_PRE:   sw_state_nxt = SW_READ;
       SW_READ:  sw_state_nxt = SW_WRITE;
       SW_WRITE: sw_state_nxt = SW_DRAIN;
-      SW_DRAIN: if (count_r[!epoch_r] == '0) sw_state_nxt = SW_IDLE;
+      SW_DRAIN: if (drain_empty) sw_state_nxt = SW_IDLE;
       default:  sw_state_nxt = SW_IDLE;
     endcase
   end
@@ -219,7 +225,10 @@ module ime_key_store
   always_comb begin
     open_sum  = '0;
     close_sum = '0;
-    for (int i = 0; i < 4; i++) open_sum += OPEN_SUM_W'(i_open_cnt[i]);
+    for (int i = 0; i < 4; i++) begin
+      if (i_open[i]) open_sum[i_open_epoch[i]] += 1'b1;
+    end
+    if (i_job_open) open_sum[epoch_r] += 1'b1;
     for (int b = 0; b < BANK_RMAC; b++) begin
       if (i_lk_req[b] && i_lk_close[b]) close_sum[i_lk_epoch[b]] += 1'b1;
     end
@@ -227,10 +236,13 @@ module ime_key_store
       if (i_close_valid[i]) close_sum[i_close_epoch[i]] += 1'b1;
     end
     for (int e = 0; e < 2; e++) begin
-      count_nxt[e] = count_r[e] - EPOCH_CNT_W'(close_sum[e]);
-      if (e == int'(epoch_r)) count_nxt[e] += EPOCH_CNT_W'(open_sum);
+      count_nxt[e] = count_r[e] + EPOCH_CNT_W'(open_sum[e]) - EPOCH_CNT_W'(close_sum[e]);
     end
   end
+
+  // A marked line opens in the retiring epoch a cycle after it left its intake, so the drain
+  // also waits for an open of this cycle
+  assign drain_empty = (count_r[!epoch_r] == '0) && (open_sum[!epoch_r] == '0) && !i_old_pending;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) count_r <= '0;
@@ -394,23 +406,32 @@ module ime_key_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !scrub_done_r |-> (i_lk_req == '0))
   else $error("ime_key_store: lookup during the scrub");
 
-  a_no_open_in_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_stall |-> (i_open_cnt == '0))
-  else $error("ime_key_store: lines opened during a key switch");
+  // Opens come a cycle after their grants, and nothing is granted in S and S+1
+  a_no_open_after_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(o_bank_stall) |-> (i_open == '0) && !i_job_open)
+  else $error("ime_key_store: line opened for a grant during a key switch");
 
   for (genvar e = 0; e < 2; e++) begin : gen_count_check
     a_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ({1'b0, count_r[e]} + ((e == int'(epoch_r)) ? (EPOCH_CNT_W + 1)'(open_sum) : '0))
-        >= (EPOCH_CNT_W + 1)'(close_sum[e]))
+      ({1'b0, count_r[e]} + (EPOCH_CNT_W + 1)'(open_sum[e])) >= (EPOCH_CNT_W + 1)'(close_sum[e]))
     else $error("ime_key_store: epoch %0d count underflow", e);
 
     a_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ({1'b0, count_r[e]} + ((e == int'(epoch_r)) ? (EPOCH_CNT_W + 1)'(open_sum) : '0))
-        < (EPOCH_CNT_W + 1)'(2 ** EPOCH_CNT_W))
+      ({1'b0, count_r[e]} + (EPOCH_CNT_W + 1)'(open_sum[e])) < (EPOCH_CNT_W + 1)'(2 ** EPOCH_CNT_W))
     else $error("ime_key_store: epoch %0d count overflow", e);
   end
+
+  a_old_open_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_open & (i_open_epoch ^ {4{epoch_r}})) != '0) |-> (sw_state_r == SW_DRAIN))
+  else $error("ime_key_store: line opened in the retiring epoch outside a drain");
+
+  a_old_pending_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_old_pending |-> (sw_state_r == SW_DRAIN))
+  else $error("ime_key_store: old request waiting outside a drain");
 
   a_new_count_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -144,8 +144,9 @@ module ime_top
   logic [FLAGS-1:0]                  flag_valid;
   logic [FLAGS-1:0]                  flag_xts256;
   logic [FLAGS-1:0]                  flag_integrity;
-  logic [3:0][BURST_CNT_W-1:0]       open_cnt;
-  logic [BURST_CNT_W-1:0]            io_wr_open;
+  logic [3:0]                        open;
+  logic [3:0]                        open_epoch;
+  logic [NUM_PORTS-1:0]              old_pending;
   logic                              job_open_r;
   logic [NUM_BANKS-1:0]              lk_req;
   kid_t [NUM_BANKS-1:0]              lk_kid;
@@ -411,9 +412,6 @@ module ime_top
     else job_open_r <= wr_adm_valid && wr_adm_job;
   end
 
-  // At most five lines of a burst, so the sum fits
-  assign open_cnt[3] = io_wr_open + BURST_CNT_W'(job_open_r);
-
   assign flag_kid[FLAG_SRC] = rekey_cfg.src;
   assign flag_kid[FLAG_DST] = rekey_cfg.dst;
 
@@ -478,8 +476,13 @@ module ime_top
     .i_aw_kid_xts256(flag_xts256[1]),
     .i_aw_kid_integrity(flag_integrity[1]),
     .i_epoch(epoch),
-    .o_rd_open(open_cnt[0]),
-    .o_wr_open(open_cnt[1]),
+    .o_rd_open(open[0]),
+    .o_rd_open_epoch(open_epoch[0]),
+    .o_wr_open(open[1]),
+    .o_wr_open_epoch(open_epoch[1]),
+    .i_switch(sw_ack),
+    .i_switch_kid(sw_kid),
+    .o_old_pending(old_pending[0]),
     .o_rd_valid(rd_req_valid[0]),
     .o_rd_line(rd_req_line[0]),
     .i_rd_grant(rd_grant[0]),
@@ -554,8 +557,13 @@ module ime_top
     .i_aw_kid_xts256(flag_xts256[3]),
     .i_aw_kid_integrity(flag_integrity[3]),
     .i_epoch(epoch),
-    .o_rd_open(open_cnt[2]),
-    .o_wr_open(io_wr_open),
+    .o_rd_open(open[2]),
+    .o_rd_open_epoch(open_epoch[2]),
+    .o_wr_open(open[3]),
+    .o_wr_open_epoch(open_epoch[3]),
+    .i_switch(sw_ack),
+    .i_switch_kid(sw_kid),
+    .o_old_pending(old_pending[1]),
     .o_rd_valid(rd_req_valid[1]),
     .o_rd_line(rd_req_line[1]),
     .i_rd_grant(rd_grant[1]),
@@ -1116,7 +1124,10 @@ module ime_top
     .o_info_valid(info_valid),
     .o_info_xts256(info_xts256),
     .o_info_integrity(info_integrity),
-    .i_open_cnt(open_cnt),
+    .i_open(open),
+    .i_open_epoch(open_epoch),
+    .i_job_open(job_open_r),
+    .i_old_pending(old_pending != '0),
     .i_lk_req(lk_req),
     .i_lk_kid(lk_kid),
     .i_lk_epoch(lk_epoch),
@@ -1440,11 +1451,8 @@ module ime_top
     job_grant |-> !bank_stall_early && !bank_stall)
   else $error("job line granted next to a switch stall");
   a_job_open_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_open_r |-> $stable(epoch))
-  else $error("epoch flipped between a job grant and its count");
-  a_job_open_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_open_r |-> io_wr_open != '1)
-  else $error("open count of port 1 overflows with a job line");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_open_r |-> epoch == $past(wr_adm_line.epoch))
+  else $error("job line counted in another epoch than it carries");
   a_job_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_adm_valid && wr_adm_job |-> wr_adm_line.job && wr_adm_line.rmw && !wr_adm_line.noop
@@ -1458,8 +1466,20 @@ module ime_top
         && (wr_adm_line.src_epoch == wr_adm_line.epoch))
   else $error("host line with a fetch key of its own");
   a_switch_without_shadow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sw_ack |-> !shadow_live)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sw_ack |-> !shadow_live && (old_pending == '0))
   else $error("key switch while the shadow is still live");
+
+  // A line leaves its intake in the retiring epoch only while the shadow holds its key ID
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_old_line
+    a_old_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_grant[p] && (rd_req_line[p].epoch != epoch) |-> shadow_live && (rd_req_line[p].kid == shadow_kid))
+    else $error("port %0d read line left in the retiring epoch outside its drain", p);
+    a_old_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_grant[p] && (wr_req_line[p].epoch != epoch) |-> shadow_live && (wr_req_line[p].kid == shadow_kid))
+    else $error("port %0d write line left in the retiring epoch outside its drain", p);
+  end
 `endif
 
 endmodule

@@ -16,11 +16,17 @@ module tb_intake;
   } r_exp_t;
 
   typedef struct {
+    rd_line_t op;
+    bit       old;  // waited at a switch of its key ID, so it keeps the retiring epoch
+  } rd_exp_t;
+
+  typedef struct {
     wr_line_t   op;
     line_data_t data;
     line_mask_t mask;
     bit         check_payload;
     int         burst;
+    bit         old;
   } w_exp_t;
 
   typedef struct {
@@ -141,8 +147,13 @@ module tb_intake;
   logic aw_kid_valid[PORTS];
   logic aw_kid_xts256[PORTS];
   logic aw_kid_integrity[PORTS];
-  logic [BURST_CNT_W-1:0] rd_open[PORTS];
-  logic [BURST_CNT_W-1:0] wr_open[PORTS];
+  logic switch_now;
+  kid_t switch_kid;
+  logic rd_open[PORTS];
+  logic rd_open_epoch[PORTS];
+  logic wr_open[PORTS];
+  logic wr_open_epoch[PORTS];
+  logic old_pending[PORTS];
 
   logic rd_valid[PORTS];
   rd_line_t rd_line[PORTS];
@@ -220,7 +231,12 @@ module tb_intake;
         .i_aw_kid_integrity(aw_kid_integrity[p]),
         .i_epoch(epoch),
         .o_rd_open(rd_open[p]),
+        .o_rd_open_epoch(rd_open_epoch[p]),
         .o_wr_open(wr_open[p]),
+        .o_wr_open_epoch(wr_open_epoch[p]),
+        .i_switch(switch_now),
+        .i_switch_kid(switch_kid),
+        .o_old_pending(old_pending[p]),
         .o_rd_valid(rd_valid[p]),
         .o_rd_line(rd_line[p]),
         .i_rd_grant(rd_grant[p]),
@@ -374,7 +390,7 @@ module tb_intake;
   w_beat_t w_gen[PORTS][$];
   w_beat_t aw_beats[PORTS][$];
   r_exp_t r_exp[PORTS][NUM_IDS][$];
-  rd_line_t rd_op_exp[PORTS][$];
+  rd_exp_t rd_op_exp[PORTS][$];
   w_exp_t w_op_exp[PORTS][$];
   int b_exp[PORTS][NUM_IDS][$];
   burst_t bursts[PORTS][$];
@@ -398,6 +414,11 @@ module tb_intake;
   logic wr_rr;
   logic rdb_rr;
   int switch_left;
+  bit rd_open_exp[PORTS];  // opens due this cycle for last cycle's grants
+  bit rd_open_epoch_exp[PORTS];
+  bit wr_open_exp[PORTS];
+  bit wr_open_epoch_exp[PORTS];
+  int old_lines;  // lines admitted with the retiring epoch
   int lane_seen[PORTS];
   longint grants_rd[PORTS];
   longint grants_wr[PORTS];
@@ -433,6 +454,8 @@ module tb_intake;
     hs_block = 1'b0;
     epoch = 1'b0;
     switch_left = 0;
+    switch_now = 1'b0;
+    switch_kid = '0;
     tags_avail = 1'b0;
     rd_tag = '0;
     rd_rr = 1'b0;
@@ -471,6 +494,8 @@ module tb_intake;
       aw_to_gen[p] = port_mask[p] ? n_reqs : 0;
       r_exp_count[p] = 0;
       r_open[p] = 1'b0;
+      rd_open_exp[p] = 1'b0;
+      wr_open_exp[p] = 1'b0;
       lane_seen[p] = 0;
       grants_rd[p] = 0;
       grants_wr[p] = 0;
@@ -691,17 +716,14 @@ module tb_intake;
     err = exp_error(p, r);
     cover_request(p, 1'b0, r, err);
     if (err == ERR_NONE) burst_lines(r, no_beats, lines);
-    if (int'(rd_open[p]) != ((err == ERR_NONE) ? lines.size() : 0)) begin
-      fail($sformatf("port %0d AR open count %0d", p, rd_open[p]));
-    end
     op.kid = r.kid;
     op.cipher = exp_cipher(r.kid);
     op.integrity = exp_integrity(r.kid, err);
-    op.epoch = epoch;
+    op.epoch = 1'b0;
     op.err = err;
     if (err != ERR_NONE) begin
       op.line = r.addr[ADDR_W-1:LINE_OFS_W];
-      rd_op_exp[p].push_back(op);
+      rd_op_exp[p].push_back('{op: op, old: 1'b0});
       for (int i = 0; i <= int'(r.len); i++) begin
         beat.resp = AXI_RESP_SLVERR;
         beat.last = (i == int'(r.len));
@@ -712,7 +734,7 @@ module tb_intake;
     end else begin
       foreach (lines[l]) begin
         op.line = lines[l].line;
-        rd_op_exp[p].push_back(op);
+        rd_op_exp[p].push_back('{op: op, old: 1'b0});
         for (int i = 0; i < lines[l].beats; i++) begin
           beat.last = (l == lines.size() - 1) && (i == lines[l].beats - 1);
           if (rd_fault(op.line, r.kid)) begin
@@ -742,17 +764,14 @@ module tb_intake;
     err = exp_error(p, r);
     cover_request(p, 1'b1, r, err);
     if (err == ERR_NONE) burst_lines(r, beats, lines);
-    if (int'(wr_open[p]) != ((err == ERR_NONE) ? lines.size() : 0)) begin
-      fail($sformatf("port %0d AW open count %0d", p, wr_open[p]));
-    end
     b.completed = 0;
     b.bslot = -1;
     b.resp_err = (err != ERR_NONE);
     e.op = '0;
     e.op.kid = r.kid;
     e.op.cipher = exp_cipher(r.kid);
-    e.op.epoch = epoch;
     e.burst = bursts[p].size();
+    e.old = 1'b0;
     if (err != ERR_NONE) begin
       b.lines = 1;
       e.op.line = r.addr[ADDR_W-1:LINE_OFS_W];
@@ -789,9 +808,15 @@ module tb_intake;
 
   // CHECKS AT ADMISSION
   task automatic admit_read(int p);
+    rd_exp_t x;
     rd_line_t e;
     if (rd_op_exp[p].size() == 0) fail($sformatf("port %0d read line op with no request", p));
-    e = rd_op_exp[p].pop_front();
+    x = rd_op_exp[p].pop_front();
+    e = x.op;
+    e.epoch = x.old ? !epoch : epoch;
+    if (x.old) old_lines++;
+    rd_open_exp[p] = (e.err == ERR_NONE);
+    rd_open_epoch_exp[p] = e.epoch;
     if (rd_line[p] !== e) begin
       fail($sformatf(
            "port %0d read op line %h kid %0d cipher %0d epoch %0b err %0d, expected %h %0d %0d %0b %0d",
@@ -820,18 +845,23 @@ module tb_intake;
     if (w_op_exp[p].size() == 0) fail($sformatf("port %0d write line op with no request", p));
     e   = w_op_exp[p].pop_front();
     got = wr_line[p];
+    e.op.epoch = e.old ? !epoch : epoch;
+    if (e.old) old_lines++;
+    wr_open_exp[p] = e.op.counted;
+    wr_open_epoch_exp[p] = e.op.epoch;
     if ((got.line !== e.op.line) || (got.kid !== e.op.kid) || (got.cipher !== e.op.cipher)
         || (got.epoch !== e.op.epoch) || (got.err !== e.op.err) || (got.counted !== e.op.counted)
         || (got.rmw !== e.op.rmw) || (got.noop !== e.op.noop)
         || (got.integrity !== e.op.integrity)) begin
       fail($sformatf(
            {
-             "port %0d write op line %h kid %0d err %0d counted %0b rmw %0b noop %0b integrity %0b,",
-             " expected %h %0d %0d %0b %0b %0b %0b"
+             "port %0d write op line %h kid %0d epoch %0b err %0d counted %0b rmw %0b noop %0b integrity %0b,",
+             " expected %h %0d %0b %0d %0b %0b %0b %0b"
            },
            p,
            got.line,
            got.kid,
+           got.epoch,
            int'(got.err),
            got.counted,
            got.rmw,
@@ -839,6 +869,7 @@ module tb_intake;
            got.integrity,
            e.op.line,
            e.op.kid,
+           e.op.epoch,
            int'(e.op.err),
            e.op.counted,
            e.op.rmw,
@@ -956,6 +987,26 @@ module tb_intake;
     return tag_free.size() == RD_TAGS;
   endfunction
 
+  // KEY SWITCH STAND-IN
+  function automatic bit any_old();
+    for (int p = 0; p < PORTS; p++) begin
+      foreach (rd_op_exp[p][i]) if (rd_op_exp[p][i].old) return 1'b1;
+      foreach (w_op_exp[p][i]) if (w_op_exp[p][i].old) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Half of the switches take the key ID of a waiting line, so that marks are set
+  function automatic kid_t pick_switch_kid();
+    kid_t kids[$];
+    for (int p = 0; p < PORTS; p++) begin
+      foreach (rd_op_exp[p][i]) if (rd_op_exp[p][i].op.kid != '0) kids.push_back(rd_op_exp[p][i].op.kid);
+      foreach (w_op_exp[p][i]) if (w_op_exp[p][i].op.kid != '0) kids.push_back(w_op_exp[p][i].op.kid);
+    end
+    if (kids.size() != 0 && $urandom_range(1, 0) == 0) return kids[$urandom_range(kids.size() - 1, 0)];
+    return kid_t'($urandom_range(NUM_KIDS - 1, 1));
+  endfunction
+
   // STAND-IN AND MASTERS
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -971,6 +1022,25 @@ module tb_intake;
       if (rd_grant[0] || rd_grant[1] || wr_grant[0] || wr_grant[1] || (rvalid[0] && rready[0])
           || (rvalid[1] && rready[1]) || (bvalid[0] && bready[0]) || (bvalid[1] && bready[1])) begin
         last_progress = cycle;
+      end
+
+      // Opens of the last cycle's grants, and the old marks
+      for (int p = 0; p < PORTS; p++) begin
+        bit pending;
+        if ((rd_open[p] !== rd_open_exp[p]) || (rd_open_exp[p] && (rd_open_epoch[p] !== rd_open_epoch_exp[p]))) begin
+          fail($sformatf("port %0d read open %b epoch %b, expected %b %b", p, rd_open[p], rd_open_epoch[p],
+                         rd_open_exp[p], rd_open_epoch_exp[p]));
+        end
+        if ((wr_open[p] !== wr_open_exp[p]) || (wr_open_exp[p] && (wr_open_epoch[p] !== wr_open_epoch_exp[p]))) begin
+          fail($sformatf("port %0d write open %b epoch %b, expected %b %b", p, wr_open[p], wr_open_epoch[p],
+                         wr_open_exp[p], wr_open_epoch_exp[p]));
+        end
+        rd_open_exp[p] = 1'b0;
+        wr_open_exp[p] = 1'b0;
+        pending = 1'b0;
+        foreach (rd_op_exp[p][i]) pending |= rd_op_exp[p][i].old;
+        foreach (w_op_exp[p][i]) pending |= w_op_exp[p][i].old;
+        if (old_pending[p] !== pending) fail($sformatf("port %0d old pending %b, expected %b", p, old_pending[p], pending));
       end
 
       // Admission of this cycle
@@ -1126,14 +1196,28 @@ module tb_intake;
       end
       if (rd_grant[0] || rd_grant[1]) rd_rr <= !rd_rr;
       if (wr_grant[0] || wr_grant[1]) wr_rr <= !wr_rr;
-      if (switch_left > 0) begin
-        switch_left <= switch_left - 1;
-        if (switch_left == 1) begin
-          hs_block <= 1'b0;
-        end else begin
-          epoch <= !epoch;
+      // A switch blocks handshakes and grants in S and S+1, pulses in S+1 and flips the epoch at
+      // its end. Requests of its key ID that wait then keep the retiring epoch. The next switch
+      // waits until they have left, as the key store's drain does.
+      if (switch_left == 2) begin
+        switch_left <= 1;
+        switch_now <= 1'b1;
+        switch_kid <= pick_switch_kid();
+      end else if (switch_left == 1) begin
+        switch_left <= 0;
+        switch_now <= 1'b0;
+        hs_block <= 1'b0;
+        epoch <= !epoch;
+        for (int p = 0; p < PORTS; p++) begin
+          foreach (rd_op_exp[p][i]) begin
+            if (rd_op_exp[p][i].op.kid == switch_kid && rd_op_exp[p][i].op.err == ERR_NONE)
+              rd_op_exp[p][i].old = 1'b1;
+          end
+          foreach (w_op_exp[p][i]) begin
+            if (w_op_exp[p][i].op.kid == switch_kid && w_op_exp[p][i].op.counted) w_op_exp[p][i].old = 1'b1;
+          end
         end
-      end else if (scrub_done && ($urandom_range(999, 0) < switch_permille)) begin
+      end else if (scrub_done && !any_old() && ($urandom_range(999, 0) < switch_permille)) begin
         hs_block <= 1'b1;
         switch_left <= 2;
       end
@@ -1220,6 +1304,7 @@ module tb_intake;
     fwd_reads = 0;
     port_mask = '1;
     reset_cycle = 0;
+    old_lines = 0;
     kid_lo = {kid_t'(5), kid_t'(0)};
     kid_hi = {kid_t'(511), kid_t'(400)};
 
@@ -1372,8 +1457,9 @@ module tb_intake;
            "only %0d AR, %0d AW, %0d R and %0d B seen", ar_count, aw_count, r_count, b_count));
     end
     check_coverage();
-    $display("%0d cycles, %0d AR, %0d AW, %0d R beats, %0d B checked", cycle, ar_count, aw_count,
-             r_count, b_count);
+    $display("%0d cycles, %0d AR, %0d AW, %0d R beats, %0d B checked, %0d lines left in the retiring epoch",
+             cycle, ar_count, aw_count, r_count, b_count, old_lines);
+    if (switch_permille > 0 && old_lines == 0) fail("no line was marked old at a switch");
     if (test_name == "intake_forwarded" && fwd_reads == 0) fail("no read was completed as forwarded");
     $display("TEST PASSED");
     $finish;

@@ -8,6 +8,7 @@ module tb_key_store;
   localparam int OP_KIDS = 12;  // ops use kids 0 to OP_KIDS-1, so switches hit live kids
   localparam int MAX_LIVE = 400;
   localparam int DRAIN_LIMIT = 6;  // cycles from the last retiring close to o_drain_done
+  localparam int OLD_MAX = 4;  // requests of the switched kid left waiting in the intakes at a switch
   localparam int SWITCH_LIMIT = 6;  // cycles from a request to S
   localparam key_err_e CODE_REKEY_HELD = key_err_e'(4);  // KEY_STS.CODE of a held key ID
   localparam int MAX_ENT_WORDS = 1 << 30;
@@ -42,7 +43,10 @@ module tb_key_store;
   logic info_xts256;
   logic info_integrity;
   logic epoch;
-  logic [3:0][BURST_CNT_W-1:0] open_cnt;
+  logic [3:0] open;
+  logic [3:0] open_epoch;
+  logic job_open;
+  logic old_pending;
   logic [NUM_BANKS-1:0] lk_req;
   kid_t [NUM_BANKS-1:0] lk_kid;
   logic [NUM_BANKS-1:0] lk_epoch;
@@ -161,6 +165,9 @@ module tb_key_store;
   bit draining;
   bit shadow_live_model;  // retiring key held, from S+2 to the cycle after the drain
   int drain_wait;
+  int old_wait;  // waiting requests marked old, opened in the retiring epoch during the drain
+  int old_opened;
+  bit stall_d1;  // o_bank_stall of the last cycle
   op_t live[$];
   lookup_t pipe[2][NUM_BANKS];
   bit capture_due[2];
@@ -192,6 +199,7 @@ module tb_key_store;
   // TRAFFIC CONTROL
   bit traffic_on;
   int open_pct;
+  int old_pct;  // chance per cycle that a marked request leaves its intake
   int lookup_pct;
   int close_pct;
   int mac_pct;  // share of k1 lookups with their MAC bank lookup beside them
@@ -239,7 +247,10 @@ module tb_key_store;
       .o_info_valid      (info_valid),
       .o_info_xts256     (info_xts256),
       .o_info_integrity  (info_integrity),
-      .i_open_cnt        (open_cnt),
+      .i_open            (open),
+      .i_open_epoch      (open_epoch),
+      .i_job_open        (job_open),
+      .i_old_pending     (old_pending),
       .i_lk_req          (lk_req),
       .i_lk_kid          (lk_kid),
       .i_lk_epoch        (lk_epoch),
@@ -492,6 +503,7 @@ module tb_key_store;
     epoch_model = !epoch_model;
     draining = 1'b1;
     drain_wait = 0;
+    old_wait = traffic_on ? $urandom_range(OLD_MAX) : 0;
     switch_pending = 1'b0;
     switches_seen++;
   endtask
@@ -604,9 +616,10 @@ module tb_key_store;
       if (count_model[!epoch_model] != 0) begin
         fail($sformatf("o_drain_done with %0d retiring ops", count_model[!epoch_model]));
       end
+      if (old_wait != 0) fail($sformatf("o_drain_done with %0d old requests waiting", old_wait));
       draining = 1'b0;
     end else if (draining && !sw_ack) begin
-      if (count_model[!epoch_model] == 0) drain_wait++;
+      if (count_model[!epoch_model] == 0 && old_wait == 0) drain_wait++;
       if (drain_wait > DRAIN_LIMIT) fail("o_drain_done missing after the retiring count emptied");
     end
 
@@ -631,7 +644,9 @@ module tb_key_store;
     // New opens, lookups and closes for this cycle
     opened = '{0, 0};
     closed = '{0, 0};
-    open_cnt = '0;
+    open = '0;
+    open_epoch = '0;
+    job_open = 1'b0;
     lk_req = '0;
     lk_close = '0;
     lk_kid = '0;
@@ -655,23 +670,6 @@ module tb_key_store;
       end
       sweep_kid++;
     end else if (traffic_on && scrub_done && !bank_stall) begin
-      for (int src = 0; src < 4; src++) begin
-        if ($urandom_range(99) < open_pct && live.size() < MAX_LIVE) begin
-          int lines;
-          lines = $urandom_range(1, MAX_BURST_LINES);
-          open_cnt[src] = BURST_CNT_W'(lines);
-          for (int n = 0; n < lines; n++) begin
-            op_t op;
-            op.kid = kid_t'($urandom_range(OP_KIDS - 1));
-            op.epoch = epoch_model;
-            op.write = src[0];
-            op.k2_done = 1'b0;
-            live.push_back(op);
-          end
-          opened[epoch_model] += lines;
-        end
-      end
-
       for (int b = 0; b < BANK_RMAC; b++) begin
         bit want_write;
         bit want_close;
@@ -746,6 +744,44 @@ module tb_key_store;
       end
     end
 
+    // Opens come a cycle after the grant of their line, and nothing is granted in S and S+1. A
+    // marked request opens in the retiring epoch, and the pending flag drops in the cycle of the
+    // last one's open, as it does at the top.
+    if (traffic_on && scrub_done && !stall_d1 && !(sweep_kid < sweep_end)) begin
+      for (int src = 0; src < 4; src++) begin
+        op_t op;
+        op.write = src[0];
+        op.k2_done = 1'b0;
+        if (draining && old_wait > 0 && $urandom_range(99) < old_pct) begin
+          op.kid = prev_kid;
+          op.epoch = !epoch_model;
+          old_wait--;
+          old_opened++;
+        end else if ($urandom_range(99) < open_pct && live.size() < MAX_LIVE) begin
+          op.kid = kid_t'($urandom_range(OP_KIDS - 1));
+          op.epoch = epoch_model;
+        end else begin
+          continue;
+        end
+        open[src] = 1'b1;
+        open_epoch[src] = op.epoch;
+        live.push_back(op);
+        opened[op.epoch]++;
+      end
+      if ($urandom_range(99) < open_pct / 4 && live.size() < MAX_LIVE) begin
+        op_t op;
+        op.kid = kid_t'($urandom_range(OP_KIDS - 1));
+        op.epoch = epoch_model;
+        op.write = 1'b1;
+        op.k2_done = 1'b0;
+        job_open = 1'b1;
+        live.push_back(op);
+        opened[epoch_model]++;
+      end
+    end
+    old_pending = draining && !sw_ack && (old_wait > 0);
+    stall_d1 = bank_stall;
+
     // Lone lookups keep every bank read checked while no op traffic runs
     for (int e = 0; e < 2; e++) count_model[e] += opened[e] - closed[e];
 
@@ -804,6 +840,8 @@ module tb_key_store;
     epoch_model = 1'b0;
     count_model = '{0, 0};
     draining = 1'b0;
+    old_wait = 0;
+    stall_d1 = 1'b0;
     shadow_live_model = 1'b0;
     switch_pending = 1'b0;
     s_cycle = -1;
@@ -822,7 +860,9 @@ module tb_key_store;
     rekey_src = '0;
     rekey_dst = '0;
     ent_valid = 1'b0;
-    open_cnt = '0;
+    open = '0;
+    job_open = 1'b0;
+    old_pending = 1'b0;
     lk_req = '0;
     close_valid = '0;
     repeat (3) @(negedge clk);
@@ -1035,6 +1075,7 @@ module tb_key_store;
     wait_idle_traffic(20000);
     if (shadow_hits == 0) fail("no lookup took the shadow");
     if (mac_shadow_hits == 0) fail("no MAC bank lookup took the shadow");
+    if (old_opened == 0) fail("no request was opened in the retiring epoch");
     if (switches_seen != switches) fail("switch count");
     if (drains_seen != switches) fail("drain count");
   endtask
@@ -1737,6 +1778,8 @@ module tb_key_store;
     check_ce_seen = 0;
     ue_seen = 0;
     open_pct = 0;
+    old_pct = 5;
+    old_opened = 0;
     lookup_pct = 0;
     close_pct = 0;
     mac_pct = 75;
