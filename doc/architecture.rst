@@ -48,7 +48,7 @@ Units
 ============================ ================================ =====================================================================
 Unit                         Module                           Owns
 ============================ ================================ =====================================================================
-Port intake, two instances   ime_intake                       AXI slave channels, request checks, burst split into line ops, W join, key flags and epoch latched at the handshake, per-ID R and B order, B merge
+Port intake, two instances   ime_intake                       AXI slave channels, request checks, burst split into line ops, W join, key flags latched at the handshake, old marks at a key switch, per-ID R and B order, B merge
 Share regulator              ime_regulator                    read and write admission picks, weighted deficit round-robin, token buckets, tracker quotas
 Tracker                      ime_tracker, ime_tracker_ar,     tag pools, per-tag state, AR issue with the fetch, completion routing
                              ime_tracker_done, ime_tag_pool
@@ -84,8 +84,8 @@ Each port also has 128 B slots. A write burst takes one slot at its AW handshake
 Read path
 ---------
 
-1. The intake takes the AR, checks the request and the key ID against the port's ALLOW range, and latches the key's valid flag, mode and the global epoch. The burst is split into line ops (at most five on the I/O port), and its line count is added to the in-flight counter of that epoch.
-2. The regulator admits at most one read line per cycle. The line takes a read tag and enters the CAM. A request that already failed at its handshake still takes a tag, so that its SLVERR keeps its place in the ID order, but it takes no CAM entry and never reaches the controller.
+1. The intake takes the AR, checks the request and the key ID against the port's ALLOW range, and latches the key's valid flag and mode. The burst is split into line ops (at most five on the I/O port).
+2. The regulator admits at most one read line per cycle. The line takes a read tag, enters the CAM and is counted in the in-flight counter of its epoch (see Key updates). A request that already failed at its handshake still takes a tag, so that its SLVERR keeps its place in the ID order, but it takes no CAM entry and never reaches the controller.
 3. The read tweak pipe looks up k2 in bank R-K2, encrypts the line index, and writes T0 into the RTB at the tag.
 4. The tracker sends the AR once the CAM has granted the line and its tweak has entered the pipe. An R beat that arrives before its tweak is done is held, for at most the tweak pipe latency.
 5. On the controller's R beat the tag gives the key ID, bank R-K1D gives the decryption start words and the RTB gives T0. The doubling forms T1 to T3, the four inverse lanes decrypt, and the result goes to the RDB at the tag. A line of a key ID with integrity is checked against its RUSER beside the lanes, and the outcome joins the line at the lane exit (see Read side under Integrity MAC). This R beat is the read's completion for the CAM.
@@ -94,8 +94,8 @@ Read path
 Write path
 ----------
 
-1. The intake takes the AW, checks it and latches the key flags and epoch as for a read. W beats are joined into line ops with a 64-bit byte mask.
-2. The regulator admits at most one write line per cycle. The line takes a write tag, its plaintext goes into the WDB, and it enters the CAM.
+1. The intake takes the AW, checks it and latches the key flags as for a read. W beats are joined into line ops with a 64-bit byte mask.
+2. The regulator admits at most one write line per cycle. The line takes a write tag, its plaintext goes into the WDB, it enters the CAM, and it is counted in its epoch as a read is.
 3. The write tweak pipe looks up k2 in bank W-K2 and writes T0 into the WTB.
 4. The lane entry scheduler starts one line per cycle whose tweak is done, whose CAM grant has arrived and for which an output credit is free. The launch is decided a cycle before the W-K1 lookup, and the lookup then leaves from a register. The WDB and WTB reads follow a cycle after the lookup, so key, data and tweak meet at the first round. A fresh write in an idle engine takes T0 straight from the tweak pipe.
 5. Four encrypt lanes produce the ciphertext, which is XORed with the tweaks and goes into the write output buffer. The downstream port sends the AW and the W beat, never the W before its AW.
@@ -154,7 +154,7 @@ Every failure makes the burst's B SLVERR and pushes {line address, kid, port 1, 
 Key commands
 ~~~~~~~~~~~~
 
-An RMW keeps the epoch latched at its AW handshake for all three key reads, and its count is closed only at W-K1 or at its failure. An RMW handshaken before a program or zeroize of its kid therefore decrypts and encrypts with the old key from the shadow. The command waits for it like any other old op, and other kids keep the 4-cycle limit.
+An RMW takes its epoch bit at admission and keeps it for all three key reads, and its count is closed only at W-K1 or at its failure. An RMW handshaken before a program or zeroize of its kid therefore decrypts and encrypts with the old key from the shadow, whether it was admitted before the switch or was marked old in the intake. The command waits for it like any other old op, and other kids keep the 4-cycle limit.
 
 Timing
 ~~~~~~
@@ -236,17 +236,36 @@ FWD_CTRL.ENABLE is registered in the CSR block and reaches the CAM one cycle aft
 Key updates
 -----------
 
-One global epoch bit orders key updates for all 512 key IDs. Every line op is counted in the in-flight counter of the epoch it latched at its AXI handshake, from that handshake until its last key read (R-K1D for a read, W-K1 for a write) or its failure. Two counters exist, one for the current epoch and one for the retiring epoch. They are 10 bits wide, which covers every tag plus every line that can wait in the two intakes.
+One global epoch bit orders key updates for all 512 key IDs. A line op takes its epoch bit when it leaves its intake at admission, and it is counted in the in-flight counter of that epoch from admission until its last key read (R-K1D for a read, W-K1 for a write) or its failure. Two counters exist, one for the current epoch and one for the retiring epoch. They are 10 bits wide, which covers every tag.
+
+The intake registers each counted grant and sends it to the key store a cycle later with the line's epoch bit, which keeps the count adders off the grant path. A re-key job line is counted in the current epoch on an input of its own, also a cycle after its grant. A line op that failed at its handshake is not counted.
 
 A key command (PROGRAM, RANDOM or ZEROIZE) first prepares its words. PROGRAM checks KEY_DATA and refuses k1 equal to k2, RANDOM draws two or four entropy words, and the expander computes the decryption start words. The switch then takes two cycles.
 
 - In cycle S the key store reads kid K's six bank words into the retiring-key shadow.
-- In cycle S+1 it writes the new words into all six banks, sets K's valid flag, mode and integrity flag, and flips the epoch.
-- In S and S+1 both intakes hold AWREADY and ARREADY low and every bank lookup pauses. ``o_bank_stall`` is registered and high in exactly those two cycles. The banks are single-port, and S reads them while S+1 writes them.
+- In cycle S+1 it writes the new words into all six banks, sets K's valid flag, mode and integrity flag, and flips the epoch. On the same edge each intake marks old every counted request of kid K that it still holds.
+- In S and S+1 both intakes hold AWREADY and ARREADY low, the regulator admits nothing and every bank lookup pauses. ``o_bank_stall`` is registered and high in exactly those two cycles. The banks are single-port, and S reads them while S+1 writes them.
 
-A lookup of kid K whose op epoch differs from the current epoch takes its words from the shadow while the shadow is live. Every other lookup reads the bank. An op handshaken before S therefore uses the old key for every key read of every line, and an op handshaken after S+1 uses the new one.
+A request that waits in an intake carries no epoch, only its old mark. The mark is kept on the AR queue entries, the burst being split, the AW queue entries and the joined write lines, and it moves with its request from queue to split and from AW entry to each of its line ops. A marked line leaves with the retiring epoch and any other line with the current one. The marks are set and the epoch flips on one edge while nothing is handshaken or admitted, so a line of K handshaken before S gets the retiring epoch whether it was admitted before S or after S+1, and a request handshaken after S+1 is never marked.
 
-The command is done when the retiring counter reaches zero. The shadow is then cleared and KEY_STS.BUSY drops. This waits for the old ops of every key ID, not only K, which is conservative but bounded. A second command is accepted only after done, because the epoch is a single bit and a second flip would make the oldest ops look current.
+A lookup of kid K whose op epoch differs from the current epoch takes its words from the shadow while the shadow is live. Every other lookup reads the bank. An op of K handshaken before S therefore uses the old key for every key read of every line, and an op handshaken after S+1 uses the new one. The CAM's shadow test and forward flag keep their meaning, because an op of K has the retiring epoch exactly when it was handshaken before S.
+
+The drain ends when the retiring counter is zero, no open into the retiring epoch arrives in that cycle and neither intake holds a marked request (``o_old_pending``). The arriving opens are checked because the last marked line is counted a cycle after it leaves its intake, when its mark is already gone. The shadow is then cleared and KEY_STS.BUSY drops. The command thus waits for the ops of every key ID admitted before S and for the requests of K handshaken before S, and never for a request of another key ID that still waits in an intake. A master can hold a command only through a request of K.
+
+One epoch bit is enough. The retiring counter covers only admitted ops, which reach their last key read in a time that the engine and the controller set, and the marked requests belong to the running command's own key ID. A second command is accepted only after the drain, so when the epoch flips again no op or mark of the older epoch is left. A request of another key ID that waits across several commands carries no epoch and takes the current one when it leaves.
+
+The bound in the interface comes from the engine's queues, for a controller that answers within L cycles and never holds its ready signals low. These are upper bounds per op in cycles:
+
+=============== =============================== ======================
+Op              Admission to last key read,     Grant to completion
+                alone on its line
+=============== =============================== ======================
+read            L + 270                         L + 270
+write           310                             L + 370
+RMW or job line L + 400                         2 x L + 460
+=============== =============================== ======================
+
+A read waits for at most 127 reads ahead in the AR queue, and each is loaded within two cycles, because the AR stage alternates with the fetch. A write or a merged RMW waits for lane entry, where the pointer over 144 positions serves a stored candidate within 143 stored launches at one per two cycles, and then for at most 34 lines in the output buffer. An RMW's fetch is picked among 16 contexts. With no two ops on one line, every op admitted before S has made its last key read by S + L + 400, and BUSY reads 0 four cycles later. Ops of one line are granted one after another in admission order, and each op ahead adds its time to completion and the CAM's six cycles of wake-up. For 128 reads, 128 writes and 16 RMWs on one line that comes to less than 288 x L + 95,000 cycles.
 
 ZEROIZE switches K to zero words with its valid flag clear. Requests handshaken afterwards fail as KID_INVALID, and requests handshaken before it finish with the old key from the shadow. A ZEROIZE written while a RANDOM command still waits for entropy cancels it. The partial key is cleared, CANCELLED is reported, and the zeroize runs. Any other KEY_CMD write and every KEY_DATA write while a command is busy get PSLVERR and are ignored. A PROGRAM is refused unless every KEY_DATA word its mode uses has been written since the last clear, and KEY_DATA is cleared after every command.
 

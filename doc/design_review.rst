@@ -22,7 +22,7 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
    * - 2
      - Parked ops used the valid flag and mode seen at admission. After a zeroize a released write was stored under the all-zero key with OKAY, and after an XTS-128 to XTS-256 change a released op ran the new key with 10 rounds.
      - high
-     - No parking. Valid flag, mode and epoch are latched at the handshake. Old ops keep their mode and read the old words from the shadow.
+     - No parking. Valid flag and mode are latched at the handshake, and a request of the switched key ID that still waits in an intake is marked old and takes the retiring epoch at admission. Old ops keep their mode and read the old words from the shadow.
      - ``key_switch.m`` (one key per request), ``key_zeroize_traffic``, ``key_reprogram_traffic`` (XTS-128 to XTS-256 changes), key store testbench ``ks_traffic``
    * - 3
      - Parking stalled other key IDs far beyond 4 cycles. Released ops took admission slots, an overflowing parked op blocked its port queue, a shared AXI ID made other key IDs wait behind a parked read, and an entropy stall held the queue.
@@ -67,7 +67,7 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
    * - 11
      - A four-line I/O write of kid 17 is handshaken, two lines are admitted, and the port runs out of tokens. Kid 17 is reprogrammed, and the last two lines are admitted under the new key. No single key reads the buffer back, and after a zeroize those lines fail instead.
      - high
-     - Valid flag, mode and epoch are latched once per request at its handshake and carried by every line, and the lines are counted from the handshake.
+     - Valid flag and mode are latched once per request at its handshake and carried by every line. A request that waits in an intake at the switch of its key ID is marked old as a whole, so the lines it still holds take the retiring epoch at admission, the epoch that its lines admitted before the switch already have.
      - ``key_switch.m`` (fails with per-line latching), ``key_burst_straddle``
    * - 12
      - A read on a wait list fails on a bad k2 word and frees its tag. The tag goes to a read of another line, which the first line's wake-up then releases past an older write, and the rest of the first list hangs.

@@ -296,7 +296,16 @@ A command that is taken sets KEY_STS.BUSY and clears SWITCHED, DONE, ERROR and C
 - RANDOM takes two entropy words for XTS-128 (k1, then k2) or four for XTS-256 (k1 bits [127:0], k1 bits [255:128], k2 bits [127:0], k2 bits [255:128]). Each word is taken in a cycle where ``i_ent_valid`` and ``o_ent_ready`` are both high. Bit i of the word is bit i of that key part, so key byte 0 is bits [7:0]. A key with k1 equal to k2 is refused as above. The key bits are never visible in any register.
 - ZEROIZE needs no data. The key ID becomes invalid.
 
-A command that is not refused then switches the key. From the switch on, every request handshaken for that key ID uses the new key (or fails as an invalid key ID after a zeroize), and KEY_STS.SWITCHED is set. Every request handshaken before the switch finishes with the old key. When all of them have done their last key access, BUSY is cleared and DONE is set, and IRQ_STATUS.KEY_DONE is set. The next command can be written only then. While a command runs, requests of every key ID keep flowing. The switch itself holds AWREADY and ARREADY low on both ports and pauses the pipelines for at most two cycles.
+A command that is not refused then switches the key. From the switch on, every request handshaken for that key ID uses the new key (or fails as an invalid key ID after a zeroize), and KEY_STS.SWITCHED is set. Every request handshaken before the switch finishes with the old key. The command then waits for two kinds of work:
+
+- every line operation of any key ID that the engine admitted before the switch, until its last key access,
+- every request of the command's own key ID handshaken before the switch, until the last key access of its last line.
+
+When both are done, BUSY is cleared and DONE is set, and IRQ_STATUS.KEY_DONE is set. The next command can be written only then. While a command runs, requests of every key ID keep flowing. The switch itself holds AWREADY and ARREADY low on both ports and pauses the pipelines for at most two cycles.
+
+A request of another key ID that had not been admitted at the switch is never waited for, so a master that holds RREADY or BREADY low or holds back its W beats cannot delay the command through such a request. A request of the command's own key ID must use the old key, so the command waits for it for as long as it waits in its port, whether its master holds it back (for example, its W beats have not come, or RREADY held low keeps the port's read entries) or its port's CAP is 0.
+
+The first kind of work is bounded by the engine. Take a controller that returns every R and B within L cycles of its AR or W handshake and never holds ARREADY, AWREADY or WREADY low. When no request of the command's key ID is waiting for admission at the switch, BUSY reads 0 at most L + 450 cycles after SWITCHED first reads 1, provided no two of the operations admitted before the switch are to one line. Operations of one line complete one after another, so the worst case, with all 272 tracker entries held by one line at the switch, is 288 x L + 95,000 cycles.
 
 Firmware sequences
 ------------------
@@ -585,7 +594,7 @@ The hole list has 16 entries. A failed job line is added to it and stays on SRC 
 Remap
 ~~~~~
 
-From START until RELEASE, a host line operation whose key ID is SRC or DST and whose line index L lies in [BASE, BASE + LINES) is served with the key that the line holds: DST when L is below PTR and is not a hole, SRC otherwise. The served key ID's mode and integrity flag replace the requested one's, and every later step of the operation (key reads, tweak, MAC, the KID of an error log entry) uses the served key ID. The requested key ID is still checked at the handshake for KID_INVALID and KID_RANGE, and its key epoch is taken there as for any request. Operations of other key IDs and outside the region are never remapped.
+From START until RELEASE, a host line operation whose key ID is SRC or DST and whose line index L lies in [BASE, BASE + LINES) is served with the key that the line holds: DST when L is below PTR and is not a hole, SRC otherwise. The served key ID's mode and integrity flag replace the requested one's, and every later step of the operation (key reads, tweak, MAC, the KID of an error log entry) uses the served key ID. The requested key ID is still checked at the handshake for KID_INVALID and KID_RANGE, and the handshake places the operation before or after a key command as for any request. Operations of other key IDs and outside the region are never remapped.
 
 The remap is decided at admission, where the order of operations on one line is fixed:
 

@@ -60,7 +60,7 @@ Weaknesses found by probes and by reasoning
 - ``rmw_k2_ue_waiting`` catches its planted fault through the CAM's wait-list assertion, not through its own data checks. With assertions off the fault has not been tried.
 - The spare refill arm of ``ime_hazard_cam_spare`` that would refill both candidates with fewer than two free entries is excluded from ``make coverage`` as unreachable. The reason is an argument over the entry count (274 entries for 272 tags, and an entry is freed before its tag can allocate again). ``make formal`` proves at the reduced size that both candidates are held in every cycle after reset, which implies it there, but the full size rests on the argument.
 - The read reserve bins of the top bench count the read lines a port holds from its AR handshakes. ``read_reserve`` reaches them only with lines that still wait in the intake, because at weights 15:1 the share is exactly 120 and the lines sent to the controller never pass it.
-- ``key_late_admission`` catches the planted fault ``epoch_at_admission`` of ``dv/mutants/rmw_faults/`` (the key epoch taken at a line's admission instead of at its handshake) only through an RTL assertion. On seed 1 the key store's epoch count underflows at cycle 2,411, and ``a_no_underflow`` stops the run before the test's own data checks see the wrong key. The test passes on the RTL (seeds 1 to 3). The planted-fault table of ``dv/mutants/rmw_faults/`` is run by hand and not by a make target. Its checks rest on the reference model, whose self-test fails a request handshaken before KEY_CMD that uses the new key, and on the test's own read-back through a twin key ID.
+- The planted faults of ``dv/mutants/rmw_faults/`` are run by hand and not by a make target. ``key_late_admission`` fails on ``epoch_at_admission`` (the old mark of a waiting request ignored at admission) through the reference model's checks of the controller write and the read data on seeds 1 to 3, before any RTL assertion fires.
 - The mutant ``m33`` (a flipped check bit taken as uncorrectable) survived the full run of release 1.3, because ``ks_ecc`` seed 1 no longer flipped a check bit after its stimulus moved. The test now forces check-bit flips and requires a corrected one, and it kills ``m33``. The other rows of random tests can lose their fault in the same way when a stimulus moves, and only the full run of the table shows it.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutant ``m44`` (one pass too many in the CAM tag table's link loop) reads link 3 of a 3-link port, which Verilator returns as a random value. It was caught on release 1.0, and with the 272 tags of this release seed 1 of ``cam_rand_few_lines`` misses it. Of seeds 1 to 8 only seed 2 catches it, through the CAM's assertion at ``ime_hazard_cam.sv`` line 709 (the tag link invariant) at cycle 2,825, so its row now runs seed 2. The bench itself has not been shown to catch it.
