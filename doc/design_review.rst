@@ -1,7 +1,7 @@
 Guiro-IME design review
 =======================
 
-Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, rows 29 to 33 from the review of the read-after-write forwarding plan, and rows 34 to 38 from the review of the clock gating plan. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
+Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, rows 29 to 33 from the review of the read-after-write forwarding plan, rows 34 to 38 from the review of the clock gating plan, and rows 39 and 40 are faults found in release 1.4 after it was built. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
 
 Where a test is named, it is a top-level test unless a testbench is given. A Murphi run is part of ``make model``.
 
@@ -18,7 +18,7 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - Requests for a key ID were to be parked behind a key command. A write to line L from before the command, still in an intake, is admitted after a parked read of L from after it. The write waits for the read, the read for the command, and the command for the write, so KEY_STS stays busy for ever.
      - high
      - Parking removed. A global epoch bit, two in-flight counters and a retiring-key shadow let old and new requests run side by side.
-     - ``key_switch.m`` (command and requests always complete), ``key_reprogram_traffic``, ``key_update_traffic``
+     - ``key_switch.m`` (the command and every request that its master does not hold always complete), ``key_reprogram_traffic``, ``key_update_traffic``
    * - 2
      - Parked ops used the valid flag and mode seen at admission. After a zeroize a released write was stored under the all-zero key with OKAY, and after an XTS-128 to XTS-256 change a released op ran the new key with 10 rounds.
      - high
@@ -204,3 +204,13 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - low
      - The register after a tap is enabled by its input valid and not the tap's exit. Bypass follows the XTS-128 rule. The counts are derived from the pipe depths: XTS-128 or bypass, encrypt 1 to 9 and inverse 1 to 20, XTS-256 1 to 13 and 1 to 28, the MAC's AES 1 to 9.
      - ``cg_single_line`` (one line alone in every mode, integrity on and off, bypass, each gate's openings against the rule), the predicted edge counts of the write lanes, tweak engine and read lanes testbenches (lines that ride past a taken tap included), ``cg_idle``
+   * - 39
+     - The I/O port's master holds RREADY low with 40 reads of kid 80 admitted and 24 more waiting in its intake for read entries, and firmware zeroizes kid 81. Every line op was counted in the retiring epoch from its AXI handshake, so the waiting reads kept the count up, KEY_STS.BUSY stayed set until RREADY rose and every later KEY_CMD got PSLVERR. A write whose W beat is held back did the same.
+     - high
+     - Line ops are counted from their admission. At the switch every request of the switched key ID that still waits in an intake is marked old and takes the retiring epoch at admission, and the drain waits for the retiring count and for the marked requests. Requests of other key IDs that wait in an intake no longer hold a command.
+     - ``key_cmd_stalled_master`` (both cases, and a zeroize of the stalled reads' own key ID, which waits for them), ``key_late_admission`` with the planted fault ``epoch_at_admission``, ``key_switch.m`` (a request held in its intake for good, two commands in a row)
+   * - 40
+     - A job's first line fails on its fetch while seven more are in flight, so REKEY_STATUS reads RUNNING with STOPPING set. A STOP then got BAD_STATE, as did a second STOP after one that was taken, although a STOP while RUNNING is always taken.
+     - medium
+     - BAD_STATE for a STOP only when the state is not RUNNING. The reference model had the same fault and is mended with it.
+     - ``rekey_stop_stopping``, the model's self-test
