@@ -1212,7 +1212,7 @@ static void job_command(int data) {
   }
 
   if (bits == CMD_STOP) {
-    if (job.state != JOB_RUNNING || job.stopping) {
+    if (job.state != JOB_RUNNING) {
       refuse(&job, REFUSE_BAD_STATE);
       return;
     }

@@ -20,6 +20,7 @@ package ime_tb_pkg;
   localparam bit [31:0] VERSION_1_4 = 32'h0001_0400;  // the specification's VERSION, not the package's
   localparam int KEY_CMD_KID = 16;
   localparam int KEY_STS_BUSY = 0;
+  localparam int KEY_STS_DONE = 2;
   localparam int KEY_STS_ERROR = 3;
   localparam int KEY_STS_CODE = 4;
   localparam int ALLOW_HI = 16;

@@ -39,6 +39,7 @@ class ime_tb_tests;
       "key_data_busy": key_data_busy();
       "key_no_leak": key_no_leak();
       "key_update_traffic": key_update_traffic();
+      "key_cmd_stalled_master": key_cmd_stalled_master();
       "kid_invalid": kid_invalid();
       "kid_out_of_range": kid_out_of_range();
       "unsupported": unsupported();
@@ -910,6 +911,235 @@ class ime_tb_tests;
       if (code != 0) tb_fail($sformatf("key command on kid %0d returned code %0d", kid, code));
     end
     stop_traffic();
+  endtask
+
+  // KEY COMMANDS BESIDE A STALLED MASTER
+
+  // Cycles to BUSY clear from the KEY_CMD write, or from the admission of the last request the command waits for
+  localparam int KEY_BUSY_BOUND = 2000;
+  // The interface's bound from SWITCHED to BUSY clear is the controller latency plus this
+  localparam int KEY_DRAIN_BOUND = 450;
+
+  longint held_reads_issued = -1;  // cycle by which every held read had reached the controller
+
+  task wait_taken(ime_req reqs[$], string what);
+    longint start;
+    start = cycle;
+    foreach (reqs[i]) begin
+      while (reqs[i].hs_cycle < 0) begin
+        if (cycle - start > 4000) tb_fail($sformatf("bench error: %s, %s never handshaken", what, reqs[i].describe()));
+        @(posedge env.ctrl.clk);
+      end
+    end
+  endtask
+
+  // KEY_CMD write without PSLVERR, then BUSY clear within the bound
+  task expect_key_command(key_op_e op, kid_t kid, cipher_e mode, string what);
+    bit [31:0] status;
+    send_command(op, kid, mode);
+    do begin
+      read_key_status(status);
+      if (status[KEY_STS_BUSY] && switch_seen_cycle >= 0
+          && cycle - switch_seen_cycle > ds.fixed_latency + KEY_DRAIN_BOUND)
+        tb_fail($sformatf("%s: KEY_STS %h, BUSY still set %0d cycles after SWITCHED was seen at %0d, bound %0d", what,
+                          status, cycle - switch_seen_cycle, switch_seen_cycle, ds.fixed_latency + KEY_DRAIN_BOUND));
+      if (status[KEY_STS_BUSY] && cycle - command_cycle > KEY_BUSY_BOUND)
+        tb_fail($sformatf("%s: KEY_STS %h, BUSY still set %0d cycles after the KEY_CMD write at %0d, bound %0d", what,
+                          status, cycle - command_cycle, command_cycle, KEY_BUSY_BOUND));
+    end while (status[KEY_STS_BUSY]);
+    if (!status[KEY_STS_DONE] || status[KEY_STS_ERROR] || status[KEY_STS_KID+:KID_W] != kid || switch_seen_cycle < 0)
+      tb_fail($sformatf("%s: KEY_STS %h at the end, expected DONE without ERROR for kid %0d after SWITCHED", what,
+                        status, kid));
+    tb_info($sformatf("%s: KEY_CMD at %0d, BUSY seen clear at %0d", what, command_cycle, cycle));
+  endtask
+
+  // A zeroized key ID fails a read on the coherent port and a write on the given port, both logged
+  task expect_kid_gone(kid_t kid, int write_port);
+    line_idx_t line;
+    ime_req req;
+    line = fresh_lines(2);
+    ds.forbid_line(line);
+    ds.forbid_line(line + 1);
+    read_and_wait(PORT_COH, line, kid, req);
+    expect_resp(req, AXI_RESP_SLVERR);
+    pop_expect_request(req, ERR_KID_INVALID);
+    write_and_wait(write_port, line + 1, kid, random_line(), req);
+    expect_resp(req, AXI_RESP_SLVERR);
+    pop_expect_request(req, ERR_KID_INVALID);
+    ds.forbidden.delete(line);
+    ds.forbidden.delete(line + 1);
+  endtask
+
+  function int count_handshaken(ime_req reqs[$]);
+    int count;
+    count = 0;
+    foreach (reqs[i]) if (reqs[i].hs_cycle >= 0) count++;
+    return count;
+  endfunction
+
+  function int count_issued(ime_req reqs[$]);
+    int count;
+    count = 0;
+    foreach (reqs[i]) count += ds.reads_of(line_of(reqs[i].addr));
+    return count;
+  endfunction
+
+  // The I/O port holds RREADY low with 40 reads of kid 80 admitted, then presents 150 more. Those that the
+  // port takes fill its share of the read entries and wait in the intake.
+  task stalled_reads();
+    line_idx_t first;
+    line_data_t plain[$];
+    ime_req reads[$];
+    ime_req later[$];
+    ime_req pending;
+    bit [31:0] status;
+    longint presented;
+    longint released;
+    int taken;
+    int issued;
+    program_key(80, CIPH_XTS128);
+    program_key(81, CIPH_XTS256);
+    program_key(84, CIPH_XTS128);
+    first = fresh_lines(190);
+    write_batch(first, 190, 80, plain);
+
+    up[PORT_IO].rready_rate = 0;
+    up[PORT_IO].ar_gap = 0;
+    for (int i = 0; i < 40; i++) reads.push_back(up[PORT_IO].read(addr_of(first + i), 0, 80));
+    wait_taken(reads, "first 40 reads of kid 80");
+    env.wait_cycles(1500);
+    issued = count_issued(reads);
+    if (issued != 40) tb_fail($sformatf("bench error: %0d of the 40 held reads reached the controller", issued));
+    expect_key_command(KEY_OP_ZEROIZE, 81, CIPH_BYPASS, "ZEROIZE kid 81 with 40 reads of kid 80 held by RREADY");
+
+    // The reads the port did not take by the time it stops taking them are dropped, except the one on
+    // ARVALID, which AXI keeps presented.
+    presented = cycle;
+    for (int i = 40; i < 190; i++) later.push_back(up[PORT_IO].read(addr_of(first + i), 0, 80));
+    do begin
+      taken = count_handshaken(later);
+      env.wait_cycles(200);
+    end while (count_handshaken(later) != taken);
+    up[PORT_IO].ar_queue.delete();
+    pending = up[PORT_IO].ar_valid ? up[PORT_IO].ar_current : null;
+    foreach (later[i]) if (later[i].hs_cycle >= 0) reads.push_back(later[i]);
+    if (pending != null) ds.forbid_line(line_of(pending.addr));
+    env.wait_cycles(int'(presented + 1500 - cycle));
+    issued = count_issued(reads);
+    if (issued > RD_TAGS / 2)
+      tb_fail($sformatf("%0d reads of the I/O port reached the controller with RREADY low, its share is %0d", issued,
+                        RD_TAGS / 2));
+    if (issued == reads.size()) tb_fail("bench error: no handshaken read waits for a read entry");
+    tb_info($sformatf("%0d reads of kid 80 handshaken, %0d of them at the controller, %0d in the intake", reads.size(),
+                      issued, reads.size() - issued));
+    expect_key_command(KEY_OP_ZEROIZE, 81, CIPH_BYPASS,
+                       $sformatf("second ZEROIZE kid 81 with %0d reads of kid 80 in the intake",
+                                 reads.size() - issued));
+    expect_key_command(KEY_OP_ZEROIZE, 84, CIPH_BYPASS, "ZEROIZE kid 84 after it");
+    expect_kid_gone(81, PORT_COH);
+    expect_kid_gone(84, PORT_COH);
+
+    // A zeroize of kid 80 itself waits for its reads, and ends within the bound once they are admitted.
+    held_reads_issued = -1;
+    fork
+      begin
+        foreach (reads[i]) while (ds.reads_of(line_of(reads[i].addr)) == 0) @(posedge env.ctrl.clk);
+        held_reads_issued = cycle;
+      end
+    join_none
+    send_command(KEY_OP_ZEROIZE, 80, CIPH_BYPASS);
+    wait_switch();
+    env.wait_cycles(300);
+    read_key_status(status);
+    if (!status[KEY_STS_BUSY])
+      tb_fail($sformatf("KEY_STS %h: ZEROIZE kid 80 ended while reads of kid 80 handshaken before it wait", status));
+    released = cycle;
+    up[PORT_IO].rready_rate = 100;
+    do begin
+      read_key_status(status);
+      if (!status[KEY_STS_BUSY] && held_reads_issued < 0)
+        tb_fail($sformatf("KEY_STS %h: ZEROIZE kid 80 ended before the reads of kid 80 it waits for were admitted",
+                          status));
+      if (status[KEY_STS_BUSY] && held_reads_issued >= 0 && cycle - held_reads_issued > KEY_BUSY_BOUND)
+        tb_fail($sformatf("KEY_STS %h: ZEROIZE kid 80 still BUSY %0d cycles after its last read reached the controller",
+                          status, cycle - held_reads_issued));
+      if (cycle - released > fw.poll_limit)
+        tb_fail($sformatf("bench error: reads of kid 80 wait %0d cycles after RREADY went high", cycle - released));
+    end while (status[KEY_STS_BUSY]);
+    if (status[KEY_STS_ERROR] || !status[KEY_STS_DONE] || status[KEY_STS_KID+:KID_W] != 80)
+      tb_fail($sformatf("ZEROIZE kid 80: KEY_STS %h at the end, expected DONE without ERROR", status));
+    tb_info($sformatf("ZEROIZE kid 80: KEY_CMD at %0d, RREADY high at %0d, last held read issued at %0d, done by %0d",
+                      command_cycle, released, held_reads_issued, cycle));
+
+    // every read handshaken before the command returns its line under the old key, the pending one fails
+    wait_all(reads);
+    foreach (reads[i]) expect_data(reads[i], 0, plain[line_of(reads[i].addr)-first]);
+    if (pending != null) begin
+      env.wait_req(pending);
+      if (pending.hs_cycle <= switch_seen_cycle)
+        tb_fail($sformatf("bench error: %s handshaken at %0d, before SWITCHED was seen at %0d", pending.describe(),
+                          pending.hs_cycle, switch_seen_cycle));
+      expect_resp(pending, AXI_RESP_SLVERR);
+      pop_expect_request(pending, ERR_KID_INVALID);
+      ds.forbidden.delete(line_of(pending.addr));
+    end
+    expect_kid_gone(80, PORT_IO);
+    up[PORT_IO].ar_gap = 20;
+  endtask
+
+  // The I/O port handshakes a write of kid 82 and holds its W beat back.
+  task held_w_beat();
+    line_idx_t line;
+    line_data_t data;
+    bit [255:0] k1;
+    bit [255:0] k2;
+    ime_req req;
+    ime_req held[$];
+    ime_req check;
+    program_key(82, CIPH_XTS128);
+    program_key(83, CIPH_XTS256);
+    line = fresh_lines(1);
+    data = random_line();
+    up[PORT_IO].hold_w = 1;
+    req = up[PORT_IO].write_line(addr_of(line), 82, data);
+    held.push_back(req);
+    wait_taken(held, "write of kid 82");
+    env.wait_cycles(100);
+    if (req.w_sent != 0) tb_fail("bench error: the W beat of the held write was sent");
+    expect_key_command(KEY_OP_ZEROIZE, 83, CIPH_BYPASS, "ZEROIZE kid 83 with a write of kid 82 waiting for its W beat");
+
+    // a further command, a PROGRAM of a new key ID
+    k1 = random_key(CIPH_XTS256);
+    do k2 = random_key(CIPH_XTS256); while (k2 == k1);
+    fw.write_key_data(CIPH_XTS256, k1, k2);
+    expect_key_command(KEY_OP_PROGRAM, 85, CIPH_XTS256, "PROGRAM kid 85 after it");
+    pool_mode[85] = CIPH_XTS256;
+    expect_kid_gone(83, PORT_COH);
+
+    // the write lands under kid 82 once its W beat is sent
+    up[PORT_IO].hold_w = 0;
+    env.wait_req(req);
+    expect_resp(req, AXI_RESP_OKAY);
+    read_and_wait(PORT_COH, line, 82, check);
+    expect_data(check, 0, data);
+    write_and_wait(PORT_IO, line, 85, data, check);
+    expect_resp(check, AXI_RESP_OKAY);
+    read_and_wait(PORT_COH, line, 85, check);
+    expect_data(check, 0, data);
+  endtask
+
+  // Seeds alternate the order of the two cases.
+  task key_cmd_stalled_master();
+    start();
+    ds.fixed_mode = 1;
+    ds.fixed_latency = 40;
+    if (test_seed % 2) begin
+      stalled_reads();
+      held_w_beat();
+    end else begin
+      held_w_beat();
+      stalled_reads();
+    end
   endtask
 
   // ERRORS

@@ -23,6 +23,7 @@
       "rekey_strobe": rekey_strobe();
       "rekey_top_of_space": rekey_top_of_space();
       "rekey_stop_race": rekey_stop_race();
+      "rekey_stop_stopping": rekey_stop_stopping();
       "rekey_ds_wr": rekey_ds_wr();
       default: found = 0;
     endcase
@@ -1431,7 +1432,7 @@
     job_command(REKEY_CMD_STOP, what);
     if (hold) begin
       expect_state(REKEY_RUNNING, 1, {what, ", lines held"});
-      expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, {what, ", STOP while STOPPING"});
+      job_command(REKEY_CMD_STOP, {what, ", STOP while STOPPING"});
       expect_refusal(32'(REKEY_CMD_RESUME), REKEY_BAD_STATE, {what, ", RESUME while STOPPING"});
       ds.hold_fetches = 0;
     end
@@ -1461,7 +1462,7 @@
     fw.rekey_command(32'(REKEY_CMD_STOP), refused, code);
     if (!refused) return;
     fw.read_ok(REG_REKEY_STATUS, status);
-    if (code != int'(REKEY_BAD_STATE) || status[1:0] == REKEY_RUNNING && !status[REKEY_STATUS_STOPPING])
+    if (code != int'(REKEY_BAD_STATE) || status[1:0] == REKEY_RUNNING)
       tb_fail($sformatf("%s: STOP refused with CODE %0d, REKEY_STATUS %h", what, code, status));
   endtask
 
@@ -1522,6 +1523,138 @@
     release_job("DONE");
     check_batch(base, seen, dst);
     pool.delete();
+  endtask
+
+  // STOP WHILE STOPPING
+
+  localparam int STOPPING_LINES = 40;
+  localparam int STOPPING_CONTEXTS = 8;
+
+  // Job of 40 lines with CONTEXTS 8 over lines written under SRC, every fetch held at the controller until
+  // eight job lines are in flight
+  task stopping_job(string what, output line_idx_t base, output line_data_t plain[$]);
+    kid_t src;
+    kid_t dst;
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dst);
+    base = fresh_lines(STOPPING_LINES);
+    write_batch(base, STOPPING_LINES, src, plain);
+    fw.ime_rekey_share(1, CAP_WINDOW, STOPPING_CONTEXTS);
+    for (int i = 0; i < STOPPING_LINES; i++) ds.hold_fetch_lines[base + i] = 1;
+    start_job(src, dst, base, STOPPING_LINES);
+    wait_in_flight(STOPPING_CONTEXTS, what);
+  endtask
+
+  task expect_stop_taken(string what);
+    bit refused;
+    int code;
+    fw.ime_rekey_stop(refused, code);
+    if (refused || code != 0)
+      tb_fail($sformatf("%s: STOP while RUNNING gave REFUSED %0d CODE %0d, expected it taken", what, refused, code));
+  endtask
+
+  // The run goes on to DONE after RESUME, and every line reads back under DST but the holes, which stay on SRC.
+  task stopping_finish(line_idx_t base, line_data_t plain[$], line_idx_t holes[$], string what);
+    ime_req reads[$];
+    job_command(REKEY_CMD_RESUME, {what, " RESUME"});
+    wait_job(REKEY_DONE, holes.size() != 0, holes.size(), job_end(), {what, " after RESUME"});
+    expect_job_irq({what, " DONE"});
+    release_job(what);
+    for (int i = 0; i < STOPPING_LINES; i++)
+      reads.push_back(up[i%2].read(addr_of(base + i), 0, has_line(holes, base + i) ? job_src : job_dst));
+    wait_all(reads);
+    foreach (reads[i]) expect_data(reads[i], 0, plain[i]);
+  endtask
+
+  // The first job line's fetch fails while the other seven take 600 cycles, and STOP is written while
+  // REKEY_STATUS shows RUNNING, STOPPING and ERROR.
+  task stop_after_failure();
+    line_idx_t base;
+    line_idx_t holes[$];
+    line_data_t plain[$];
+    ime_ds_job fetch;
+    longint held_at;
+    longint start;
+    string what;
+    what = "STOP after a failed line";
+    stopping_job(what, base, plain);
+    held_at = cycle;
+    wait_fetch(base, fetch, what);
+    fetch.error = 1;
+    ds.hold_fetch_lines.delete(base);
+    start = cycle;
+    while (env.job.failures.size() == 0) begin
+      if (cycle - start > 2000) tb_fail($sformatf("%s: the job line of %h never failed", what, base));
+      @(posedge env.ctrl.clk);
+    end
+    expect_rekey_value(REG_REKEY_STATUS, 32'h0001_000D, {what, ", before the STOP"});
+
+    expect_stop_taken(what);
+    expect_rekey_value(REG_REKEY_STATUS, 32'h0001_000D, {what, ", after the STOP"});
+
+    // RUNNING until the seven held lines end
+    env.wait_cycles(int'(held_at + 600 - cycle));
+    if (env.job.in_flight != STOPPING_CONTEXTS - 1)
+      tb_fail($sformatf("%s: %0d job lines in flight before the held fetches were answered, expected %0d", what,
+                        env.job.in_flight, STOPPING_CONTEXTS - 1));
+    expect_state(REKEY_RUNNING, 1, {what, ", lines held"});
+    ds.hold_fetch_lines.delete();
+    wait_stopped(1, 1, what);
+    tb_info($sformatf("%s: line %h failed at %0d, STOP taken, STOPPED by %0d with PTR %h", what, base,
+                      env.job.failures[0].cycle, cycle, env.job.next_line(base)));
+    if (env.job.next_line(base) != base + STOPPING_CONTEXTS)
+      tb_fail($sformatf("%s: STOPPED at PTR %h, expected %h", what, env.job.next_line(base), base + STOPPING_CONTEXTS));
+    failed_lines(holes);
+    if (holes.size() != 1 || holes[0] != base)
+      tb_fail($sformatf("%s: failed job lines %p, expected the first line %h alone", what, holes, base));
+    check_holes(holes, what);
+    expect_fail_line(1, base, what);
+    expect_written(STOPPING_CONTEXTS - 1, what);
+    pop_expect_job(base, ERR_RMW_FETCH, job_src, what);
+    expect_job_irq(what);
+    stopping_finish(base, plain, holes, what);
+  endtask
+
+  // A STOP taken with eight job lines in flight, then a second STOP
+  task second_stop();
+    line_idx_t base;
+    line_idx_t holes[$];
+    line_data_t plain[$];
+    longint admitted;
+    string what;
+    what = "second STOP";
+    stopping_job(what, base, plain);
+    expect_stop_taken({what, ", the first"});
+    expect_rekey_value(REG_REKEY_STATUS, 32'h0000_0005, {what, ", after the first STOP"});
+    admitted = env.job.admissions.size();
+    expect_stop_taken(what);
+    expect_rekey_value(REG_REKEY_STATUS, 32'h0000_0005, {what, ", after the second STOP"});
+
+    // RUNNING until the held lines end, with nothing admitted
+    env.wait_cycles(600);
+    expect_state(REKEY_RUNNING, 1, {what, ", lines held"});
+    ds.hold_fetch_lines.delete();
+    wait_stopped(0, 0, what);
+    tb_info($sformatf("%s: both STOPs taken, STOPPED by %0d with PTR %h", what, cycle, env.job.next_line(base)));
+    if (env.job.admissions.size() != admitted || env.job.next_line(base) != base + STOPPING_CONTEXTS)
+      tb_fail($sformatf("%s: STOPPED at PTR %h after %0d admissions since the STOPs, expected PTR %h", what,
+                        env.job.next_line(base), env.job.admissions.size() - admitted, base + STOPPING_CONTEXTS));
+    expect_written(STOPPING_CONTEXTS, what);
+    expect_job_irq(what);
+    expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, {what, ", STOP while STOPPED"});
+    stopping_finish(base, plain, holes, what);
+  endtask
+
+  // Seeds alternate the order of the two cases.
+  task rekey_stop_stopping();
+    start();
+    if (test_seed % 2) begin
+      stop_after_failure();
+      second_stop();
+    end else begin
+      second_stop();
+      stop_after_failure();
+    end
   endtask
 
   // REFUSALS
@@ -1642,7 +1775,8 @@
     expect_config_locked("RUNNING");
     job_command(REKEY_CMD_STOP, "STOP");
     expect_state(REKEY_RUNNING, 1, "STOPPING");
-    expect_refusal(32'(REKEY_CMD_STOP), REKEY_BAD_STATE, "STOP while STOPPING");
+    job_command(REKEY_CMD_STOP, "STOP while STOPPING");
+    expect_state(REKEY_RUNNING, 1, "STOP while STOPPING");
     expect_refusal(32'(REKEY_CMD_START), REKEY_NOT_IDLE, "START while STOPPING");
     expect_refusal(32'(REKEY_CMD_RELEASE), REKEY_BAD_STATE, "RELEASE while STOPPING");
     ds.hold_fetches = 0;

@@ -12,6 +12,7 @@ class ime_up_master;
   int w_early_rate = 10;
   int stray_strobe_rate;  // beats that also strobe lanes outside their own
   bit track_rvalid;  // note the first cycle each read's R is presented, RREADY aside
+  bit hold_w;  // no W beat is presented while set, a beat already presented stays
 
   ime_req aw_queue[$];
   ime_req w_queue[$];
@@ -297,7 +298,7 @@ class ime_up_master;
     end
     if (w_current == null && w_queue.size() != 0 && (w_queue[0].presented || w_queue[0].w_early))
       w_current = w_queue.pop_front();
-    if (!w_valid && w_current != null && !chance(w_gap)) w_valid = 1;
+    if (!w_valid && w_current != null && !hold_w && !chance(w_gap)) w_valid = 1;
     b_ready = chance(bready_rate);
     r_ready = chance(rready_rate);
   endfunction

@@ -1422,13 +1422,18 @@ static void job_store_as(uint64_t line, const uint8_t *fetched, const held_key_t
   ds_write_kind(2, addr, cipher, resp);
 }
 
-static void job_line(uint64_t line) {
+/* Fetch, write and end of a line admitted earlier */
+static void job_line_end_of(uint64_t line) {
   uint8_t fetched[IME_LINE_BYTES];
 
-  job_admit(line);
   job_fetch(line, 0, fetched);
   job_store_as(line, fetched, &job_src, &job_dst, 0, 0);
   job_end(line, 1);
+}
+
+static void job_line(uint64_t line) {
+  job_admit(line);
+  job_line_end_of(line);
 }
 
 static void job_failed_fetch_admitted(uint64_t line) {
@@ -1639,13 +1644,13 @@ static void test_rekey_refusals(void) {
   reg_read(R_STATUS, job_status(RUNNING, 0, 0, 0, 0, 0));
   expect_fault("a refused command clears REFUSED");
 
-  /* STOP with a line in flight, then BAD_STATE while STOPPING */
+  /* STOP with a line in flight, then BAD_STATE for RESUME while STOPPING */
   job_admit(0x100);
   reg_write(R_CTRL, STOP, 0);
   reg_read(R_STATUS, job_status(RUNNING, 1, 0, 0, 0, 0));
-  reg_write(R_CTRL, STOP, 0);
+  reg_write(R_CTRL, RESUME, 0);
   reg_read(R_STATUS, job_status(RUNNING, 1, 0, 1, 8, 0));
-  expect_clean("STOPPING with a line in flight, STOP refused while STOPPING");
+  expect_clean("STOPPING with a line in flight, RESUME refused while STOPPING");
   reg_read(R_STATUS, job_status(STOPPED, 0, 0, 1, 8, 0));
   expect_fault("STOPPED with a job line in flight");
   job_fetch(0x100, 0, fetched);
@@ -1688,6 +1693,62 @@ static void test_rekey_refusals(void) {
   model_final_check();
   expect_clean("final check after the refusal sequence");
   report("re-key commands and refusal codes", before);
+}
+
+/* STOP WHILE STOPPING */
+
+static void test_rekey_stop_stopping(void) {
+  uint8_t plain[8][IME_LINE_BYTES];
+  uint64_t base = 0x4800;
+  int before = scenario_failures;
+
+  /* the first line's fetch fails with three more lines in flight, then STOP */
+  rekey_setup(0, 0, 1, 0, base, 8, plain);
+  for (uint64_t line = base; line < base + 4; line++) job_admit(line);
+  job_failed_fetch_admitted(base);
+  logged_rekey(base << 6, 5, 6);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 1, 0, 0, 1));
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 1, 0, 0, 1));
+  expect_clean("STOP taken while STOPPING after a failed line");
+  reg_read(R_STATUS, job_status(RUNNING, 1, 1, 1, 8, 1));
+  expect_fault("STOP refused with BAD_STATE while RUNNING after a failed line");
+  job_line_end_of(base + 1);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 1, 0, 0, 1));
+  job_line_end_of(base + 2);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 1, 0, 0, 1));
+  job_line_end_of(base + 3);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 1, 0, 0, 1));
+  reg_read(R_PTR_LO, (uint32_t)base + 4);
+  reg_read(R_WRITTEN, 3);
+  check_irq_rekey("IRQ_STATUS.REKEY once the lines in flight ended", 1);
+  expect_clean("RUNNING until the lines in flight end, then STOPPED");
+  model_final_check();
+  expect_clean("final check after a STOP that followed a failed line");
+
+  /* a second STOP while the lines of the first are in flight */
+  rekey_setup(1, 0, 0, 0, base, 8, plain);
+  job_admit(base);
+  job_admit(base + 1);
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 0, 0, 0, 0));
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 0, 0, 0, 0));
+  expect_clean("second STOP taken while STOPPING");
+  reg_read(R_STATUS, job_status(RUNNING, 1, 0, 1, 8, 0));
+  expect_fault("second STOP refused with BAD_STATE while RUNNING");
+  job_line_end_of(base);
+  reg_read(R_STATUS, job_status(RUNNING, 1, 0, 0, 0, 0));
+  job_line_end_of(base + 1);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 0, 0, 0));
+  reg_read(R_PTR_LO, (uint32_t)base + 2);
+  expect_clean("STOPPED after the second STOP once both lines ended");
+  reg_write(R_CTRL, STOP, 0);
+  reg_read(R_STATUS, job_status(STOPPED, 0, 0, 1, 8, 0));
+  expect_clean("STOP refused with BAD_STATE once STOPPED");
+  model_final_check();
+  expect_clean("final check after STOP while STOPPING");
+  report("STOP while STOPPING", before);
 }
 
 /* START THAT KEY_BUSY MAY REFUSE */
@@ -2631,6 +2692,7 @@ int run_model_scenarios(void) {
   test_mac();
   test_rekey_registers();
   test_rekey_refusals();
+  test_rekey_stop_stopping();
   test_rekey_start_busy();
   test_rekey_done();
   test_rekey_orders();
