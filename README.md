@@ -115,7 +115,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Gates, and the share of the top's flops behind one | given | 137 gates, 59,081 of 202,087 flops (29.2%) | `make synth` |
 | Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | met on the third run (the first two were killed for memory in detailed route): 19,706 cells, 0 DRC, +477.9 ps setup at WC, +42.7 ps hold at BC, and a clock tree of its own under each gate, 522 and 512 flops | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | on the routed netlist at TT and 425 MHz: idle 238.4 uW with the gates on against 1,402.9 uW held open, during a program command 2,479.9 against 2,525.7 uW | `make power` |
-| One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
+| One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +80.4 ps, `ime_rekey`; the gated units at +241.8 ps or more) and by the linked top (+30.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
 | Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit with its clock gates on this release's RTL, the re-key engine and the regulator on RTL that this release did not change, and the CSR block of release 1.3 (before CG_CTRL) are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On release 1.3's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. On this release's RTL, with the key unit's two clock gates, `err_log` fails in Verilator with the four synthesized units in the top, although each unit replays it from X with no mismatch (see Known issues). The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. The seven units without a line or branch point are waived by name with their reason (see Coverage) | `make coverage` |
@@ -290,12 +290,12 @@ The figures are from `make coverage` in the two-core `.ci/run` of `fe296d2`, thi
 
 | Unit | Cells | Area (um2) | Worst setup slack (ps) |
 |---|---|---|---|
-| `ime_intake` (coherent) | 97,966 | 14,211 | +202.7 |
-| `ime_intake` (I/O) | 97,912 | 14,242 | +65.7 |
+| `ime_intake` (coherent) | 97,795 | 14,223 | +200.1 |
+| `ime_intake` (I/O) | 97,957 | 14,228 | +216.2 |
 | `ime_regulator` | 5,916 | 686 | +231.7 |
 | `ime_rekey` | 15,385 | 1,995 | +80.4 |
 | `ime_tracker` with the hazard CAM | 399,655 | 53,715 | +148.3 |
-| `ime_key_store` (24 RAM macros) | 71,895 | 46,409 | +310.8 |
+| `ime_key_store` (24 RAM macros) | 69,873 | 46,122 | +316.1 |
 | `ime_key_unit` (2 clock gates) | 12,586 | 1,647 | +556.5 |
 | `ime_tweak_engine` (38 clock gates) | 142,603 | 20,298 | +241.8 |
 | `ime_write_lanes` (20 register files, 15 clock gates) | 351,604 | 55,702 | +426.6 |
@@ -305,9 +305,9 @@ The figures are from `make coverage` in the two-core `.ci/run` of `fe296d2`, thi
 | `ime_rmw_engine` | 75,335 | 11,256 | +1045.3 |
 | `ime_ds_port` | 11,872 | 1,799 | +615.4 |
 | `ime_csr` | 12,824 | 1,630 | +300.9 |
-| `ime_top`, all units linked, one run | about 1,988,000 | | +50.9 |
+| `ime_top`, all units linked, one run | about 1,988,000 | | +30.9 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this release's RTL. The 137 clock gates map to `ICGx1_ASAP7_75t_R`, and the script fails on any other latch. OpenSTA times each gate's enable as a clock gating check, and the worst enable slack is +1,330.6 ps (write lanes), so the enables, which are built from each bank's own valid and load terms, are far from critical. Of the top's 202,087 flops, 59,081 (29.2%) are behind a gate: key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438 and MAC check 4,527 of 5,440. Against release 1.3 the write lanes lost 155 ps and the tweak engine 55 ps, and the read lanes and the MAC units gained a little. The cause of each move was not traced, and every gated unit stays above +240 ps. The units that clock gating did not change give the figures of release 1.3. The tightest path between two units (+50.9 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +72.7 ps in release 1.3 and +102.8 ps in release 1.2,. Forwarding once put the tracker's write-side admission index on the linked top's worst path (-112.6 ps), which release 1.3 fixed by decoding each write lanes admission entry from the head of its own pool. The worst path of the I/O intake (+65.7 ps) runs from AWSIZE at its port to its write-open output, through the burst's line count. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.5 GB and 470 s in OpenSTA.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this tree with the STOP mend, after which the key command mend was synthesized again with `make synth UNITS="ime_intake_coh ime_intake_io ime_key_store top"`, so the two intakes, the key store and the linked top give its figures. The 137 clock gates map to `ICGx1_ASAP7_75t_R`, and the script fails on any other latch. OpenSTA times each gate's enable as a clock gating check, and the worst enable slack is +1,330.6 ps (write lanes), so the enables, which are built from each bank's own valid and load terms, are far from critical. Of the top's 202,087 flops, 59,081 (29.2%) are behind a gate: key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438 and MAC check 4,527 of 5,440. Against release 1.3 the write lanes lost 155 ps and the tweak engine 55 ps, and the read lanes and the MAC units gained a little. The cause of each move was not traced, and every gated unit stays above +240 ps. The units that clock gating did not change give the figures of release 1.3. The tightest path between two units (+30.9 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +50.9 ps before the key command mend, +72.7 ps in release 1.3 and +102.8 ps in release 1.2. The mend changed no gate on this loop, and the 20 ps come from the intakes' new synthesis, which was not traced further. Forwarding once put the tracker's write-side admission index on the linked top's worst path (-112.6 ps), which release 1.3 fixed by decoding each write lanes admission entry from the head of its own pool. The I/O intake's line opens now leave from a register, so its worst path (+216.2 ps, was +65.7 ps from AWSIZE through the burst's line count) runs from the read lanes' completion tag into its R order queue. The worst path of `ime_rekey` (+80.4 ps, the worst of any unit) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.6 GB and 1,244 s in OpenSTA on a machine shared with two layouts.
 
 ### Layout
 
@@ -408,10 +408,10 @@ Every unit bench of a gated unit runs a gated copy of the unit beside one whose 
 | Gates found, idle engine | 137 gates, no edge at any gate output from 100 cycles after the last response for 1,000 cycles | `make test TEST=cg_idle` |
 | One line alone, every mode, integrity on and off | each gate opens exactly as the plan's budget row gives | `make test TEST=cg_single_line` |
 | Gated top against a top with every gate open | every port identical in every cycle in 11 runs | `dv/tests/cg.list` (`twin_*`) |
-| Every unit and the linked top at 425 MHz, ASAP7 slow corner, with the clock gates | every unit positive, the gated ones at key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1 and MAC check +925.0, the CSR block +300.9 and the other units as in release 1.3. Linked top +50.9 ps with no failing endpoint, its worst path the RDB request loop from the coherent intake through the read lanes to the I/O intake | `make synth` |
+| Every unit and the linked top at 425 MHz, ASAP7 slow corner, with the clock gates | every unit positive, the gated ones at key unit +556.5 ps, tweak engine +241.8, write lanes +426.6, MAC generator +923.1, read lanes +298.1 and MAC check +925.0, the CSR block +300.9 and the other units as in release 1.3. Linked top +30.9 ps with no failing endpoint, its worst path the RDB request loop from the coherent intake through the read lanes to the I/O intake | `make synth` |
 | Clock gate cells | 137 `ICGx1_ASAP7_75t_R` (key unit 2, tweak engine 38, write lanes 15, MAC generator 26, read lanes 30, MAC check 26), every enable timed as a gating check, worst enable slack +1,330.6 ps (write lanes), no latch other than a clock gate in any unit | `make synth` |
 | Flops behind a gate | key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438, MAC check 4,527 of 5,440, in all 59,081 of the top's 202,087 flops (29.2%) | `make synth` |
-| Report of the paths between units | 119 unit output buses reach another unit through logic or a wire, the tightest the RDB request and grant at +50.9 ps | `make synth` |
+| Report of the paths between units | 119 unit output buses reach another unit through logic or a wire, the tightest the RDB request and grant at +30.9 ps | `make synth` |
 | Flop bits of the gated units in the RTL | 137 gated banks of 62,296 bits (6 to 1,024 bits each) and 30,182 bits on the free-running clock, every gate clocking at least one flop | `make elab` (`dv/tests/cases/gate_bits.txt`) |
 | Gated bank bits clocked per cycle at idle, 25%, 50% and full line rate, gates on | 0, 12,800.5, 25,745.1 and 53,481.2, against 62,296 in every cycle with `i_test_en` high, at 0, 0.491, 0.995 and 1.974 lines per cycle | `make test TEST=cg_flop_bits` |
 | Saving in flop bits clocked per cycle in the gated units, same loads | 67.4%, 53.5%, 39.5% and 9.5% | `make test TEST=cg_flop_bits` |
@@ -419,6 +419,15 @@ Every unit bench of a gated unit runs a gated copy of the unit beside one whose 
 | Key unit layout with its gates | routed on the third run, 19,706 cells, 0 DRC, +477.9 ps setup at WC and +42.7 ps hold at BC (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
 | Key unit dynamic power, TT, 425 MHz, gates on and held open | idle 238.4 and 1,402.9 uW, program command 2,479.9 and 2,525.7 uW, on the routed netlist with its SPEF. Every one of the 69,101 pins got its activity from the dump | `make power` |
+
+### Mends after the release
+
+Two faults of release 1.4 are mended in this tree, which keeps VERSION 0x0001_0400.
+
+- A key command waited for every line operation of every key ID from its AXI handshake to its last key read. A master that held RREADY low or held back its W beats kept its waiting requests in the intake, so KEY_STS.BUSY stayed set for as long as the master stalled and every later KEY_CMD was refused. Line operations are now counted from their admission, and a request of the switched key ID that still waits in an intake at the switch is marked old and waited for. A command now waits only for operations admitted before the switch and for its own key ID's older requests, and the interface gives the bound (Key commands). `key_cmd_stalled_master` runs both cases and a zeroize of the stalled reads' own key ID, which still waits for them.
+- A STOP written while a job was RUNNING with STOPPING set was refused with BAD_STATE. It is now taken, as the interface states, and `rekey_stop_stopping` checks a STOP after a failed job line and a second STOP.
+
+`make coverage` now fails on a unit of `rtl/ime.f` without coverage points unless `dv/coverage_waivers.txt` names it with its reason, and the unused `ime_fifo` is gone.
 
 ### Other changes in this release
 
