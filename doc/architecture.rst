@@ -368,15 +368,15 @@ Paths between units
 =================================== =============
 Top run (``make synth``)            Result
 =================================== =============
-Worst setup slack                   +50.9 ps
+Worst setup slack                   +30.9 ps
 Total negative slack                0
 Failing endpoints                   0
-Worst slack between two units       +50.9 ps
+Worst slack between two units       +30.9 ps
 =================================== =============
 
-The worst path of the whole engine is also the worst path between two units. The run took 470 s and 6.5 GB in OpenSTA.
+The worst path of the whole engine is also the worst path between two units. The run took 1,244 s and 6.5 GB in OpenSTA.
 
-The worst path between two units (+50.9 ps) is the loop of the RDB read request and grant. It starts at the R order queue's read pointer in the coherent intake, leaves it as the RDB request after 23 cells (1,148 ps), crosses the read lanes' grant in 3 cells (148 ps) and ends at the tail flags of the I/O intake's R order queue after 21 more (998 ps). The same loop from the I/O intake has +138.3 ps. The completion tag of the read lanes into the R order queues, the worst path of release 1.0, has +357.5 ps. The W-K1 lookup request leaves the write lanes from flops, so the tweak engine's early tag ends inside the write lanes and does not reach the key store in the same cycle.
+The worst path between two units (+30.9 ps) is the loop of the RDB read request and grant. It starts at the R order queue's read pointer in the coherent intake, leaves it as the RDB request after 24 cells (1,143 ps), crosses the read lanes' grant in 3 cells (148 ps) and ends at the tail flags of the I/O intake's R order queue after 22 more (1,022 ps). The same loop from the I/O intake has +97.6 ps. The completion tag of the read lanes into the R order queues, the worst path of release 1.0, has +415.2 ps. Each intake sends its opens (``o_rd_open``, ``o_wr_open``) and their epoch bits to the key store from flops, so they are not in the table. The W-K1 lookup request leaves the write lanes from flops, so the tweak engine's early tag ends inside the write lanes and does not reach the key store in the same cycle.
 
 The table lists every unit output that reaches another unit and is not driven straight from a flop or a RAM macro. A buffer or an inverter after the flop is not counted as logic. The top run derives the list from the linked netlists (``syn/cross.tcl``) and writes it to ``signals.txt`` in its build folder. For each unit output that reaches an input of another unit, directly or through the top's gates, the driver is followed back through buffers and inverters. The slack of a bus is the least slack on the first gates it drives in the receiving units, which only paths through the bus reach, and the worst path through that gate gives the cells and delay spent in each unit on the way.
 
@@ -385,129 +385,129 @@ The table lists every unit output that reaches another unit and is not driven st
 - *wired from i_x* means that the output is the unit's input with no gate between them.
 - In the path column each unit on the worst path shows its cells and picoseconds, and *port 706* is the input delay of a top port.
 
-================================== ===================================================================== ============================ ============================================================================================== ==========
-Signal (bits)                      To                                                                    Driver                       Worst path (cells/ps per unit)                                                                 Slack (ps)
-================================== ===================================================================== ============================ ============================================================================================== ==========
-``intake0.o_rdb_req``              read_lanes                                                            logic after a flop           intake0 23/1148 > read_lanes 3/148 > intake1 21/998                                            50.9
-``read_lanes.o_rdb_gnt`` (2)       intake0, intake1                                                      logic from intake0           intake0 23/1148 > read_lanes 3/148 > intake1 21/998                                            50.9
-``intake1.o_rdb_req``              read_lanes                                                            logic after a flop           intake1 23/1094 > read_lanes 3/111 > intake0 21/1001                                           138.3
-``intake1.o_wr_open`` (3)          key_store                                                             logic from ``i_s1_awsize``   port 706 > intake1 20/867 > top 2/88 > key_store 10/477                                        208.1
-``regulator.o_wr_adm_valid``       key_store, read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from ``i_s1_awsize``   port 706 > intake1 20/867 > top 2/88 > key_store 10/477                                        208.1
-``regulator.o_wr_adm_job``         key_store                                                             logic from ``i_s1_awsize``   port 706 > intake1 20/867 > top 2/88 > key_store 10/477                                        208.1
-``intake1.o_rd_open`` (3)          key_store                                                             logic from ``i_s1_arsize``   port 706 > intake1 22/823 > key_store 13/571                                                   244.8
-``intake1.o_aw_kid`` (9)           key_store                                                             wired from ``i_awuser``      port 706 > key_store 14/614 > intake1 5/192 > top 2/88 > key_store 10/477                      268.9
-``key_store.o_flag_valid`` (6)     intake0, intake1, rekey                                               logic from ``i_s1_awuser``   port 706 > key_store 14/614 > intake1 5/192 > top 2/88 > key_store 10/477                      268.9
-``intake1.o_ar_kid`` (9)           key_store                                                             wired from ``i_aruser``      port 706 > key_store 14/614 > intake1 6/172 > key_store 13/571                                 282.9
-``csr.o_cmd_kid`` (9)              key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 9/395 > csr 6/210 > top 1/0                                                336.5
-``key_unit.o_cmd_allowed``         csr                                                                   logic from ``i_pwdata``      port 706 > key_unit 9/395 > csr 6/210 > top 1/0                                                336.5
-``read_lanes.o_done_tag`` (7)      intake0, intake1                                                      logic after a flop           read_lanes 7/457 > intake1 31/1515                                                             357.5
-``intake0.o_aw_kid`` (9)           key_store                                                             wired from ``i_awuser``      port 706 > key_store 15/565 > intake0 4/126 > key_store 13/581                                 367.4
-``intake0.o_wr_open``              key_store                                                             logic from ``i_s0_awuser``   port 706 > key_store 15/565 > intake0 4/126 > key_store 13/581                                 367.4
-``intake0.o_wr_line`` (71)         regulator, rekey                                                      logic after a flop           intake0 6/323 > rekey 16/630 > regulator 8/225 > tracker 20/783                                372.5
-``regulator.o_wr_adm_line`` (75)   read_lanes, rmw_engine, tracker, tweak_engine, write_lanes            logic from intake0           intake0 6/323 > rekey 16/630 > regulator 8/225 > tracker 20/783                                372.5
-``rekey.o_cand_remap`` (4)         regulator                                                             logic from intake0           intake0 6/323 > rekey 16/630 > regulator 8/225 > tracker 20/783                                372.5
-``intake0.o_ar_kid`` (9)           key_store                                                             wired from ``i_aruser``      port 706 > key_store 14/606 > intake0 2/73 > key_store 12/569                                  391.5
-``intake0.o_rd_open``              key_store                                                             logic from ``i_s0_aruser``   port 706 > key_store 14/606 > intake0 2/73 > key_store 12/569                                  391.5
-``intake1.o_wr_line`` (73)         regulator, rekey                                                      logic after a flop           intake1 6/320 > rekey 16/581 > regulator 8/255 > tracker 20/783                                394.6
-``rekey.o_cand_dst`` (4)           regulator                                                             logic from intake1           intake1 6/309 > rekey 11/512 > regulator 8/309 > tracker 20/783                                419.7
-``csr.o_cmd_we``                   key_unit                                                              logic from ``i_pwdata``      port 706 > key_unit 9/395 > csr 2/85 > key_unit 16/652                                         507.6
-``regulator.o_rd_grant`` (2)       csr, intake0, intake1                                                 logic from intake0           intake0 1/109 > rekey 12/554 > regulator 2/108 > intake0 27/1028                               534.7
-``rekey.o_cand_wait`` (4)          regulator                                                             logic from intake0           intake0 1/109 > rekey 12/554 > regulator 2/108 > intake0 27/1028                               534.7
-``regulator.o_wr_grant`` (2)       csr, intake0, intake1                                                 logic from intake1           intake1 6/311 > rekey 12/479 > regulator 3/163 > csr 16/845                                    536.7
-``csr.o_cmd_op`` (2)               key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/188 > csr 6/210 > top 1/0                                                543.0
-``rekey.o_cand_ptr_wait`` (4)      regulator                                                             logic from intake0           intake0 1/104 > rekey 11/508 > regulator 2/115 > intake0 27/1028                               579.0
-``key_store.o_info_xts256``        csr                                                                   logic from csr               csr 1/103 > key_store 13/589 > csr 4/235 > top 1/0                                             719.5
-``tracker.o_rmw_rel_cnt`` (4)      regulator                                                             logic after a flop           tracker 13/645 > regulator 24/957                                                              731.6
-``csr.o_rekey_ctrl_valid``         rekey                                                                 logic from ``i_paddr``       port 706 > csr 7/319 > rekey 16/538                                                            781.3
-``key_store.o_info_valid``         csr                                                                   logic from csr               csr 1/103 > key_store 15/581 > csr 3/168 > top 1/0                                             794.6
-``key_store.o_info_integrity``     csr                                                                   logic from csr               csr 1/92 > key_store 13/604 > csr 3/142 > top 1/0                                              808.4
-``read_lanes.o_rk1d_epoch``        key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/496 > key_store 18/895                                           818.6
-``tweak_engine.o_wk2_kid`` (9)     key_store                                                             logic from intake0           intake0 6/323 > rekey 16/630 > regulator 7/266 > tweak_engine 2/80 > key_store 3/181           821.7
-``read_lanes.o_rk1d_req``          key_store                                                             wired from ``i_r_valid``     ds_port 13/557 > top 1/45 > key_store 18/896                                                   846.9
-``tweak_engine.o_wk2_req``         key_store                                                             logic from intake0           intake0 6/323 > rekey 16/630 > regulator 8/225 > top 2/98 > tweak_engine 2/79 > key_store 3/99 847.8
-``intake0.o_wr_valid``             regulator, rekey                                                      logic after a flop           intake0 6/317 > top 2/62 > rekey 3/96 > regulator 8/229 > tracker 20/766                       864.6
-``intake1.o_wr_valid``             regulator, rekey                                                      logic after a flop           intake1 2/130 > regulator 13/542 > tracker 20/788                                              874.2
-``rekey.o_hole_line`` (34)         csr                                                                   logic from csr               csr 1/108 > rekey 9/379 > csr 5/262 > top 1/0                                                  897.7
-``regulator.o_rd_adm_line`` (51)   read_lanes, tracker, tweak_engine                                     logic from rekey             rekey 21/896 > regulator 8/257 > tracker 8/292                                                 900.1
-``key_store.o_flag_xts256`` (6)    intake0, intake1, rekey                                               logic from ``i_s1_aruser``   port 706 > key_store 14/628 > intake1 5/95                                                     905.0
-``tweak_engine.o_rk2_kid`` (9)     key_store                                                             wired from ``i_rd_kid``      rekey 21/896 > regulator 7/293 > key_store 6/231                                               913.6
-``rekey.o_hole_valid``             csr                                                                   logic from csr               csr 1/108 > rekey 7/294 > csr 7/326 > top 1/0                                                  919.2
-``key_store.o_flag_integrity`` (6) intake0, intake1, rekey                                               logic from ``i_s1_aruser``   port 706 > key_store 14/622 > intake1 3/90                                                     924.2
-``regulator.o_job_grant``          rekey                                                                 logic from intake0           intake0 6/317 > regulator 12/570 > rekey 15/533                                                924.9
-``csr.o_kd_we``                    key_unit                                                              logic from ``i_pwrite``      port 706 > csr 5/274 > key_unit 9/402                                                          952.3
-``ds_port.o_ar_ready``             tracker                                                               logic from ``i_m_arready``   port 706 > ds_port 3/126 > tracker 15/534                                                      968.5
-``intake1.o_rdb_tag`` (7)          read_lanes                                                            logic after a flop           intake1 14/656 > read_lanes 11/704                                                             969.5
-``tweak_engine.o_rk2_req``         key_store                                                             wired from ``i_rd_valid``    rekey 21/896 > regulator 8/257 > top 2/51 > key_store 3/127                                    971.5
-``intake0.o_rdb_tag`` (7)          read_lanes                                                            logic after a flop           intake0 12/541 > read_lanes 12/815                                                             973.8
-``csr.o_rekey_ctrl`` (4)           rekey                                                                 wired from ``i_pwdata``      port 706 > rekey 17/659                                                                        979.4
-``tracker.o_fetch_take``           rmw_engine                                                            logic from ``i_m_arready``   port 706 > ds_port 3/110 > tracker 6/209 > rmw_engine 9/301                                    1008.4
-``ds_port.o_w_ready``              write_lanes                                                           logic from ``i_m_wready``    port 706 > ds_port 4/168 > write_lanes 12/452                                                  1019.5
-``regulator.o_rd_adm_valid``       read_lanes, tracker, tweak_engine                                     logic from intake1           intake1 1/106 > rekey 13/562 > regulator 4/217 > tracker 9/414                                 1034.8
-``tracker.o_wr_adm_tag`` (7)       tweak_engine, write_lanes                                             logic from intake0           intake0 6/317 > regulator 12/553 > tracker 5/324 > tweak_engine 3/100                          1039.9
-``rekey.o_req_valid``              regulator                                                             logic from key_store         key_store 1/94 > rekey 2/40 > regulator 8/380 > tracker 20/764                                 1057.0
-``rekey.o_held``                   csr, key_unit                                                         logic after a flop           rekey 4/195 > key_unit 4/176 > csr 6/210 > top 1/0                                             1066.2
-``read_lanes.o_done_valid``        intake0, intake1                                                      logic after a flop           read_lanes 6/383 > intake0 19/886                                                              1075.1
-``tracker.o_wr_rel_cnt`` (4)       regulator                                                             logic after a flop           tracker 6/325 > regulator 24/921                                                               1085.4
-``key_unit.o_sw_k2`` (256)         key_store                                                             logic after a flop           key_unit 11/697 > key_store 9/489                                                              1117.2
-``read_lanes.o_rk1d_close``        key_store                                                             wired from ``i_r_fetch``     ds_port 1/104 > top 2/46 > read_lanes 3/175 > key_store 18/900                                 1119.3
-``regulator.o_wr_adm_port``        tracker                                                               logic from intake1           intake1 6/314 > rekey 12/533 > regulator 3/123 > tracker 6/248                                 1126.0
-``tweak_engine.o_wk2_epoch``       key_store                                                             logic from intake0           intake0 6/317 > regulator 12/550 > tweak_engine 2/75 > key_store 6/199                         1192.6
-``tracker.o_job_rel_cnt`` (2)      regulator                                                             logic after a flop           tracker 11/554 > regulator 15/568                                                              1208.6
-``key_unit.o_sts`` (6)             csr, rekey                                                            logic from key_store         key_store 1/101 > key_unit 2/81 > csr 4/232 > top 1/0                                          1232.8
-``key_unit.o_sw_k1`` (256)         key_store                                                             logic after a flop           key_unit 11/677 > key_store 9/382                                                              1243.6
-``csr.o_kd_idx`` (4)               key_unit                                                              wired from ``i_paddr``       port 706 > key_unit 9/365                                                                      1262.9
-``key_unit.o_kd_allowed``          csr                                                                   logic after a flop           key_unit 4/202 > csr 5/177 > top 1/0                                                           1268.1
-``tweak_engine.o_rt_start``        tracker                                                               logic after a flop           tweak_engine 2/134 > tracker 24/916                                                            1284.0
-``tracker.o_wr_adm_tag``           tweak_engine, write_lanes                                             wired from ``i_wr_adm_line`` intake0 6/317 > regulator 12/553 > write_lanes 3/94                                            1338.6
-``regulator.o_wr_adm_mask`` (64)   rmw_engine                                                            logic from intake0           intake0 6/317 > regulator 12/552 > rmw_engine 4/126                                            1339.3
-``write_lanes.o_out_data`` (512)   ds_port                                                               logic after a flop           write_lanes 20/876 > ds_port 5/119                                                             1348.9
-``write_lanes.o_out_mac`` (32)     ds_port                                                               logic after a flop           write_lanes 20/876 > ds_port 5/119                                                             1348.9
-``write_lanes.o_out_tag`` (8)      ds_port                                                               logic after a flop           write_lanes 20/876 > ds_port 3/59                                                              1398.4
-``regulator.o_wr_adm_data`` (512)  rmw_engine, write_lanes                                               logic from intake1           intake1 6/314 > regulator 10/490 > rmw_engine 4/128                                            1401.3
-``write_lanes.o_out_line`` (34)    ds_port                                                               logic after a flop           write_lanes 20/875 > ds_port 2/34                                                              1434.8
-``read_lanes.o_rk1d_kid`` (9)      key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/530 > key_store 3/190                                            1448.1
-``read_lanes.o_rmac_kid`` (9)      key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/530 > key_store 3/187                                            1451.0
-``read_lanes.o_query_tag`` (7)     mac_check                                                             logic after a flop           read_lanes 5/273 > mac_check 15/619                                                            1451.0
-``csr.o_kd_wdata`` (32)            key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 4/167                                                                      1460.5
-``key_unit.o_sw_mac`` (256)        key_store                                                             logic after a flop           key_unit 8/394 > key_store 9/431                                                               1478.0
-``key_unit.o_sw_k1d`` (256)        key_store                                                             logic after a flop           key_unit 8/393 > key_store 9/425                                                               1484.9
-``ds_port.o_r_valid``              read_lanes, tracker                                                   logic after a flop           ds_port 13/557 > top 1/45 > read_lanes 1/43 > rmw_engine 5/182                                 1507.2
-``read_lanes.o_t0_req``            rmw_engine                                                            logic from ds_port           ds_port 13/557 > top 1/45 > read_lanes 1/43 > rmw_engine 5/182                                 1507.2
-``read_lanes.o_rmac_epoch``        key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/509 > key_store 4/160                                            1540.7
-``read_lanes.o_rmac_req``          key_store                                                             logic from ds_port           ds_port 12/552 > top 1/43 > read_lanes 1/40 > key_store 3/123                                  1545.1
-``csr.o_cmd_xts256``               key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/82                                                                       1546.9
-``csr.o_cmd_integrity``            key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/81                                                                       1547.0
-``rekey.o_req_line`` (2)           regulator                                                             wired from ``i_epoch``       key_store 1/125 > regulator 1/63 > tracker 16/596                                              1551.3
-``key_unit.o_sw_req``              key_store                                                             logic after a flop           key_unit 7/338 > key_store 10/334                                                              1661.5
-``tweak_engine.o_rk2_epoch``       key_store                                                             wired from ``i_rd_epoch``    csr 1/103 > regulator 7/382 > key_store 6/170                                                  1679.3
-``read_lanes.o_done_err``          intake0, intake1                                                      logic after a flop           read_lanes 8/383 > intake1 7/281                                                               1680.2
-``ds_port.o_err_valid``            csr                                                                   logic after a flop           ds_port 4/201 > csr 10/445                                                                     1687.5
-``read_lanes.o_t0_tag`` (4)        rmw_engine                                                            wired from ``i_r_tag``       ds_port 1/135 > rmw_engine 12/478                                                              1720.5
-``regulator.o_rd_adm_port``        read_lanes, tracker                                                   logic from csr               csr 1/103 > regulator 7/364 > tracker 4/142                                                    1735.7
-``read_lanes.o_done_data`` (512)   intake0, intake1                                                      logic after a flop           read_lanes 10/472 > intake1 4/131                                                              1741.9
-``key_unit.o_sw_valid``            key_store                                                             logic after a flop           key_unit 5/272 > key_store 8/317                                                               1756.0
-``read_lanes.o_query_fetch``       mac_check                                                             logic after a flop           read_lanes 4/190 > mac_check 11/382                                                            1761.2
-``write_lanes.o_out_valid``        ds_port                                                               logic after a flop           write_lanes 4/243 > ds_port 8/310                                                              1791.3
-``intake0.o_wr_data`` (512)        regulator                                                             logic after a flop           intake0 6/312 > regulator 2/100 > rmw_engine 4/128                                             1793.7
-``ds_port.o_b_valid``              tracker                                                               logic after a flop           ds_port 2/132 > tracker 9/398                                                                  1804.3
-``intake1.o_wr_data`` (512)        regulator                                                             logic after a flop           intake1 6/309 > regulator 1/72 > rmw_engine 4/138                                              1825.5
-``read_lanes.o_fetch_tag`` (4)     rmw_engine                                                            logic after a flop           read_lanes 7/457 > rmw_engine 1/0                                                              1840.0
-``read_lanes.o_rdb_data`` (512)    intake0, intake1                                                      logic after a flop           read_lanes 8/378 > intake1 4/126                                                               1840.9
-``intake1.o_wr_mask`` (64)         regulator                                                             logic after a flop           intake1 6/305 > regulator 2/53 > rmw_engine 4/127                                              1849.7
-``rmw_engine.o_fetch_line`` (34)   tracker                                                               logic after a flop           rmw_engine 9/392 > tracker 4/102                                                               1850.7
-``read_lanes.o_fetch_data`` (512)  rmw_engine                                                            logic after a flop           read_lanes 10/468 > rmw_engine 1/0                                                             1855.1
-``intake0.o_wr_mask`` (64)         regulator                                                             logic after a flop           intake0 5/264 > regulator 3/89 > rmw_engine 4/126                                              1865.5
-``write_lanes.o_rmw_read_en``      rmw_engine                                                            logic after a flop           write_lanes 2/123 > rmw_engine 7/276                                                           1934.2
-``read_lanes.o_fetch_err``         rmw_engine                                                            logic after a flop           read_lanes 8/383 > rmw_engine 1/0                                                              1934.5
-``read_lanes.o_beat_line`` (34)    mac_check                                                             logic after a flop           read_lanes 7/372 > mac_check 1/0                                                               1961.6
-``write_lanes.o_fwd_data`` (512)   read_lanes                                                            logic after a flop           write_lanes 6/332 > read_lanes 1/0                                                             1970.6
-``write_lanes.o_mkey_we``          mac_gen                                                               logic after a flop           write_lanes 2/133 > mac_gen 2/163                                                              2007.0
-``read_lanes.o_fetch_valid``       rmw_engine                                                            logic after a flop           read_lanes 5/255 > rmw_engine 2/31                                                             2048.0
-``write_lanes.o_wmac_req``         key_store                                                             logic after a flop           write_lanes 2/129 > key_store 3/123                                                            2051.1
-``ds_port.o_err``                  csr                                                                   logic after a flop           ds_port 3/153 > csr 3/94                                                                       2087.1
-``read_lanes.o_query_valid``       mac_check                                                             logic after a flop           read_lanes 3/150 > mac_check 3/100                                                             2093.5
-``read_lanes.o_fetch_cause`` (4)   rmw_engine                                                            wired from ``i_cause``       mac_check 1/103 > rmw_engine 1/0                                                               2229.2
-================================== ===================================================================== ============================ ============================================================================================== ==========
+================================== ===================================================================== ============================ =============================================================================================== ==========
+Signal (bits)                      To                                                                    Driver                       Worst path (cells/ps per unit)                                                                  Slack (ps)
+================================== ===================================================================== ============================ =============================================================================================== ==========
+``intake0.o_rdb_req``              read_lanes                                                            logic after a flop           intake0 24/1143 > read_lanes 3/148 > intake1 22/1022                                            30.9
+``read_lanes.o_rdb_gnt`` (2)       intake0, intake1                                                      logic from intake0           intake0 24/1143 > read_lanes 3/148 > intake1 22/1022                                            30.9
+``intake1.o_rdb_req``              read_lanes                                                            logic after a flop           intake1 22/1103 > read_lanes 3/111 > intake0 24/1023                                            97.6
+``intake1.o_wr_line`` (73)         regulator, rekey                                                      logic after a flop           intake1 6/322 > rekey 18/700 > regulator 8/256 > tracker 20/783                                 272.9
+``regulator.o_wr_adm_line`` (75)   read_lanes, rmw_engine, tracker, tweak_engine, write_lanes            logic from intake1           intake1 6/322 > rekey 18/700 > regulator 8/256 > tracker 20/783                                 272.9
+``rekey.o_cand_remap`` (4)         regulator                                                             logic from intake1           intake1 6/322 > rekey 18/700 > regulator 8/256 > tracker 20/783                                 272.9
+``intake0.o_wr_line`` (71)         regulator, rekey                                                      logic after a flop           intake0 7/363 > rekey 18/679 > regulator 8/224 > tracker 20/783                                 284.8
+``csr.o_cmd_kid`` (9)              key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 9/395 > csr 6/210 > top 1/0                                                 336.5
+``key_unit.o_cmd_allowed``         csr                                                                   logic from ``i_pwdata``      port 706 > key_unit 9/395 > csr 6/210 > top 1/0                                                 336.5
+``regulator.o_wr_adm_valid``       key_store, read_lanes, rmw_engine, tracker, tweak_engine, write_lanes logic from intake1           intake1 6/322 > rekey 18/700 > regulator 8/256 > top 2/98 > write_lanes 2/561                   366.1
+``rekey.o_cand_dst`` (4)           regulator                                                             logic from intake0           intake0 7/359 > rekey 11/577 > regulator 6/235 > tracker 20/783                                 380.3
+``read_lanes.o_done_tag`` (7)      intake0, intake1                                                      logic after a flop           read_lanes 7/448 > intake1 34/1481                                                              415.2
+``regulator.o_wr_grant`` (2)       csr, intake0, intake1                                                 logic from intake1           intake1 6/312 > rekey 12/517 > regulator 3/172 > csr 16/847                                     485.7
+``rekey.o_cand_wait`` (4)          regulator                                                             logic from intake1           intake1 6/312 > rekey 12/517 > regulator 3/172 > csr 16/847                                     485.7
+``csr.o_cmd_we``                   key_unit                                                              logic from ``i_pwdata``      port 706 > key_unit 9/395 > csr 2/85 > key_unit 16/652                                          507.6
+``csr.o_cmd_op`` (2)               key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/190 > csr 6/210 > top 1/0                                                 541.0
+``regulator.o_rd_grant`` (2)       csr, intake0, intake1                                                 logic from intake0           intake0 1/114 > rekey 10/555 > regulator 2/118 > intake0 23/982                                 574.6
+``intake0.o_rdb_tag`` (7)          read_lanes                                                            logic after a flop           intake0 21/976 > read_lanes 12/726                                                              627.9
+``intake1.o_rdb_tag`` (7)          read_lanes                                                            logic after a flop           intake1 20/950 > read_lanes 12/745                                                              634.5
+``rekey.o_cand_ptr_wait`` (4)      regulator                                                             logic from intake0           intake0 7/357 > rekey 8/356 > regulator 4/139 > csr 16/844                                      637.9
+``tweak_engine.o_wk2_kid`` (9)     key_store                                                             logic from intake1           intake1 6/322 > rekey 19/708 > regulator 7/302 > tweak_engine 2/74 > key_store 7/241            688.0
+``intake1.o_ar_kid`` (9)           key_store                                                             wired from ``i_aruser``      port 706 > key_store 14/623 > intake1 10/325                                                    688.6
+``key_store.o_flag_valid`` (6)     intake0, intake1, rekey                                               logic from ``i_s1_aruser``   port 706 > key_store 14/623 > intake1 10/325                                                    688.6
+``intake0.o_ar_kid`` (9)           key_store                                                             wired from ``i_aruser``      port 706 > key_store 14/600 > intake0 10/334                                                    703.2
+``tracker.o_rmw_rel_cnt`` (4)      regulator                                                             logic after a flop           tracker 13/645 > regulator 24/957                                                               731.6
+``key_store.o_info_xts256``        csr                                                                   logic from csr               csr 1/103 > key_store 13/567 > csr 4/235 > top 1/0                                              741.3
+``tweak_engine.o_wk2_req``         key_store                                                             logic from intake1           intake1 6/322 > rekey 18/700 > regulator 8/256 > top 2/98 > tweak_engine 2/78 > key_store 3/106 743.6
+``regulator.o_job_grant``          rekey                                                                 logic from intake0           intake0 7/357 > regulator 12/572 > rekey 16/630                                                 787.0
+``csr.o_rekey_ctrl_valid``         rekey                                                                 logic from ``i_paddr``       port 706 > csr 7/319 > rekey 14/498                                                             809.0
+``intake1.o_aw_kid`` (9)           key_store                                                             wired from ``i_awuser``      port 706 > key_store 15/587 > intake1 9/227                                                     814.3
+``intake1.o_wr_valid``             regulator, rekey                                                      logic after a flop           intake1 6/315 > top 2/44 > rekey 4/118 > regulator 8/256 > tracker 20/783                       817.8
+``key_store.o_info_integrity``     csr                                                                   logic from csr               csr 1/103 > key_store 13/570 > csr 3/142 > top 1/0                                              831.5
+``key_store.o_info_valid``         csr                                                                   logic from csr               csr 1/92 > key_store 14/553 > csr 3/168 > top 1/0                                               833.4
+``intake0.o_wr_valid``             regulator, rekey                                                      logic after a flop           intake0 7/357 > top 2/61 > rekey 2/79 > regulator 8/228 > tracker 20/766                        843.1
+``read_lanes.o_rk1d_epoch``        key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/508 > key_store 18/842                                            847.6
+``key_store.o_flag_xts256`` (6)    intake0, intake1, rekey                                               logic from ``i_s1_aruser``   port 706 > key_store 13/631 > intake1 6/121                                                     875.7
+``rekey.o_hole_line`` (34)         csr                                                                   logic from csr               csr 1/94 > rekey 10/389 > csr 6/284 > top 1/0                                                   880.2
+``read_lanes.o_rk1d_req``          key_store                                                             wired from ``i_r_valid``     ds_port 13/557 > top 1/44 > key_store 18/848                                                    884.1
+``key_store.o_flag_integrity`` (6) intake0, intake1, rekey                                               logic from ``i_s1_aruser``   port 706 > key_store 14/640 > intake1 5/102                                                     886.2
+``intake0.o_aw_kid`` (9)           key_store                                                             wired from ``i_awuser``      port 706 > key_store 14/597 > intake0 5/102                                                     928.6
+``rekey.o_hole_valid``             csr                                                                   logic from csr               csr 1/106 > rekey 7/286 > csr 7/327 > top 1/0                                                   928.6
+``csr.o_kd_we``                    key_unit                                                              logic from ``i_pwrite``      port 706 > csr 5/274 > key_unit 9/402                                                           952.3
+``ds_port.o_ar_ready``             tracker                                                               logic from ``i_m_arready``   port 706 > ds_port 3/126 > tracker 15/534                                                       968.5
+``csr.o_rekey_ctrl`` (4)           rekey                                                                 wired from ``i_pwdata``      port 706 > rekey 17/646                                                                         980.4
+``regulator.o_rd_adm_line`` (51)   read_lanes, tracker, tweak_engine                                     logic from rekey             rekey 20/808 > regulator 8/261 > tracker 8/292                                                  983.6
+``tracker.o_wr_adm_tag`` (7)       tweak_engine, write_lanes                                             logic from intake0           intake0 7/357 > regulator 12/553 > tracker 5/324 > tweak_engine 3/100                           1000.2
+``tweak_engine.o_rk2_kid`` (9)     key_store                                                             wired from ``i_rd_kid``      rekey 20/808 > regulator 6/293 > key_store 3/201                                                1000.3
+``tracker.o_fetch_take``           rmw_engine                                                            logic from ``i_m_arready``   port 706 > ds_port 3/110 > tracker 6/209 > rmw_engine 9/301                                     1008.4
+``ds_port.o_w_ready``              write_lanes                                                           logic from ``i_m_wready``    port 706 > ds_port 4/168 > write_lanes 12/452                                                   1019.5
+``regulator.o_rd_adm_valid``       read_lanes, tracker, tweak_engine                                     logic from intake0           intake0 1/114 > rekey 10/555 > regulator 3/212 > tracker 9/414                                  1039.6
+``tweak_engine.o_rk2_req``         key_store                                                             wired from ``i_rd_valid``    rekey 20/808 > regulator 8/261 > top 2/53 > key_store 3/128                                     1052.0
+``rekey.o_req_valid``              regulator                                                             logic from key_store         key_store 1/94 > rekey 2/40 > regulator 8/380 > tracker 20/764                                  1057.0
+``regulator.o_wr_adm_port``        tracker                                                               logic from intake1           intake1 6/311 > rekey 14/591 > regulator 3/130 > tracker 6/252                                  1060.4
+``tracker.o_wr_rel_cnt`` (4)       regulator                                                             logic after a flop           tracker 6/325 > regulator 24/921                                                                1085.4
+``rekey.o_held``                   csr, key_unit                                                         logic after a flop           rekey 3/159 > key_unit 4/175 > csr 6/210 > top 1/0                                              1103.1
+``key_unit.o_sw_k2`` (256)         key_store                                                             logic after a flop           key_unit 11/697 > key_store 9/489                                                               1117.2
+``read_lanes.o_done_valid``        intake0, intake1                                                      logic after a flop           read_lanes 6/417 > intake0 18/790                                                               1126.1
+``read_lanes.o_rk1d_close``        key_store                                                             wired from ``i_r_fetch``     ds_port 1/104 > top 2/47 > read_lanes 3/175 > key_store 18/852                                  1153.7
+``tweak_engine.o_wk2_epoch``       key_store                                                             logic from intake0           intake0 7/357 > regulator 12/553 > tweak_engine 2/78 > key_store 6/167                          1179.5
+``tracker.o_job_rel_cnt`` (2)      regulator                                                             logic after a flop           tracker 11/554 > regulator 15/568                                                               1208.6
+``key_unit.o_sts`` (6)             csr, rekey                                                            logic from key_store         key_store 1/101 > key_unit 2/81 > csr 4/232 > top 1/0                                           1232.8
+``key_unit.o_sw_k1`` (256)         key_store                                                             logic after a flop           key_unit 11/677 > key_store 9/383                                                               1243.1
+``csr.o_kd_idx`` (4)               key_unit                                                              wired from ``i_paddr``       port 706 > key_unit 9/365                                                                       1262.9
+``key_unit.o_kd_allowed``          csr                                                                   logic after a flop           key_unit 4/202 > csr 5/177 > top 1/0                                                            1268.1
+``tweak_engine.o_rt_start``        tracker                                                               logic after a flop           tweak_engine 2/134 > tracker 24/916                                                             1284.0
+``tracker.o_wr_adm_tag``           tweak_engine, write_lanes                                             wired from ``i_wr_adm_line`` intake0 7/357 > regulator 12/553 > write_lanes 3/94                                             1299.0
+``regulator.o_wr_adm_mask`` (64)   rmw_engine                                                            logic from intake0           intake0 7/357 > regulator 12/552 > rmw_engine 4/126                                             1299.8
+``write_lanes.o_out_data`` (512)   ds_port                                                               logic after a flop           write_lanes 20/876 > ds_port 5/119                                                              1348.9
+``write_lanes.o_out_mac`` (32)     ds_port                                                               logic after a flop           write_lanes 20/876 > ds_port 5/119                                                              1348.9
+``regulator.o_wr_adm_data`` (512)  rmw_engine, write_lanes                                               logic from intake0           intake0 7/357 > regulator 10/483 > rmw_engine 4/128                                             1366.7
+``write_lanes.o_out_tag`` (8)      ds_port                                                               logic after a flop           write_lanes 20/876 > ds_port 3/59                                                               1398.4
+``read_lanes.o_rmac_kid`` (9)      key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/523 > key_store 6/264                                             1422.2
+``read_lanes.o_rk1d_kid`` (9)      key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/524 > key_store 7/244                                             1431.2
+``write_lanes.o_out_line`` (34)    ds_port                                                               logic after a flop           write_lanes 20/875 > ds_port 2/34                                                               1434.8
+``read_lanes.o_query_tag`` (7)     mac_check                                                             logic after a flop           read_lanes 5/273 > mac_check 15/619                                                             1451.0
+``csr.o_kd_wdata`` (32)            key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 4/169                                                                       1459.4
+``key_unit.o_sw_mac`` (256)        key_store                                                             logic after a flop           key_unit 8/394 > key_store 9/429                                                                1479.8
+``key_unit.o_sw_k1d`` (256)        key_store                                                             logic after a flop           key_unit 9/443 > key_store 9/378                                                                1481.3
+``read_lanes.o_rmac_epoch``        key_store                                                             logic from ds_port           ds_port 1/135 > read_lanes 12/496 > key_store 6/217                                             1495.9
+``ds_port.o_r_valid``              read_lanes, tracker                                                   logic after a flop           ds_port 13/557 > top 1/44 > read_lanes 1/42 > rmw_engine 5/182                                  1509.4
+``read_lanes.o_t0_req``            rmw_engine                                                            logic from ds_port           ds_port 13/557 > top 1/44 > read_lanes 1/42 > rmw_engine 5/182                                  1509.4
+``csr.o_cmd_xts256``               key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/82                                                                        1546.9
+``csr.o_cmd_integrity``            key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/81                                                                        1547.1
+``read_lanes.o_rmac_req``          key_store                                                             logic from ds_port           ds_port 12/552 > top 1/41 > read_lanes 1/39 > key_store 3/123                                   1547.1
+``rekey.o_req_line`` (2)           regulator                                                             wired from ``i_epoch``       key_store 1/114 > regulator 1/59 > tracker 16/596                                               1565.9
+``read_lanes.o_done_err``          intake0, intake1                                                      logic after a flop           read_lanes 8/383 > intake0 7/283                                                                1678.6
+``ds_port.o_err_valid``            csr                                                                   logic after a flop           ds_port 4/201 > csr 10/445                                                                      1687.5
+``key_unit.o_sw_req``              key_store                                                             logic after a flop           key_unit 7/338 > key_store 9/292                                                                1703.6
+``tweak_engine.o_rk2_epoch``       key_store                                                             wired from ``i_rd_epoch``    csr 1/103 > regulator 7/382 > key_store 5/155                                                   1705.3
+``regulator.o_wr_adm_job``         key_store                                                             logic from top               top 1/107 > key_store 12/514                                                                    1712.4
+``read_lanes.o_t0_tag`` (4)        rmw_engine                                                            wired from ``i_r_tag``       ds_port 1/135 > rmw_engine 12/478                                                               1720.5
+``regulator.o_rd_adm_port``        read_lanes, tracker                                                   logic from csr               csr 1/103 > regulator 7/364 > tracker 4/142                                                     1735.7
+``read_lanes.o_done_data`` (512)   intake0, intake1                                                      logic after a flop           read_lanes 10/472 > intake1 4/132                                                               1740.9
+``intake0.o_wr_data`` (512)        regulator                                                             logic after a flop           intake0 7/351 > regulator 2/100 > rmw_engine 4/128                                              1754.5
+``key_unit.o_sw_valid``            key_store                                                             logic after a flop           key_unit 5/272 > key_store 8/317                                                                1756.0
+``read_lanes.o_query_fetch``       mac_check                                                             logic after a flop           read_lanes 4/190 > mac_check 11/382                                                             1761.2
+``intake0.o_old_pending``          key_store                                                             logic after a flop           intake0 3/204 > top 1/36 > key_store 9/320                                                      1773.9
+``intake1.o_old_pending``          key_store                                                             logic from intake0           intake0 3/204 > top 1/36 > key_store 9/320                                                      1773.9
+``write_lanes.o_out_valid``        ds_port                                                               logic after a flop           write_lanes 4/243 > ds_port 8/310                                                               1791.3
+``ds_port.o_b_valid``              tracker                                                               logic after a flop           ds_port 2/132 > tracker 9/398                                                                   1804.3
+``intake1.o_wr_data`` (512)        regulator                                                             logic after a flop           intake1 6/311 > regulator 1/74 > rmw_engine 4/128                                               1820.8
+``intake0.o_wr_mask`` (64)         regulator                                                             logic after a flop           intake0 6/303 > regulator 3/89 > rmw_engine 4/126                                               1826.0
+``read_lanes.o_rdb_data`` (512)    intake0, intake1                                                      logic after a flop           read_lanes 8/378 > intake0 4/126                                                                1840.5
+``read_lanes.o_fetch_tag`` (4)     rmw_engine                                                            logic after a flop           read_lanes 7/456 > rmw_engine 1/0                                                               1841.5
+``intake1.o_wr_mask`` (64)         regulator                                                             logic after a flop           intake1 6/312 > regulator 2/53 > rmw_engine 4/127                                               1843.4
+``rmw_engine.o_fetch_line`` (34)   tracker                                                               logic after a flop           rmw_engine 9/392 > tracker 4/102                                                                1850.7
+``read_lanes.o_fetch_data`` (512)  rmw_engine                                                            logic after a flop           read_lanes 10/468 > rmw_engine 1/0                                                              1855.1
+``write_lanes.o_rmw_read_en``      rmw_engine                                                            logic after a flop           write_lanes 2/123 > rmw_engine 7/276                                                            1934.2
+``read_lanes.o_fetch_err``         rmw_engine                                                            logic after a flop           read_lanes 8/383 > rmw_engine 1/0                                                               1934.5
+``intake0.o_rd_line``              regulator                                                             logic from key_store         key_store 1/114 > intake0 1/45 > regulator 2/73 > key_store 6/171                               1941.3
+``intake1.o_rd_line``              regulator                                                             logic from key_store         key_store 1/114 > intake1 1/45 > regulator 1/52 > key_store 6/171                               1961.5
+``read_lanes.o_beat_line`` (34)    mac_check                                                             logic after a flop           read_lanes 7/372 > mac_check 1/0                                                                1961.6
+``write_lanes.o_fwd_data`` (512)   read_lanes                                                            logic after a flop           write_lanes 6/332 > read_lanes 1/0                                                              1970.6
+``write_lanes.o_mkey_we``          mac_gen                                                               logic after a flop           write_lanes 2/133 > mac_gen 2/163                                                               2007.0
+``read_lanes.o_fetch_valid``       rmw_engine                                                            logic after a flop           read_lanes 5/255 > rmw_engine 2/31                                                              2048.0
+``write_lanes.o_wmac_req``         key_store                                                             logic after a flop           write_lanes 2/131 > key_store 3/123                                                             2049.1
+``ds_port.o_err``                  csr                                                                   logic after a flop           ds_port 3/153 > csr 3/94                                                                        2087.1
+``read_lanes.o_query_valid``       mac_check                                                             logic after a flop           read_lanes 3/150 > mac_check 3/100                                                              2093.5
+``read_lanes.o_fetch_cause`` (4)   rmw_engine                                                            wired from ``i_cause``       mac_check 1/103 > rmw_engine 1/0                                                                2229.2
+================================== ===================================================================== ============================ =============================================================================================== ==========
 
 Share regulator
 ---------------
