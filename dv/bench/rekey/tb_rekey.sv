@@ -281,7 +281,7 @@ module tb_rekey;
       if (longint'(cfg.base) + longint'(cfg.lines) > LINE_SPACE) return C_PAST_TOP;
       return C_OK;
     end
-    if (command == CMD_STOP) return (m_state == S_RUNNING && !m_stopping) ? C_OK : C_BAD_STATE;
+    if (command == CMD_STOP) return m_state == S_RUNNING ? C_OK : C_BAD_STATE;
     if (command == CMD_RESUME) begin
       if (m_state != S_STOPPED) return C_BAD_STATE;
       if (m_holes.size() == HOLE_ENTRIES) return C_HOLES_FULL;
