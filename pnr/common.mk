@@ -41,7 +41,7 @@ export POST_FLOORPLAN_TCL = $(PNR_DIR)/reset_timed.tcl
 export LEC_CHECK = 0
 export SKIP_INCREMENTAL_REPAIR = 1
 
-# Setup slack at WC and hold slack at BC, read by pnr/report.py
+# Setup and hold slack at both corners, read by pnr/report.py
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_slack.tcl
 
 # FLOORPLAN DEFAULTS

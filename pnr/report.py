@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 import json
+import math
 import sys
 from pathlib import Path
+
+SLACKS = [("setup_ws", "WC"), ("setup_tns", "WC"), ("hold_ws", "WC"), ("setup_ws", "BC"), ("hold_ws", "BC")]
 
 
 def read_json(path, keys):
@@ -15,7 +18,15 @@ def read_corners(path):
         fields = line.split()
         if len(fields) != 3 or fields[0] not in ("setup_ws", "setup_tns", "hold_ws", "hold_tns"):
             raise ValueError(f"{path}: unparsed line '{line}'")
-        slack[(fields[0], fields[1])] = float(fields[2])
+        value = float(fields[2])
+
+        # OpenSTA gives 1e30 for a corner without a timed path, which is no figure at all
+        if not math.isfinite(value) or abs(value) >= 1e29:
+            raise ValueError(f"{path}: no figure in '{line}'")
+        slack[(fields[0], fields[1])] = value
+    missing = [f"{kind} {corner}" for kind, corner in SLACKS if (kind, corner) not in slack]
+    if missing:
+        raise ValueError(f"{path}: no {', '.join(missing)}")
     return slack
 
 
@@ -37,37 +48,40 @@ def unit_row(build, unit):
     ])
     slack = read_corners(reports / "6_corner_slack.rpt")
     wall, peak_kb = (build / unit / "time.txt").read_text().split()
-    return [
+    drc = int(route["detailedroute__route__drc_errors"])
+
+    # Judged on the values as read, because a slack of -0.04 ps prints as -0.0
+    passed = drc == 0 and all(slack[key] >= 0 for key in SLACKS if key[0] != "setup_tns")
+    row = [
         unit,
         str(final["finish__design__instance__count__stdcell"]),
         str(final["finish__design__instance__count__macros"]),
         f"{final['finish__design__core__area']:.0f}",
         f"{100 * final['finish__design__instance__utilization']:.1f}",
-        f"{slack[('setup_ws', 'WC')]:.1f}",
-        f"{slack[('setup_tns', 'WC')]:.1f}",
-        f"{slack[('hold_ws', 'BC')]:.1f}",
-        str(route["detailedroute__route__drc_errors"]),
+        *(f"{slack[key]:.1f}" for key in SLACKS),
+        str(drc),
         str(route["detailedroute__route__wirelength"]),
         f"{float(wall) / 60:.0f}",
         f"{int(peak_kb) // 1024}",
     ]
+    return row, passed
 
 
 def main():
     build = Path(sys.argv[1])
-    header = ["unit", "cells", "macros", "core um2", "util %", "WNS WC", "TNS WC", "hold BC",
-              "DRC", "wire um", "min", "peak MB"]
+    header = ["unit", "cells", "macros", "core um2", "util %", "setup WC", "TNS WC", "hold WC",
+              "setup BC", "hold BC", "DRC", "wire um", "min", "peak MB"]
     rows = [header]
     failed = []
     for unit in sys.argv[2:]:
         try:
-            row = unit_row(build, unit)
+            row, passed = unit_row(build, unit)
         except (OSError, KeyError, ValueError) as error:
             print(f"{unit}: report incomplete ({error})")
             failed.append(unit)
             continue
         rows.append(row)
-        if float(row[5]) < 0 or float(row[7]) < 0 or int(row[8]) != 0:
+        if not passed:
             failed.append(unit)
     widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
     for row in rows:
