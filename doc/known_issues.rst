@@ -8,7 +8,7 @@ Missed targets
 
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48, and the test holds them to that. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
-- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out with its clock gates on this release's RTL, on the third run, after earlier runs on this and earlier releases were killed for memory (see the README).
+- The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out with its clock gates on the RTL of ``ddfbbc9`` on the second run, after the first was killed for memory in detailed route (see the README).
 - The hazard CAM is laid out only at a reduced size of 16 tags (8 read tags), where it routes with 0 violations and positive setup and hold slack at both corners (``make pnr``). Two runs at 32 tags did not finish. Both reached global route with 28,018 instances at 40.4% utilisation, +870.9 ps of setup slack and +19.3 ps of hold slack. The first was stopped in pin access of detailed route to leave the memory to the key unit, and the second was killed for memory at 9.2 GB early in the third pass of detailed route. The full CAM of 272 tags is not laid out.
 - The encrypt and inverse AES rounds are laid out only as leaves, round 2 of each between two flops of its pipe, timed by the leaf SDC. The whole pipes are not laid out. The first run of the inverse round in release 1.1 and the first run of the CAM at 16 tags were killed for memory by the kernel in detailed route while the machine was shared with CI and mutant runs, and their second runs finished.
 - The units that forwarding changed other than the CSR block (the tracker, the write and read lanes) are beyond the layout budget, and their timing rests on ``make synth``.
@@ -22,12 +22,13 @@ Not built or not run
 --------------------
 
 - One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
-- Clock gating (release 1.4) has these limits. The key unit's layout routed only on its third run, because the first two were killed for memory in detailed route on the shared machine. Its power (``make power``) comes from one test and seed (``ku_program``, seed 1) at the TT corner with zero-delay activity, so glitch power is not in it, and no other gated unit is laid out or has a power figure. The CSR block, which gained CG_CTRL, was not laid out again. The flop bits of ``cg_flop_bits`` come from the elaborated RTL, which keeps register arrays as flops on the free-running clock, leaves out the RAM arrays that synthesis maps to register files and drops flops that are never read, so its counts differ a little from the flops of ``make synth`` (tweak engine free-running bits 857 against 472). The figure traffic offers full-line reads and writes only, with no read-modify-write.
+- Clock gating (release 1.4) has these limits. The key unit's layout routed only on its second run, because the first was killed for memory in detailed route on the shared machine. Its power (``make power``) was taken on the release 1.4 layout of the same RTL, not on the new one, and comes from one test and seed (``ku_program``, seed 1) at the TT corner with zero-delay activity, so glitch power is not in it. No other gated unit is laid out or has a power figure. The CSR block, which gained CG_CTRL, was not laid out again. The flop bits of ``cg_flop_bits`` come from the elaborated RTL, which keeps register arrays as flops on the free-running clock, leaves out the RAM arrays that synthesis maps to register files and drops flops that are never read, so its counts differ a little from the flops of ``make synth`` (tweak engine free-running bits 857 against 472). The figure traffic offers full-line reads and writes only, with no read-modify-write.
 - The twin unit benches repeat code. The tweak engine and write lanes benches share about 20 runs of six or more lines (the twin compare and the edge count checks), and the key store, write lanes and read lanes benches each repeat their own check blocks for the gated and the open copy. They were not folded into shared code for this release, because any edit of a bench makes CI run its mutant rows again, and the release's full mutant run was made on these benches.
 - ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test and is proved equivalent by identical netlists, not by eqy. Its change reaches only the side bits of the pipe's stage registers, and the pipe's side outputs are left open in ``ime_mac_core``, whose own ``o_side`` comes from its side chain. ``EQUIV_SAME=1 dv/mutants/equiv.sh m94 ime_mac_core`` flattens both sides, cuts the flops into bits, drops what reaches no output and finds the two netlists the same but for source attributes (23,140 cells, 34 s). The same check tells ``m93`` apart by one gate. The eqy runs did not finish: the hierarchical one proved 27,367 of 27,370 partitions but not the dead bits, and the flattened one with ``abc pdr`` was stopped with 1,803 of 13,385 partitions proved and none failed.
 - The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.
 - The key unit's command gate is open for the whole command, including entropy waits and the drain, as the plan gives it. Its words load only in the check, expand and finish states, so a narrower enable would save more.
 - With forwarding, ``murphi/line_order.m`` fits five minutes only at one line. ``make model`` runs it at one line with forwarding and again, from a copy made by sed, at two lines with forwarding off, which has the states of the model before forwarding. Forwarding across two lines, and a write tag reused by a write of another line, are not model-checked.
+- The layouts of the regulator of release 1.2, the CSR block of release 1.3 (before CG_CTRL), the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round were made before ``pnr/report.py`` read hold at WC and setup at BC, and they were not laid out again on this release. Only their setup at WC and hold at BC were checked.
 - ``make gls`` puts its gates into the top only when ``GLS_TOP_UNITS`` names it, and the re-key unit bench is not run on gates.
 - The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.

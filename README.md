@@ -113,10 +113,10 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Every figure line of the figure tests | identical to release 1.3 | every one of the 572 figure lines that 108 top bench runs print (every run that prints one, but for the new `cg_flop_bits` and `twin_raw_tag_reuse`) is identical to the line of the same test and seed on release 1.3's RTL, run outside CI with `make test` on a plain build. The coverage builds print the same figures as plain builds (see Coverage) | `make coverage` |
 | Clocked flop bits per cycle in the gated units, idle, 25%, 50% and full line rate (one read and one write line per cycle) | given | gated banks 0, 12,800, 25,745 and 53,481 bits per cycle with the gates on against 62,296 held open, beside 30,182 free-running bits, so 67.4%, 53.5%, 39.5% and 9.5% fewer flop bits clocked | `make test TEST=cg_flop_bits` |
 | Gates, and the share of the top's flops behind one | given | 137 gates, 59,081 of 202,087 flops (29.2%) | `make synth` |
-| Key unit laid out with its gates | every net routed, no DRC, positive setup at WC and hold at BC, the gates in the clock tree | met on the third run (the first two were killed for memory in detailed route): 19,706 cells, 0 DRC, +477.9 ps setup at WC, +42.7 ps hold at BC, and a clock tree of its own under each gate, 522 and 512 flops | `make pnr PNR_UNITS=ime_key_unit` |
-| Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | on the routed netlist at TT and 425 MHz: idle 238.4 uW with the gates on against 1,402.9 uW held open, during a program command 2,479.9 against 2,525.7 uW | `make power` |
+| Key unit laid out with its gates | every net routed, no DRC, no negative setup or hold slack at WC and BC, the gates in the clock tree | met on the second run of `ddfbbc9` (the first was killed for memory in detailed route): 19,706 cells, 0 DRC, setup +477.9 ps at WC and +734.5 ps at BC, hold +60.2 ps at WC and +42.7 ps at BC, and a clock tree of its own under each gate, 522 and 512 flops | `make pnr PNR_UNITS=ime_key_unit` |
+| Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | on the routed netlist of the release 1.4 layout of the same RTL, at TT and 425 MHz: idle 238.4 uW with the gates on against 1,402.9 uW held open, during a program command 2,479.9 against 2,525.7 uW | `make power` |
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +65.7 ps, the I/O `ime_intake`; the gated units at +241.8 ps or more) and by the linked top (+50.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | the key unit with its clock gates on this release's RTL, the re-key engine and the regulator on RTL that this release did not change, and the CSR block of release 1.3 (before CG_CTRL) are routed at full size and meet all of it, and so do the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | met in part. The key unit with its clock gates and the re-key engine are routed at full size from the RTL of `ddfbbc9` and meet all of it at both corners. The regulator of release 1.2, the CSR block of release 1.3 (before CG_CTRL), the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round are routed with no DRC and meet setup at WC and hold at BC, but their hold at WC and setup at BC were not taken. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On release 1.3's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. On this release's RTL, with the key unit's two clock gates, `err_log` fails in Verilator with the four synthesized units in the top, although each unit replays it from X with no mismatch (see Known issues). The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. `ime_ghash_mul` and `ime_ghash_map` have no line or branch point, because Verilator counts none in continuous assignments | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
@@ -128,7 +128,7 @@ Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished at full size for the key unit with its clock gates on this release's RTL, for the CSR block on release 1.3's RTL, which this release changed only by CG_CTRL, for `ime_rekey` and the regulator on RTL that this release did not change, and for the downstream port and one GHASH multiply on release 1.1's RTL, which this release did not change for them. It is also finished for the hazard CAM at 16 tags and one encrypt and one inverse AES round. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- Layout is finished and checked at both corners for the key unit with its clock gates and the re-key engine on the RTL of `ddfbbc9`. The regulator of release 1.2, the CSR block of release 1.3 (before CG_CTRL), the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round are laid out too, but were checked only for setup at WC and hold at BC. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.3's RTL the top tests passed with the routed CSR block and the synthesized regulator, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. On this release's RTL the top bench fails `err_log` in Verilator with the four synthesized units, while each unit's replay of the same test passes. The re-key engine passed as a fifth unit on release 1.2 and is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `a9748d6` with this release's RTL and benches, where 86 of its 87 rows passed and `m94` survived until its proof was added to its row.
@@ -307,34 +307,31 @@ The figures are from `make coverage` in the two-core `.ci/run` of `fe296d2`, thi
 | `ime_csr` | 12,824 | 1,630 | +300.9 |
 | `ime_top`, all units linked, one run | about 1,988,000 | | +50.9 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this release's RTL. The 137 clock gates map to `ICGx1_ASAP7_75t_R`, and the script fails on any other latch. OpenSTA times each gate's enable as a clock gating check, and the worst enable slack is +1,330.6 ps (write lanes), so the enables, which are built from each bank's own valid and load terms, are far from critical. Of the top's 202,087 flops, 59,081 (29.2%) are behind a gate: key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438 and MAC check 4,527 of 5,440. Against release 1.3 the write lanes lost 155 ps and the tweak engine 55 ps, and the read lanes and the MAC units gained a little. The cause of each move was not traced, and every gated unit stays above +240 ps. The units that clock gating did not change give the figures of release 1.3. The tightest path between two units (+50.9 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +72.7 ps in release 1.3 and +102.8 ps in release 1.2,. Forwarding once put the tracker's write-side admission index on the linked top's worst path (-112.6 ps), which release 1.3 fixed by decoding each write lanes admission entry from the head of its own pool. The worst path of the I/O intake (+65.7 ps) runs from AWSIZE at its port to its write-open output, through the burst's line count. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.5 GB and 470 s in OpenSTA.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this release's RTL. `ime_rekey` was synthesized again alone on `ddfbbc9`, whose change to its STOP check left the same figures. The 137 clock gates map to `ICGx1_ASAP7_75t_R`, and the script fails on any other latch. OpenSTA times each gate's enable as a clock gating check, and the worst enable slack is +1,330.6 ps (write lanes), so the enables, which are built from each bank's own valid and load terms, are far from critical. Of the top's 202,087 flops, 59,081 (29.2%) are behind a gate: key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438 and MAC check 4,527 of 5,440. Against release 1.3 the write lanes lost 155 ps and the tweak engine 55 ps, and the read lanes and the MAC units gained a little. The cause of each move was not traced, and every gated unit stays above +240 ps. The units that clock gating did not change give the figures of release 1.3. The tightest path between two units (+50.9 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +72.7 ps in release 1.3 and +102.8 ps in release 1.2,. Forwarding once put the tracker's write-side admission index on the linked top's worst path (-112.6 ps), which release 1.3 fixed by decoding each write lanes admission entry from the head of its own pool. The worst path of the I/O intake (+65.7 ps) runs from AWSIZE at its port to its write-open output, through the burst's line count. The worst path of `ime_rekey` (+80.4 ps) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.5 GB and 470 s in OpenSTA.
 
 ### Layout
 
-`make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup is timed at the slow corner (WC) and hold at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, WNS and TNS at WC, hold slack at BC, DRC count and wirelength, and fails on a missing report, a failed flow step, negative slack or any DRC.
+`make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup and hold are timed at the slow corner (WC) and at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, the worst setup and hold slack at each corner, TNS at WC, DRC count and wirelength. It fails a unit on a failed flow step, a missing report, corner or value, negative setup or hold slack at either corner, or any DRC.
 
-Five units and one GHASH multiply are laid out at full size, the key unit also with its clock gates, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation and no negative setup or hold slack at either corner. The first CSR row is from this release's RTL, with FWD_CTRL and the PORTn_RD_FWD counters, as one run of `make pnr PNR_UNITS=ime_csr` with three threads beside a full mutant run and CI. The rows of `ime_rekey`, the key unit, the regulator and the CSR block of release 1.2 are from release 1.2's RTL, which this release did not change but for the CSR block, and each was one run of `make pnr PNR_UNITS=<unit>` with three threads, one after the other, beside CI runs and RTL builds. The regulator's RTL is the one whose remap select and job eligibility were rewritten after the release run of `make synth` (see Synthesis). The other rows are from release 1.1's RTL. The release 1.2 CSR run was made with `PNR_UNITS="ime_csr ime_ds_port ime_regulator"`, and the script was stopped after the CSR flow had ended with status 0, to leave the memory to CI, so its status file was written by hand before `pnr/report.py` ran. The regulator and the downstream port, which release 1.1 changed (the quotas of 128 write tags, and WUSER and RUSER), were laid out again one after the other with three threads, beside another layout run. For these two the routed result was also checked for open nets outside the flow. In the parasitics extracted from the final layout, the pins of every net are joined by its resistors.
+Five units and one GHASH multiply are laid out at full size, the key unit also with its clock gates, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation. The first two rows are from the RTL of commit `ddfbbc9`, laid out two at a time with three threads each beside other builds, and `pnr/report.py` found no negative setup or hold slack at either corner. The re-key engine and the key unit ran together. Their times are those of a crowded machine, where the re-key engine's detailed route took 81 minutes. The regulator row is from release 1.2's RTL after its remap select and job eligibility were rewritten, which this release did not change. The CSR row is from release 1.3's RTL, with FWD_CTRL and the PORTn_RD_FWD counters but without CG_CTRL. The other rows are from release 1.1's RTL, which this release did not change for them. The downstream port was also checked for open nets outside the flow, and in the parasitics extracted from its final layout the pins of every net are joined by its resistors.
 
-| Unit | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
-|---|---|---|---|---|---|---|---|---|---|
-| `ime_key_unit` with its 2 clock gates | 19,706 | 8,803 | 26.3% | +477.9 | 0 | +42.7 | 0 | 150,547 | 35 min, 7.9 GB |
-| `ime_rekey` | 16,447 | 7,060 | 31.0% | +107.5 | 0 | +40.9 | 0 | 109,324 | 45 min, 6.5 GB |
-| `ime_regulator` | 10,512 | 6,979 | 14.7% | +55.9 | 0 | +44.3 | 0 | 76,981 | 18 min, 5.3 GB |
-| `ime_key_unit`, release 1.2 | 18,599 | 8,803 | 24.9% | +479.8 | 0 | +53.4 | 0 | 137,385 | 54 min, 7.5 GB |
-| `ime_regulator`, release 1.1 | 8,950 | 5,777 | 14.9% | +156.8 | 0 | +43.9 | 0 | 72,252 | 42 min, 4.6 GB |
-| `ime_ds_port` | 14,994 | 6,152 | 33.2% | +477.6 | 0 | +28.0 | 0 | 76,648 | 73 min, 5.8 GB |
-| `ime_csr` | 13,926 | 4,290 | 41.3% | +59.0 | 0 | +48.4 | 0 | 82,662 | 35 min, 5.4 GB |
-| `ime_csr`, release 1.2 | 13,735 | 4,178 | 41.2% | +82.1 | 0 | +47.8 | 0 | 81,543 | 32 min, 5.1 GB |
-| `ime_csr`, release 1.1 | 12,418 | 3,877 | 40.7% | +84.3 | 0 | +35.9 | 0 | 70,003 | 102 min, 6.7 GB |
-| `ime_key_unit`, release 1.1 | 18,522 | 8,803 | 24.8% | +559.6 | 0 | +53.6 | 0 | 138,483 | 93 min, 7.6 GB |
-| `ime_ghash_mul` | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
-| `ime_hazard_cam`, 16 tags | 14,353 | 4,534 | 40.6% | +1,020.1 | 0 | +21.2 | 0 | 73,369 | 121 min, 5.0 GB |
-| `ime_aes_enc_round`, one round | 29,673 | 10,655 | 30.2% | +323.8 | 0 | +85.8 | 0 | 134,598 | 124 min, 4.7 GB |
-| `ime_aes_dec_round`, one round | 30,476 | 10,783 | 31.2% | +827.6 | 0 | +76.0 | 0 | 125,325 | 96 min, 4.7 GB |
+| Unit | RTL | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at WC (ps) | Setup at BC (ps) | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ime_key_unit` with its 2 clock gates | `ddfbbc9` | 19,706 | 8,803 | 26.3% | +477.9 | 0 | +60.2 | +734.5 | +42.7 | 0 | 150,547 | 77 min, 7.7 GB |
+| `ime_rekey` | `ddfbbc9` | 16,307 | 7,019 | 31.0% | +127.6 | 0 | +52.5 | +540.5 | +40.9 | 0 | 108,556 | 100 min, 6.2 GB |
+| `ime_regulator` | release 1.2 | 10,512 | 6,979 | 14.7% | +55.9 | 0 | not run | not run | +44.3 | 0 | 76,981 | 18 min, 5.3 GB |
+| `ime_csr` | release 1.3 | 13,926 | 4,290 | 41.3% | +59.0 | 0 | not run | not run | +48.4 | 0 | 82,662 | 35 min, 5.4 GB |
+| `ime_ds_port` | release 1.1 | 14,994 | 6,152 | 33.2% | +477.6 | 0 | not run | not run | +28.0 | 0 | 76,648 | 73 min, 5.8 GB |
+| `ime_ghash_mul` | release 1.1 | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | not run | not run | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
+| `ime_hazard_cam`, 16 tags | release 1.1 | 14,353 | 4,534 | 40.6% | +1,020.1 | 0 | not run | not run | +21.2 | 0 | 73,369 | 121 min, 5.0 GB |
+| `ime_aes_enc_round`, one round | release 1.1 | 29,673 | 10,655 | 30.2% | +323.8 | 0 | not run | not run | +85.8 | 0 | 134,598 | 124 min, 4.7 GB |
+| `ime_aes_dec_round`, one round | release 1.1 | 30,476 | 10,783 | 31.2% | +827.6 | 0 | not run | not run | +76.0 | 0 | 125,325 | 96 min, 4.7 GB |
+
+The regulator row of release 1.2, the CSR row of release 1.3 and the rows of release 1.1 have no hold slack at WC and no setup slack at BC, because laying them out again on this release was beyond the time we had. They were checked only for setup at WC and hold at BC.
 
 The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the MAC core, the multiply of one GHASH stage, timed as described below for the AES rounds. Every operand bit fans out across the whole AND array, so its core is kept at 30% utilisation. Global route had no overflow. Its first detailed route was stopped in the second pass to keep the shared machine from running out of memory, and the flow was resumed from the global route result. The time is the sum of the flow steps of that one pass, without the stopped attempt. Detailed route took 65 minutes and five passes (3,656, 539, 269, 2 and 0 violations), and its memory peaked at 5.7 GB.
 
-The CAM and the two AES rounds were run side by side with two threads each on release 1.1's RTL, the rounds with the leaf SDC described below. Each detailed route took five passes and ended with 0 violations (CAM 4,488, 617, 538, 10 and 0, encrypt round 8,417, 1,141, 784, 12 and 0, inverse round 6,897, 778, 465, 3 and 0). Setup and hold are positive at both corners in all three, and the smallest hold slack at either corner is the CAM's +15.5 ps at WC. The first runs of the CAM at 16 tags and of the inverse round were killed for memory by the kernel in their first detailed route pass, while the machine was shared with CI and mutant runs, and the rows are from their second runs.
+The CAM and the two AES rounds were run side by side with two threads each on release 1.1's RTL, the rounds with the leaf SDC described below. Each detailed route took five passes and ended with 0 violations (CAM 4,488, 617, 538, 10 and 0, encrypt round 8,417, 1,141, 784, 12 and 0, inverse round 6,897, 778, 465, 3 and 0). Their hold at WC and setup at BC were not taken by `pnr/report.py`. A hold slack of +15.5 ps at WC, below the +21.2 ps at BC, was noted for the CAM, so WC can be the tighter hold corner. The first runs of the CAM at 16 tags and of the inverse round were killed for memory by the kernel in their first detailed route pass, while the machine was shared with CI and mutant runs, and the rows are from their second runs.
 
 Two more layouts did not finish, the key store and the CAM at 32 tags, whose configuration is now the 16-tag one above. Each is listed with the furthest step it reached. The cells, utilisation and slacks are taken at global route, or at the last step with a timing report where a run stopped before it, and each slack is the worst over both corners, as the flow reports it there.
 
@@ -343,9 +340,9 @@ Two more layouts did not finish, the key store and the CAM at 32 tags, whose con
 | `ime_key_store` | whole | 48,630 | 76,176 | 41% | +7.4 at WC | +21.6 at BC | first detailed route pass |
 | `ime_hazard_cam` | 32 tags | 28,018 | 8,900 | 40.4% | +870.9 | +19.3 | third detailed route pass (1,947 violations after the second) |
 
-The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route took five passes (5,771 violations after the first, 912 after the second) and peaked at 7.6 GB. Earlier runs on a 90 um die with the 985 ports of release 1.0, and on larger dies, were each killed for memory in detailed route while the machine was shared with other layouts and builds. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine did not have free at any time.
+The key unit has about 1,240 ports on about 1,300 um2 of cells, so its die is set by hand to 100 um and its pins are spread over every edge, 0.36 um apart on M4 at the sides and on M5 and M7 at the top and bottom. M6 is left out because the power straps end on it at the sides. Its detailed route needs about 7.7 GB, and runs on this die and on earlier ones have been killed for memory in it when the machine was crowded. The key store still has the floorplan of its third run, and its fourth run was not started, because it must run alone and its detailed route needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine did not have free at any time.
 
-The key unit with its two clock gates was laid out three times by `make pnr PNR_UNITS=ime_key_unit` with three threads. Synthesis kept both `ICGx1_ASAP7_75t_R` cells, and clock tree synthesis found `staging_clk` (512 flops) and `command_clk` (522 flops) as clock nets of their own next to the 64 ungated flops, built a tree under each gate and balanced the three. In the first two runs the kernel killed the first detailed route pass at 5.9 GB, and again at 6.2 GB when the flow was resumed from global route, while other jobs held about 16 of the machine's 23 GB. The third run, with the memory free, routed in five passes (6,200, 1,162, 743, 18 and 0 violations) in 35 minutes and peaked at 7.9 GB. Its row is the first of the table.
+Synthesis keeps both `ICGx1_ASAP7_75t_R` cells of the key unit, and clock tree synthesis finds `staging_clk` (512 flops) and `command_clk` (522 flops) as clock nets of their own next to the 64 ungated flops, builds a tree under each gate and balances the three. The key unit row is from the second run on `ddfbbc9`. The first was killed by the kernel for memory at 7.6 GB in the second pass of detailed route, while the re-key engine's layout and a timing run of the linked top shared the machine. The second routed in five passes (6,200, 1,162, 743, 18 and 0 violations). It gave the same cells, wirelength, setup at WC and hold at BC as the release 1.4 layout of the same RTL, on which `make power` was run (see Clock gating). `make power` was not run on the new layout.
 
 The hazard CAM is laid out at 16 tags, 8 of them read tags, with the tracker's four completion ports (`VERILOG_TOP_PARAMS`). Its tags of the full design are set by the package and reach the CAM through its parameters. At 32 tags, its second run reached global route after 28 minutes, with no overflow and the same figures as the first. Detailed route left 10,450 violations after its first pass and 1,947 after its second, and early in the third pass, 95 minutes into the step, the kernel killed it for memory at 9.2 GB while the machine was shared with other builds. The AES rounds are the round 2 bodies, which build both key schedule steps: the encrypt round of the write lanes, four blocks wide, and the inverse round of the read pipe, a whole line in its two halves. They have no clock, and in its pipe a round or half round sits between two flops. The SDC therefore times a design without a clock port against a virtual clock of the same period, with the slow-corner clock-to-Q of the flop that the flow maps to (`DFFHQx4_ASAP7_75t_R`, 119 ps) as its input delay and the setup time of that flop (25 ps) as its output delay, which leaves 2,209 ps from port to port. The clocked units keep the SDC described above. With it both rounds route and meet the clock at both corners. For a clockless leaf the hold figure says little, because every input arrives 30 ps or later.
 
@@ -369,7 +366,7 @@ As a deliberate test fault, the reset was taken out of the `o_irq` flop in a cop
 
 `ime_rekey` (15,385 cells) goes into the top as a fifth unit when `GLS_TOP_UNITS` names it. Its job line is a payload output qualified by `o_req_valid` and its hole line one qualified by `o_hole_valid`, and every other output is a control output. The top bench reads the job line from the top's `job_line` net rather than from the unit's port, because a netlist port is a plain vector without the fields. We leave the unit out of the default set, because with its gates a top test takes 2.9 to 3.3 times the CPU time of the RTL run, against 2.2 to 2.8 times with the four units alone (3.5 times in one `rmw_storm` run).
 
-The key unit row and the first top row are from this release, and the regulator row is from release 1.3, whose regulator RTL this release did not change. The release 1.3 top row was run with `GLS_TOP_TESTS` set to the six default tests and `raw_basic`, which forwards reads and reads FWD_CTRL and PORTn_RD_FWD through the CSR block's gates. The CSR block's gates are its routed netlist from `make pnr` (see Layout). The netlists of the regulator, the downstream port and the key unit were from the `make synth` run of release 1.3's RTL before its last change, which set VERSION in the package and touched none of these three units. The top benches took 642 s to build, and the seven tests took 11 s (`err_log`) to 495 s (`rmw_storm`) each, with the RTL run, both gate runs and the four replays. The other rows are from release 1.2's RTL, on unit netlists built by `make synth` for those runs.
+The key unit row and the first top row are from this release, and the regulator row is from release 1.3, whose regulator RTL this release did not change. The release 1.3 top row was run with `GLS_TOP_TESTS` set to the six default tests and `raw_basic`, which forwards reads and reads FWD_CTRL and PORTn_RD_FWD through the CSR block's gates. The CSR block's gates are its routed netlist of release 1.3 from `make pnr`. The netlists of the regulator, the downstream port and the key unit were from the `make synth` run of release 1.3's RTL before its last change, which set VERSION in the package and touched none of these three units. The top benches took 642 s to build, and the seven tests took 11 s (`err_log`) to 495 s (`rmw_storm`) each, with the RTL run, both gate runs and the four replays. The other rows are from release 1.2's RTL, on unit netlists built by `make synth` for those runs.
 
 | Unit | Netlist | Runs | Result |
 |---|---|---|---|
@@ -401,7 +398,7 @@ On release 1.3 `GLS_PARTS=top make gls` ran the four-unit top in 37 min 20 s. Th
 
 Every unit bench of a gated unit runs a gated copy of the unit beside one whose gates are held open, on the same stimulus, and compares every control output in every cycle and every payload in every cycle its valid is high. The same benches count the edges at every gate output against the lines that the bench sent into each stage, so a gate enable stuck open, which changes no data, fails. The twin-top bench (`dv/bench/twin`, the `twin_*` tests of `dv/tests/cg.list`) does the same for two whole tops, the second with `i_test_en` high, and compares every port in every cycle. On the top bench a probe bound into every `ime_clock_gate` counts its output edges, and `make elab` writes the flop bits behind each gate to `dv/tests/cases/gate_bits.txt`, which `cg_flop_bits` uses to weight the edges and which `make elab` fails on when it is stale.
 
-`make power` measures the key unit's dynamic power. The key store bench runs one test on the RTL in Verilator and records the ports of the gated key unit (its open twin is left out), and Icarus replays the inputs on the laid-out gates from X at the SDC clock period, with every output compared in every cycle. The program window runs from the first taken PROGRAM command to the cycle after its done pulse, and the idle window is 200 cycles from the middle of the longest stretch with no register write, no command and none running. Each window is replayed twice, once as recorded and once with `i_test_en` held high, which opens both gates without touching the bench. OpenSTA reads each dump onto the layout with the TT RVT Liberty (0.7 V) and the routed SPEF, or with `POWER_STAGE=grt` with parasitics estimated from placement, and the run fails on any pin without activity from the dump, on a replay mismatch, or if a gate does not drive flops through the clock tree. The figures in the table are from `ku_program`, seed 1 (10,255 cycles, idle window cycles 159 to 359, program window 532 to 582), on the routed key unit. Held open, the idle unit spends 1,402.9 uW against 238.4 uW with the gates on, almost all of it in the flops and the clock tree behind the gates. During a program command both gates are open in either case, and the two figures differ by 2%. On the layout after global route, before the third run routed it, the four figures were 243.7, 1,415.7, 2,504.5 and 2,550.5 uW. The activity is zero-delay, so glitches are not in it.
+`make power` measures the key unit's dynamic power. The key store bench runs one test on the RTL in Verilator and records the ports of the gated key unit (its open twin is left out), and Icarus replays the inputs on the laid-out gates from X at the SDC clock period, with every output compared in every cycle. The program window runs from the first taken PROGRAM command to the cycle after its done pulse, and the idle window is 200 cycles from the middle of the longest stretch with no register write, no command and none running. Each window is replayed twice, once as recorded and once with `i_test_en` held high, which opens both gates without touching the bench. OpenSTA reads each dump onto the layout with the TT RVT Liberty (0.7 V) and the routed SPEF, or with `POWER_STAGE=grt` with parasitics estimated from placement, and the run fails on any pin without activity from the dump, on a replay mismatch, or if a gate does not drive flops through the clock tree. The figures in the table are from `ku_program`, seed 1 (10,255 cycles, idle window cycles 159 to 359, program window 532 to 582), on the routed key unit of the release 1.4 layout. Held open, the idle unit spends 1,402.9 uW against 238.4 uW with the gates on, almost all of it in the flops and the clock tree behind the gates. During a program command both gates are open in either case, and the two figures differ by 2%. On that layout after global route, before it was routed, the four figures were 243.7, 1,415.7, 2,504.5 and 2,550.5 uW. The activity is zero-delay, so glitches are not in it.
 
 | Figure | Measured | Measured by |
 |---|---|---|
@@ -416,7 +413,7 @@ Every unit bench of a gated unit runs a gated copy of the unit beside one whose 
 | Gated bank bits clocked per cycle at idle, 25%, 50% and full line rate, gates on | 0, 12,800.5, 25,745.1 and 53,481.2, against 62,296 in every cycle with `i_test_en` high, at 0, 0.491, 0.995 and 1.974 lines per cycle | `make test TEST=cg_flop_bits` |
 | Saving in flop bits clocked per cycle in the gated units, same loads | 67.4%, 53.5%, 39.5% and 9.5% | `make test TEST=cg_flop_bits` |
 | Key unit gates replayed from X | both twins of the key store bench, each recorded alone, in the 12 `ku_` tests on 26 seeds (224,727 cycles each). Every trace begins in reset. No unknown control output, no mismatch, and no flop behind a gate X after the first reset edge. The gated twin's gates clocked in 84.2% (command) and 85.3% (staging) of the cycles, the open twin's in every cycle | `GLS_PARTS=key_unit make gls` |
-| Key unit layout with its gates | routed on the third run, 19,706 cells, 0 DRC, +477.9 ps setup at WC and +42.7 ps hold at BC (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
+| Key unit layout with its gates | routed on the second run of `ddfbbc9`, 19,706 cells, 0 DRC, setup +477.9 ps at WC and +734.5 ps at BC, hold +60.2 ps at WC and +42.7 ps at BC (see Layout) | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit clock tree through its gates | each ICG is clocked from a leaf of the `i_clk` tree and drives its own tree of 58 buffers, down to 522 flops (`u_gate_command`) and 512 flops (`u_gate_staging`). The other 64 flops hang on the ungated tree | `make power` |
 | Key unit dynamic power, TT, 425 MHz, gates on and held open | idle 238.4 and 1,402.9 uW, program command 2,479.9 and 2,525.7 uW, on the routed netlist with its SPEF. Every one of the 69,101 pins got its activity from the dump | `make power` |
 
