@@ -37,6 +37,7 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
+- A host read of SRC or DST that the re-key remap fails with KID_RANGE at admission is counted in the key epoch by its intake, whose own checks passed, but it makes no key read and is never closed. A probe in a scratch copy of the RTL found 17 and 19 counts left after ``rekey_allow`` seeds 1 and 2. The next key command whose switch retires that epoch can then never end its drain, so KEY_STS.BUSY stays set and every later KEY_CMD is refused until reset. Counting from the handshake, as before the key command mend, leaks in the same way (found by reading the code, not run). No test runs a key command after such a read. The likely mend is to drop the intake's open when the served line fails KID_RANGE at the remap, with a top-level test of its own.
 - A key command still waits for every request of its own key ID handshaken before the switch, so a master that holds such a request in its port (W beats held back, or RREADY low with the port's read entries taken) holds the command and every later KEY_CMD for as long. The interface states this as the rule, because that request must use the old key. The engine's own bound (controller latency plus 450 cycles after SWITCHED) holds only when no two operations admitted before the switch are to one line. ``key_cmd_stalled_master`` checks it at a fixed 40-cycle controller latency, and the worst case of the interface (272 tracker entries on one line) is derived, not measured.
 - The cycles from a job line's end to REKEY_STATUS reading DONE or STOPPED are measured with the host idle only. Host write completions share the tracker's completion slot with job lines, so host traffic can probably delay the change, which no test measures.
 - CI meets its time only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, its table row, its test's list line or an input of its bench changes (``rtl/ime.f``, ``ime_pkg``, the bench's file list and what it names, and the model's C for the benches that link the model), not when another RTL file that its bench builds changes (``ime_secded_pkg`` or a submodule of the row's unit, for example). A landing that changes ``ime_pkg`` or ``rtl/ime.f`` runs every row, and it lands with a full ``make mutants`` on its landing commit and the table's header moved to it.
@@ -67,6 +68,7 @@ Weaknesses found by probes and by reasoning
 - The mutant ``m33`` (a flipped check bit taken as uncorrectable) survived the full run of release 1.3, because ``ks_ecc`` seed 1 no longer flipped a check bit after its stimulus moved. The test now forces check-bit flips and requires a corrected one, and it kills ``m33``. The other rows of random tests can lose their fault in the same way when a stimulus moves, and only the full run of the table shows it.
 - The mutant ``m42`` (tag 0 left out of the CAM's reset loop) is only seen when the random initial state leaves tag 0 not idle. Its row runs seed 2 of ``cam_rand_few_lines``, where it is caught, and seed 1 misses it.
 - The mutant ``m44`` (one pass too many in the CAM tag table's link loop) reads link 3 of a 3-link port, which Verilator returns as a random value. It was caught on release 1.0, and with the 272 tags of this release seed 1 of ``cam_rand_few_lines`` misses it. Of seeds 1 to 8 only seed 2 catches it, through the CAM's assertion at ``ime_hazard_cam.sv`` line 709 (the tag link invariant) at cycle 2,825, so its row now runs seed 2. The bench itself has not been shown to catch it.
+- The proof of ``m37`` was made before the key store's drain and open counting changed, and it was not made again.
 - The mutants ``m14``, ``m37`` and ``m41`` survive their tests because they are equivalent. ``m14`` (one pass too many over the key store's banks) was killed in release 1.0 and survives with six banks. ``dv/mutants/equiv.sh`` proves it with eqy at full size, last on the RTL in which the loop that the row changes reads the package function ``uses_shadow`` (15,170 partitions, 1,721 s of wall time). ``dv/mutants/equiv.sh`` proves ``m37`` with eqy at full size, with the RAM wrapper as a black box, in 2 h 24 min of wall time on the shared machine. ``m41`` is proved with the CAM array cut to 8 and to 32 entries. A run at 64 entries was stopped after 21 minutes with 1,573 of its 3,143 partitions proved and none failed. The full array (242 entries in release 1.0, 274 now) was not run, because at one partition per bit it needs over 12,000 partitions and the 32-entry run took a quarter of an hour.
 - Two mutants are waived. ``m04`` cannot differ in simulation because Verilator truncates the out-of-range index. ``m24`` is not equivalent as a netlist, because eqy finds the ``head_nxt`` partition of ``ime_resp_order`` different in its base case (8 entries, 2-bit IDs). The released entry keeps a head bit that ``o_head`` shows. Its waiver rests on the protocol, under which the head bit of a free entry is never read and is written again at allocation. That argument is not proved.
 - The ``sat`` strategy of the installed eqy never finds a partition that holds a flop different. Its options for undefined initial values and for defined formal values contradict each other once the gate side's flops are turned into ``$anyinit`` cells, so the base case cannot fail. A flop loading ``a & b`` was reported equivalent to one loading ``a | b``, and the ``abc pdr`` engine of the ``sby`` strategy (``EQUIV_ENGINE``) finds that difference. The proofs of ``m14``, ``m37`` and ``m41`` were made with ``sat``, so their partitions that hold flops are not shown equivalent. ``EQUIV_SAME=1`` does not settle them either, because the extra pass of each loop adds cells and so renumbers the names that Yosys makes up, and the netlists differ as text. They were not run again with ``abc pdr`` for lack of time, so their equivalence rests on the reasoning in their rows.

@@ -85,7 +85,7 @@ The specification is `doc/interface.rst`, the microarchitecture `doc/architectur
 
 ## Release 1.4
 
-This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 1.3, which added read-after-write forwarding, release 1.2 the background re-key engine, and release 1.1 the per-line integrity MAC, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built, every test passes and no data corruption or hang is known. The table gives each target of the requirements, of the re-key engine, of forwarding and of clock gating beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. One key store shared by two subchannels, the last item that the requirements leave to later work, is not in this release.
+This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 1.3, which added read-after-write forwarding, release 1.2 the background re-key engine, and release 1.1 the per-line integrity MAC, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built and every test passes. No data corruption is known, and one hang is known: a key command can stay busy for good after a host read that the re-key remap failed with KID_RANGE (see Known issues). The table gives each target of the requirements, of the re-key engine, of forwarding and of clock gating beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. One key store shared by two subchannels, the last item that the requirements leave to later work, is not in this release.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
