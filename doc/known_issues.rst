@@ -22,13 +22,13 @@ Not built or not run
 --------------------
 
 - One key store shared by two subchannels, the last item that the requirements leave to later work, is not built.
-- Clock gating (release 1.4) has these limits. The key unit's layout routed only on its second run, because the first was killed for memory in detailed route on the shared machine. Its power (``make power``) was taken on the release 1.4 layout of the same RTL, not on the new one, and comes from one test and seed (``ku_program``, seed 1) at the TT corner with zero-delay activity, so glitch power is not in it. No other gated unit is laid out or has a power figure. The CSR block, which gained CG_CTRL, was not laid out again. The flop bits of ``cg_flop_bits`` come from the elaborated RTL, which keeps register arrays as flops on the free-running clock, leaves out the RAM arrays that synthesis maps to register files and drops flops that are never read, so its counts differ a little from the flops of ``make synth`` (tweak engine free-running bits 857 against 472). The figure traffic offers full-line reads and writes only, with no read-modify-write.
+- Clock gating (release 1.4) has these limits. The key unit's layout routed only on its second run, because the first was killed for memory in detailed route on the shared machine. Its power (``make power``) was taken on the release 1.4 layout of the same RTL, not on the new one, and comes from one test and seed (``ku_program``, seed 1) at the TT corner with zero-delay activity, so glitch power is not in it. No other gated unit is laid out or has a power figure. The flop bits of ``cg_flop_bits`` come from the elaborated RTL, which keeps register arrays as flops on the free-running clock, leaves out the RAM arrays that synthesis maps to register files and drops flops that are never read, so its counts differ a little from the flops of ``make synth`` (tweak engine free-running bits 857 against 472). The figure traffic offers full-line reads and writes only, with no read-modify-write.
 - The twin unit benches repeat code. The tweak engine and write lanes benches share about 20 runs of six or more lines (the twin compare and the edge count checks), and the key store, write lanes and read lanes benches each repeat their own check blocks for the gated and the open copy. They were not folded into shared code for this release, because any edit of a bench makes CI run its mutant rows again, and the release's full mutant run was made on these benches.
 - ``m94`` (a constant 1 on the unused side input of the MAC core's AES-128 pipe) survives its test and is proved equivalent by identical netlists, not by eqy. Its change reaches only the side bits of the pipe's stage registers, and the pipe's side outputs are left open in ``ime_mac_core``, whose own ``o_side`` comes from its side chain. ``EQUIV_SAME=1 dv/mutants/equiv.sh m94 ime_mac_core`` flattens both sides, cuts the flops into bits, drops what reaches no output and finds the two netlists the same but for source attributes (23,140 cells, 34 s). The same check tells ``m93`` apart by one gate. The eqy runs did not finish: the hierarchical one proved 27,367 of 27,370 partitions but not the dead bits, and the flattened one with ``abc pdr`` was stopped with 1,803 of 13,385 partitions proved and none failed.
 - The twin-top bench build takes about 970 CPU seconds with coverage, and the twin unit benches about double the unit bench builds (write lanes 349 to 628 CPU seconds). Gated runs take less CPU time than ungated ones, because a closed gate skips the stage copy.
 - The key unit's command gate is open for the whole command, including entropy waits and the drain, as the plan gives it. Its words load only in the check, expand and finish states, so a narrower enable would save more.
 - With forwarding, ``murphi/line_order.m`` fits five minutes only at one line. ``make model`` runs it at one line with forwarding and again, from a copy made by sed, at two lines with forwarding off, which has the states of the model before forwarding. Forwarding across two lines, and a write tag reused by a write of another line, are not model-checked.
-- The layouts of the regulator of release 1.2, the CSR block of release 1.3 (before CG_CTRL), the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round were made before ``pnr/report.py`` read hold at WC and setup at BC, and they were not laid out again on this release. Only their setup at WC and hold at BC were checked.
+- The layouts of the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round were made before ``pnr/report.py`` read hold at WC and setup at BC, and they were not laid out again on this release. Only their setup at WC and hold at BC were checked.
 - ``make gls`` puts its gates into the top only when ``GLS_TOP_UNITS`` names it, and the re-key unit bench is not run on gates.
 - The C register header ``sw/ime_regs.h`` is not run against the RTL. The testbench runs the firmware sequences through its own SystemVerilog tasks of the same names. The header is checked only against the interface, by ``regs_header`` on the C model bench. That test compares every offset, field, encoding and constant of the header with the register tables, and fails on a header macro it does not check. It runs every firmware sequence on a fake register block that records each access and answers KEY_STS with BUSY for a few reads before DONE. The accesses, their order and values, and what the sequence returns are compared with the firmware table, and an access to an unmapped register, a write to a read-only one or a read of a write-only one fails. A second part runs four sequences through the header's own access hooks on a plain word array.
 - The figures of ``make synth`` have no placement, so wires and buffering of high-fanout nets are not in them. The runs use the ASAP7 RVT slow-corner libraries and the stock ABC script without ``&dch``, which took most of the ABC time on the larger units. On the CSR block this left about 6% of delay on the table, so the slacks are slightly pessimistic.

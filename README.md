@@ -116,7 +116,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Key unit laid out with its gates | every net routed, no DRC, no negative setup or hold slack at WC and BC, the gates in the clock tree | met on the second run of `ddfbbc9` (the first was killed for memory in detailed route): 19,706 cells, 0 DRC, setup +477.9 ps at WC and +734.5 ps at BC, hold +60.2 ps at WC and +42.7 ps at BC, and a clock tree of its own under each gate, 522 and 512 flops | `make pnr PNR_UNITS=ime_key_unit` |
 | Key unit dynamic power from OpenSTA with the activity of the gate-level replay, idle and during a program command, gates on and held open | given | on the routed netlist of the release 1.4 layout of the same RTL, at TT and 425 MHz: idle 238.4 uW with the gates on against 1,402.9 uW held open, during a program command 2,479.9 against 2,525.7 uW | `make power` |
 | One 425 MHz clock at the ASAP7 slow corner, full size, with the clock gates and their enables | no negative slack, the library's gate cell and no other latch | met by every unit in its own run (worst +80.4 ps, `ime_rekey`; the gated units at +241.8 ps or more) and by the linked top (+30.9 ps). 137 `ICGx1_ASAP7_75t_R` cells, no other latch, worst enable slack +1,330.6 ps | `make synth` |
-| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | met in part. The key unit with its clock gates and the re-key engine are routed at full size from the RTL of `ddfbbc9` and meet all of it at both corners. The regulator of release 1.2, the CSR block of release 1.3 (before CG_CTRL), the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round are routed with no DRC and meet setup at WC and hold at BC, but their hold at WC and setup at BC were not taken. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
+| Layout: every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | every block | met in part. The key unit with its clock gates, the re-key engine, the regulator and the CSR block with CG_CTRL are routed at full size from the RTL of `ddfbbc9` and meet all of it at both corners. The downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round are routed with no DRC and meet setup at WC and hold at BC, but their hold at WC and setup at BC were not taken. The key store and the CAM at 32 tags did not finish, and the other units and the top are not laid out | `make pnr` |
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On release 1.3's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. On this release's RTL, with the key unit's two clock gates, `err_log` fails in Verilator with the four synthesized units in the top, although each unit replays it from X with no mismatch (see Known issues). The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. The seven units without a line or branch point are waived by name with their reason (see Coverage) | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
@@ -128,7 +128,7 @@ Not met, or met only in part:
 
 - Integrity writes take 39 and 47 cycles against 26 and 34, because the MAC is formed over the finished ciphertext. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48.
 - The tracker has 128 write tags where the requirements give 96, because the MAC path holds a write's tag about 14 cycles longer.
-- Layout is finished and checked at both corners for the key unit with its clock gates and the re-key engine on the RTL of `ddfbbc9`. The regulator of release 1.2, the CSR block of release 1.3 (before CG_CTRL), the downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round are laid out too, but were checked only for setup at WC and hold at BC. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
+- Layout is finished and checked at both corners for the key unit with its clock gates, the re-key engine, the regulator and the CSR block with CG_CTRL on the RTL of `ddfbbc9`. The downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round are laid out too, but were checked only for setup at WC and hold at BC. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.3's RTL the top tests passed with the routed CSR block and the synthesized regulator, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. On this release's RTL the top bench fails `err_log` in Verilator with the four synthesized units, while each unit's replay of the same test passes. The re-key engine passed as a fifth unit on release 1.2 and is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
 - CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `d296fc7` with the RTL and benches of the two mends, where all 87 rows passed.
@@ -319,15 +319,15 @@ Five units and one GHASH multiply are laid out at full size, the key unit also w
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `ime_key_unit` with its 2 clock gates | `ddfbbc9` | 19,706 | 8,803 | 26.3% | +477.9 | 0 | +60.2 | +734.5 | +42.7 | 0 | 150,547 | 77 min, 7.7 GB |
 | `ime_rekey` | `ddfbbc9` | 16,307 | 7,019 | 31.0% | +127.6 | 0 | +52.5 | +540.5 | +40.9 | 0 | 108,556 | 100 min, 6.2 GB |
-| `ime_regulator` | release 1.2 | 10,512 | 6,979 | 14.7% | +55.9 | 0 | not run | not run | +44.3 | 0 | 76,981 | 18 min, 5.3 GB |
-| `ime_csr` | release 1.3 | 13,926 | 4,290 | 41.3% | +59.0 | 0 | not run | not run | +48.4 | 0 | 82,662 | 35 min, 5.4 GB |
+| `ime_regulator` | `ddfbbc9` | 10,512 | 6,979 | 14.7% | +55.9 | 0 | +64.6 | +482.1 | +44.3 | 0 | 76,981 | 43 min, 5.1 GB |
+| `ime_csr` with CG_CTRL | `ddfbbc9` | 13,912 | 4,280 | 41.2% | +21.8 | 0 | +84.1 | +521.0 | +53.3 | 0 | 83,761 | 85 min, 4.9 GB |
 | `ime_ds_port` | release 1.1 | 14,994 | 6,152 | 33.2% | +477.6 | 0 | not run | not run | +28.0 | 0 | 76,648 | 73 min, 5.8 GB |
 | `ime_ghash_mul` | release 1.1 | 36,846 | 15,312 | 28.8% | +1,067.8 | 0 | not run | not run | +171.8 | 0 | 227,295 | 84 min, 5.7 GB |
 | `ime_hazard_cam`, 16 tags | release 1.1 | 14,353 | 4,534 | 40.6% | +1,020.1 | 0 | not run | not run | +21.2 | 0 | 73,369 | 121 min, 5.0 GB |
 | `ime_aes_enc_round`, one round | release 1.1 | 29,673 | 10,655 | 30.2% | +323.8 | 0 | not run | not run | +85.8 | 0 | 134,598 | 124 min, 4.7 GB |
 | `ime_aes_dec_round`, one round | release 1.1 | 30,476 | 10,783 | 31.2% | +827.6 | 0 | not run | not run | +76.0 | 0 | 125,325 | 96 min, 4.7 GB |
 
-The regulator row of release 1.2, the CSR row of release 1.3 and the rows of release 1.1 have no hold slack at WC and no setup slack at BC, because laying them out again on this release was beyond the time we had. They were checked only for setup at WC and hold at BC.
+The regulator and the CSR block were laid out again side by side with two threads each, the regulator on its second run after the first was killed for memory in detailed route. The rows of release 1.1 have no hold slack at WC and no setup slack at BC, because laying them out again on this release was beyond the time we had. They were checked only for setup at WC and hold at BC.
 
 The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the MAC core, the multiply of one GHASH stage, timed as described below for the AES rounds. Every operand bit fans out across the whole AND array, so its core is kept at 30% utilisation. Global route had no overflow. Its first detailed route was stopped in the second pass to keep the shared machine from running out of memory, and the flow was resumed from the global route result. The time is the sum of the flow steps of that one pass, without the stopped attempt. Detailed route took 65 minutes and five passes (3,656, 539, 269, 2 and 0 violations), and its memory peaked at 5.7 GB.
 
