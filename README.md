@@ -122,7 +122,7 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
 | One-line RTL faults, half in control, none surviving, at most two waived | 30 | 87 rows, 46 in control: 81 killed, 4 proved equivalent, 2 waived and none surviving in the full run of `d296fc7`, with the two mends. `m94` is proved equivalent by identical netlists, and `m14`, `m37` and `m41` rest on reasoning as much as on their eqy proofs (see Known issues) | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | at most 90 minutes on two cores, and about half an hour on eight | 62 min 14 s on two cores (122 CPU minutes) on this release, 687 passed, 0 failed, with the one mutant row whose table line changed after the full run (`m94`), on a machine shared with a full mutant run and other builds on the other six cores. Release 1.3 took 101 min 54 s there because every mutant row ran (see CI time and cost) | `.ci/run` |
+| CI time | at most 90 minutes on two cores, and about half an hour on eight | missed on the tree with the two mends: 157 min 14 s on two cores (303 CPU minutes), 691 passed, 0 failed, on a machine shared with a full mutant run and layouts. The same proofs of `make formal` took 1,768 CPU seconds there against 1,138 on release 1.4's run, so that machine ran slower per CPU second, and the two mends add about 20 CPU seconds of tests and no mutant row. Release 1.4 itself took 62 min 14 s on two cores (122 CPU minutes), 687 passed, 0 failed, with the one mutant row whose table line changed after the full run (`m94`), on a machine shared with a full mutant run and other builds on the other six cores. Release 1.3 took 101 min 54 s there because every mutant row ran (see CI time and cost) | `.ci/run` |
 
 Not met, or met only in part:
 
@@ -185,6 +185,7 @@ The `secded` test moved from the key store bench to its own bench (`dv/bench/sec
 | two cores (`taskset -c 0,1`), with the CAM's forward decision, its tests and proofs | `2c3aa3f` | 55 min 32 s | 109 | 571 passed, 0 failed |
 | two cores (`taskset -c 0,1`), release 1.3 with forwarding, its tests and the forwarding-off figure runs | `6f8de56` | 65 min 03 s | 128 | 648 passed, 0 failed |
 | two cores (`taskset -c 0,1`), release 1.4 with clock gating, its unit twins, the twin top and `cg_flop_bits` | `fe296d2` | 62 min 14 s | 122 | 687 passed, 0 failed |
+| two cores (`taskset -c 0,1`), the two mends after release 1.4, beside a full mutant run and layouts | `707294c` | 157 min 14 s | 303 | 691 passed, 0 failed |
 
 Each run is `.ci/run` on a clean clone with an empty HOME. The run of `fe296d2` had a full mutant run (three rows at a time) and other builds on the other six cores. Its `make coverage` took 3,642 s (603 runs, 5,618 CPU seconds), `make formal` 1,138 CPU seconds, `make elab` 414 CPU seconds with the gate bits table, and `make mutants` ran only `m94` (92 CPU seconds), whose row gained its proof after the full run. Release 1.3's own two-core run on a clean clone of `e9b1746` took 101 min 54 s and 203 CPU minutes, because `dv/mutants/run.sh` then ran every row after any change under `dv/model`. A row now runs only when an input of its own bench changed, and a landing that changes `rtl/ime_pkg.sv` or `rtl/ime.f` lands with a full run of the table and its header moved, as this release did. Later commits change documents and the gate-level scripts, which CI does not run. The run of `6f8de56` shared the machine with a full mutant run, a layout and a gate-level run on the other six cores. Its `make coverage` took 3,244 s (559 runs), `make formal` 1,293 CPU seconds, and the 11 mutant rows of the key store bench, whose testbench changed after the full run of the table, 1,227 CPU seconds (9 killed, 2 proved equivalent). Later commits change documents, a comment in the top testbench package and the layout of the model's forwarding self-test, after which `make lint`, the four C model entries and `raw_basic`, `raw_fwd_off` and `latency_idle_fwd_off` were run again and passed. The run of `2c3aa3f` shared the machine with a layout, two synthesis runs and RTL builds, which were not pinned away from its two cores. Its `make formal` took 1,374 CPU seconds, because the CAM's proof task grew with the forward properties and has seven more planted faults, and it ran the 20 mutant rows whose files changed since the last full run of the table (715 CPU seconds, 19 killed and `m41` proved equivalent again). Later commits change only documents. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In the first three runs all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
 
