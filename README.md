@@ -314,7 +314,7 @@ Every unit meets the clock on its own, and so does the linked top. No path betwe
 
 `make pnr` takes the small units through the OpenROAD flow on ASAP7 from one `pnr/<unit>/config.mk` each and one shared SDC with the clock and port delays of `make synth`. The port delays are taken from the clock at one of the unit's own flops, so after the clock tree is built they carry its insertion delay, as the flops of a neighbouring unit would. For hold every input also has a minimum delay of 30 ps (about the fastest clock-to-Q of an ASAP7 flop at the fast corner) and every output a minimum delay of 0. Setup and hold are timed at the slow corner (WC) and at the fast corner (BC). `pnr/report.py` prints cells, core area, utilisation, the worst setup and hold slack at each corner, TNS at WC, DRC count and wirelength. It fails a unit on a failed flow step, a missing report, corner or value, negative setup or hold slack at either corner, or any DRC.
 
-Five units and one GHASH multiply are laid out at full size, the key unit also with its clock gates, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation. The first two rows are from the RTL of commit `ddfbbc9`, laid out two at a time with three threads each beside other builds, and `pnr/report.py` found no negative setup or hold slack at either corner. The re-key engine and the key unit ran together. Their times are those of a crowded machine, where the re-key engine's detailed route took 81 minutes. The regulator row is from release 1.2's RTL after its remap select and job eligibility were rewritten, which this release did not change. The CSR row is from release 1.3's RTL, with FWD_CTRL and the PORTn_RD_FWD counters but without CG_CTRL. The other rows are from release 1.1's RTL, which this release did not change for them. The downstream port was also checked for open nets outside the flow, and in the parasitics extracted from its final layout the pins of every net are joined by its resistors.
+Five units and one GHASH multiply are laid out at full size, the key unit also with its clock gates, and the hazard CAM at 16 tags, one encrypt round and one inverse round as leaves, each by `make pnr PNR_UNITS=<unit>` with two or three threads on the shared machine. Every net is routed with no DRC violation. The first four rows are from the RTL of commit `ddfbbc9`, laid out two at a time beside other builds, and `pnr/report.py` found no negative setup or hold slack at either corner. The re-key engine and the key unit ran together with three threads each, and their times are those of a crowded machine, where the re-key engine's detailed route took 81 minutes. The regulator and the CSR block ran together with two threads each, the regulator on its second run after the first was killed for memory in detailed route. The other rows are from release 1.1's RTL, which this release did not change for them. The downstream port was also checked for open nets outside the flow, and in the parasitics extracted from its final layout the pins of every net are joined by its resistors.
 
 | Unit | RTL | Cells | Core (um2) | Util | WNS at WC (ps) | TNS at WC | Hold at WC (ps) | Setup at BC (ps) | Hold at BC (ps) | DRC | Wire (um) | Time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -328,7 +328,7 @@ Five units and one GHASH multiply are laid out at full size, the key unit also w
 | `ime_aes_enc_round`, one round | release 1.1 | 29,673 | 10,655 | 30.2% | +323.8 | 0 | not run | not run | +85.8 | 0 | 134,598 | 124 min, 4.7 GB |
 | `ime_aes_dec_round`, one round | release 1.1 | 30,476 | 10,783 | 31.2% | +827.6 | 0 | not run | not run | +76.0 | 0 | 125,325 | 96 min, 4.7 GB |
 
-The regulator and the CSR block were laid out again side by side with two threads each, the regulator on its second run after the first was killed for memory in detailed route. The rows of release 1.1 have no hold slack at WC and no setup slack at BC, because laying them out again on this release was beyond the time we had. They were checked only for setup at WC and hold at BC.
+The rows of release 1.1 have no hold slack at WC and no setup slack at BC, because laying them out again on this release was beyond the time we had. They were checked only for setup at WC and hold at BC.
 
 The GHASH multiply (`ime_ghash_mul`, 128 by 128 bits) is a clockless leaf of the MAC core, the multiply of one GHASH stage, timed as described below for the AES rounds. Every operand bit fans out across the whole AND array, so its core is kept at 30% utilisation. Global route had no overflow. Its first detailed route was stopped in the second pass to keep the shared machine from running out of memory, and the flow was resumed from the global route result. The time is the sum of the flow steps of that one pass, without the stopped attempt. Detailed route took 65 minutes and five passes (3,656, 539, 269, 2 and 0 violations), and its memory peaked at 5.7 GB.
 
