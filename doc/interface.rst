@@ -607,7 +607,7 @@ From START until RELEASE, a host line operation whose key ID is SRC or DST and w
 
 The remap is decided at admission, where the order of operations on one line is fixed:
 
-- The served key ID must lie in the port's ALLOW range at admission. Otherwise the operation fails with KID_RANGE, never reaches the controller, and is logged with the served key ID and that cause.
+- The served key ID must lie in the port's ALLOW range at admission. Otherwise the operation fails with KID_RANGE, a write line with an empty byte mask included, never reaches the controller, and is logged with the served key ID and that cause.
 - A remapped operation whose line has a job line in flight (admitted and not yet ended, a job line admitted in the same cycle included) waits at admission until that job line has ended. Its served key then follows the job line's outcome, DST when the job wrote the line and SRC when the line became a hole. Only the port whose next operation meets such a line waits.
 - A remapped operation on line PTR never waits for a job line that cannot be admitted in that cycle. When the job is not RUNNING, has taken a STOP or seen a failure, has no token (CAP 0 included), has no free read-modify-write entry within its CONTEXTS, or has no room in the hole list, the operation goes ahead and is served with SRC. While the job line could be admitted, the operation may wait for it.
 - Whether a host operation on line PTR or the job line of that line is admitted first is free. A host operation admitted first is served with SRC and the job line then re-encrypts what it left, and one admitted second waits for the job line as above.
