@@ -2722,9 +2722,21 @@ static void remap_write_failures(const request_t *request, int index, int base, 
   }
 }
 
+/* An empty line of a remapped write reads no bank, but its served key ID can be outside ALLOW at admission.
+   The interface says both that an empty line succeeds and that such a remapped operation fails with KID_RANGE,
+   so either outcome is taken. */
+static void remap_empty_failures(const request_t *request, int index, int base, line_op_t *log) {
+  choice_t choices[MAX_CHOICES];
+  int count = line_choices(request, request->first_line + (uint64_t)index, base, now, 0, choices);
+
+  for (int c = 0; c < count; c++)
+    if (choices[c].outside) log_option(log, version_kid(request, choices[c].version), CAUSE_KID_RANGE);
+}
+
 int model_b_check(int port, int id, int resp) {
   int list[MAX_CANDIDATES];
   int ok[MAX_CANDIDATES];
+  int failed_of[MAX_CANDIDATES];
   int count;
   int chosen = -1;
   int explained = 0;
@@ -2750,6 +2762,7 @@ int model_b_check(int port, int id, int resp) {
   count = candidate_list(request, list);
   for (int c = 0; c < count; c++) {
     int failed = 0;
+    int empty_may_fail = 0;
     int consistent = 1;
 
     if (cause_under(request, list[c]) != CAUSE_NONE) {
@@ -2761,6 +2774,14 @@ int model_b_check(int port, int id, int resp) {
         int state = request->op[i].state;
 
         if (state == LINE_FAILED) failed = 1;
+        if (state == LINE_NOOP && remap_may_serve(request, request->first_line + (uint64_t)i)) {
+          line_op_t log;
+
+          memset(&log, 0, sizeof(log));
+          remap_empty_failures(request, i, list[c], &log);
+          if (log.log_count) empty_may_fail = 1;
+          continue;
+        }
         if ((state == LINE_PENDING || state == LINE_WAIT || state == LINE_RMW) &&
             remap_may_serve(request, request->first_line + (uint64_t)i)) {
           line_op_t log;
@@ -2788,7 +2809,8 @@ int model_b_check(int port, int id, int resp) {
         }
       }
     }
-    ok[c] = consistent && resp == (failed ? RESP_SLVERR : RESP_OKAY);
+    ok[c] = consistent && (resp == (failed ? RESP_SLVERR : RESP_OKAY) || (resp == RESP_SLVERR && empty_may_fail));
+    failed_of[c] = failed;
     if (ok[c]) {
       explained++;
       if (chosen < 0) chosen = c;
@@ -2812,8 +2834,17 @@ int model_b_check(int port, int id, int resp) {
         line_t *entry = find_line(request->first_line + (uint64_t)i, 0);
         int record;
 
-        if ((op->state == LINE_PENDING || op->state == LINE_WAIT || op->state == LINE_RMW) &&
+        /* only an SLVERR that no other line explains shows that the empty lines failed */
+        if (op->state == LINE_NOOP && resp == RESP_SLVERR && !failed_of[chosen] &&
             remap_may_serve(request, request->first_line + (uint64_t)i)) {
+          op->log_count = 0;
+          remap_empty_failures(request, i, list[chosen], op);
+          if (op->log_count) {
+            op->state = LINE_FAILED;
+            op->cause = CAUSE_KID_RANGE;
+          }
+        } else if ((op->state == LINE_PENDING || op->state == LINE_WAIT || op->state == LINE_RMW) &&
+                   remap_may_serve(request, request->first_line + (uint64_t)i)) {
           op->log_count = 0;
           remap_write_failures(request, i, list[chosen], op, &record);
           op->state = LINE_FAILED;

@@ -25,6 +25,8 @@
       "rekey_stop_race": rekey_stop_race();
       "rekey_stop_stopping": rekey_stop_stopping();
       "rekey_ds_wr": rekey_ds_wr();
+      "key_cmd_after_remap_fail": key_cmd_after_remap_fail();
+      "key_cmd_after_op_failures": key_cmd_after_op_failures();
       default: found = 0;
     endcase
   endtask
@@ -2806,4 +2808,599 @@
     start();
     write_fail_case(0);
     write_fail_case(1);
+  endtask
+
+  // KEY COMMANDS AFTER FAILED LINES
+
+  localparam int LINE_READ = 0;
+  localparam int LINE_WRITE = 1;
+  localparam int LINE_MERGE = 2;
+  localparam int LINE_EMPTY = 3;
+  localparam int REMAP_LINES = 8;
+  localparam int END_LATENCY = 60;  // controller latency L of the bound on a key command's end
+
+  kid_t spare_kid;  // unrelated key ID of the commands that follow each failure
+  kid_t quiet_kid;  // no integrity
+  kid_t mac_kid;  // integrity on
+  kid_t remap_src;
+  kid_t remap_dst;
+
+  typedef struct {
+    int port;
+    int op;
+    int pair;  // 0 between two key IDs, 1 to key ID 0, 2 from key ID 0
+    bit below;  // SRC below PTR served with DST, else DST at or above PTR served with SRC
+  } remap_fail_t;
+
+  typedef struct {
+    err_cause_e cause;
+    int port;
+    int op;
+    int route;  // 0 no job, 1 SRC below PTR, 2 DST at or above PTR
+    int bank;  // bank of a KEY_UE
+    bit forwarded;
+    bit job;  // the line that fails is a job line
+    bit on_dst;  // the bad word of a failed job line is DST's
+  } op_fail_t;
+
+  function string line_op_name(int port, int op);
+    string name;
+    case (op)
+      LINE_READ: name = "read";
+      LINE_WRITE: name = "full-line write";
+      LINE_MERGE: name = "read-modify-write";
+      default: name = "empty-mask write";
+    endcase
+    return $sformatf("port %0d %s", port, name);
+  endfunction
+
+  function string bank_name(int bank);
+    case (bank)
+      BANK_RK2: return "R-K2";
+      BANK_RK1D: return "R-K1D";
+      BANK_WK2: return "W-K2";
+      BANK_WK1: return "W-K1";
+      BANK_RMAC: return "R-MAC";
+      default: return "W-MAC";
+    endcase
+  endfunction
+
+  // Only the case of +CASE=<number> runs when it is given, so that one case can be run alone.
+  function bit case_wanted(int number);
+    int only;
+    if (!$value$plusargs("CASE=%d", only)) return 1;
+    return number == only;
+  endfunction
+
+  // ZEROIZE of the unrelated key ID, then a PROGRAM of it as the next command. The engine is idle by now, so
+  // both must end within the bound.
+  task spare_commands(string what);
+    cipher_e mode;
+    bit [255:0] k1;
+    bit [255:0] k2;
+    expect_key_command(KEY_OP_ZEROIZE, spare_kid, CIPH_BYPASS, {what, ", ZEROIZE of an unrelated key ID"});
+    mode = chance(50) ? CIPH_XTS128 : CIPH_XTS256;
+    k1 = random_key(mode);
+    do k2 = random_key(mode); while (k2 == k1);
+    fw.write_key_data(mode, k1, k2);
+    expect_key_command(KEY_OP_PROGRAM, spare_kid, mode, {what, ", the next KEY_CMD"});
+    pool_mode[spare_kid] = mode;
+  endtask
+
+  task end_check_setup();
+    start();
+    ds.fixed_mode = 1;
+    ds.fixed_latency = END_LATENCY;
+    spare_kid = unused_kid();
+    program_key(spare_kid, chance(50) ? CIPH_XTS128 : CIPH_XTS256);
+  endtask
+
+  // A fresh region of SRC lines and a job that is DONE, or STOPPED with PTR inside the region. Returns a
+  // line of the region, the job's key ID that an operation on it requests and the one that serves it.
+  task remap_region(kid_t src, kid_t dst, bit below, ref line_data_t plain[$], output line_idx_t line,
+                    output kid_t requested, output kid_t served, input string what);
+    line_idx_t base;
+    int contexts;
+    base = fresh_lines(REMAP_LINES);
+    write_batch(base, REMAP_LINES, src, plain);
+    if (below) begin
+      fw.ime_rekey_share(1, CAP_WINDOW, 8);
+      start_job(src, dst, base, REMAP_LINES);
+      wait_job_done(what);
+      line = base + $urandom_range(REMAP_LINES - 1);
+      requested = src;
+      served = dst;
+      return;
+    end
+
+    // The fetches are held until the STOP is taken, so PTR stops CONTEXTS lines past BASE.
+    contexts = $urandom_range(REMAP_LINES / 2, 1);
+    fw.ime_rekey_share(1, CAP_WINDOW, contexts);
+    ds.hold_fetches = 1;
+    start_job(src, dst, base, REMAP_LINES);
+    wait_in_flight(contexts, what);
+    job_command(REKEY_CMD_STOP, what);
+    ds.hold_fetches = 0;
+    wait_stopped(0, 0, what);
+    line = base + contexts + $urandom_range(REMAP_LINES - contexts - 1);
+    requested = dst;
+    served = src;
+  endtask
+
+  task issue_line_op(int port, int op, line_idx_t line, kid_t kid, output ime_req req);
+    line_data_t data;
+    data = random_line();
+    case (op)
+      LINE_READ: req = up[port].read(addr_of(line), 0, kid);
+      LINE_WRITE: req = up[port].write_line(addr_of(line), kid, data);
+      LINE_MERGE: req = merge_write(line, kid, data, partial_mask());
+      default: req = merge_write(line, kid, data, '0);
+    endcase
+    env.wait_req(req);
+  endtask
+
+  // SLVERR with zero data, and the line's one log entry
+  task expect_line_failure(ime_req req, kid_t logged, err_cause_e cause, string what);
+    expect_resp(req, AXI_RESP_SLVERR);
+    if (!req.write && req.r_data[0] != '0)
+      tb_fail($sformatf("%s: %s failed with data %s", what, req.describe(), line_text(req.r_data[0])));
+    pop_expect(addr_of(line_of(req.addr)), logged, req.port, req.write, cause);
+    expect_log_empty(what);
+  endtask
+
+  task check_line(line_idx_t line, kid_t kid, line_data_t data);
+    ime_req req;
+    read_and_wait($urandom_range(1), line, kid, req);
+    expect_data(req, 0, data);
+  endtask
+
+  // AFTER A REMAPPED LINE FAILED KID_RANGE
+
+  task remap_fail_case(remap_fail_t c, kid_t src, kid_t dst, string what);
+    line_data_t plain[$];
+    line_idx_t line;
+    kid_t requested;
+    kid_t served;
+    ime_req req;
+    bit release_first;
+    remap_region(src, dst, c.below, plain, line, requested, served, what);
+    fw.ime_port_allow(0, requested, requested);
+    fw.ime_port_allow(1, requested, requested);
+    ds.forbid_line(line);
+    issue_line_op(c.port, c.op, line, requested, req);
+
+    // The interface lets an empty-mask line end either way here: untouched with OKAY, as an empty line, or
+    // with KID_RANGE, as a remapped line whose served key ID is outside ALLOW.
+    if (c.op == LINE_EMPTY && req.b_resp == AXI_RESP_OKAY) expect_log_empty(what);
+    else expect_line_failure(req, served, ERR_KID_RANGE, what);
+    ds.forbidden.delete(line);
+    fw.ime_port_allow(0, 0, NUM_KIDS - 1);
+    fw.ime_port_allow(1, 0, NUM_KIDS - 1);
+
+    release_first = chance(50);
+    if (release_first) release_job(what);
+    spare_commands(what);
+    if (!release_first) release_job(what);
+    check_line(line, served, plain[line-job_base]);
+  endtask
+
+  task key_cmd_after_remap_fail();
+    string pair_names[3];
+    kid_t srcs[3];
+    kid_t dsts[3];
+    remap_fail_t cases[$];
+    string labels[$];
+    int order[$];
+    int count;
+    end_check_setup();
+    pair_names = '{"between two key IDs", "to key ID 0", "from key ID 0"};
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), srcs[0]);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dsts[0]);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), srcs[1]);
+    dsts[1] = 0;
+    srcs[2] = 0;
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30), dsts[2]);
+
+    // every pair, direction, port and line kind the port takes
+    count = 0;
+    for (int pair = 0; pair < 3; pair++) begin
+      for (int below = 1; below >= 0; below--) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int op = LINE_READ; op <= LINE_EMPTY; op++) begin
+            remap_fail_t c;
+            if (port == PORT_COH && op >= LINE_MERGE) continue;
+            c.port = port;
+            c.op = op;
+            c.pair = pair;
+            c.below = below[0];
+            if (case_wanted(count)) begin
+              string direction;
+              if (below) direction = "SRC below PTR";
+              else direction = "DST at or above PTR";
+              cases.push_back(c);
+              labels.push_back($sformatf("case %0d, %s, %s, job %s (%0d to %0d)", count, line_op_name(port, op),
+                                         direction, pair_names[pair], srcs[pair], dsts[pair]));
+            end
+            count++;
+          end
+        end
+      end
+    end
+    if (cases.size() == 0) tb_fail("+CASE names no case");
+
+    // in an order of the seed's
+    foreach (cases[i]) order.push_back(i);
+    order.shuffle();
+    foreach (order[n]) begin
+      remap_fail_t c;
+      c = cases[order[n]];
+      tb_info(labels[order[n]]);
+      remap_fail_case(c, srcs[c.pair], dsts[c.pair], labels[order[n]]);
+    end
+    $display("FIGURE key_cmd_after_remap_fail_cases %0d", cases.size());
+  endtask
+
+  // AFTER OTHER FAILED LINES
+
+  function op_fail_t failure(err_cause_e cause, int port, int op, int route = 0, int bank = 0);
+    op_fail_t c;
+    c.cause = cause;
+    c.port = port;
+    c.op = op;
+    c.route = route;
+    c.bank = bank;
+    c.forwarded = 0;
+    c.job = 0;
+    c.on_dst = 0;
+    return c;
+  endfunction
+
+  function op_fail_t job_failure(err_cause_e cause, int bank = 0, bit on_dst = 0);
+    op_fail_t c;
+    c = failure(cause, 0, LINE_MERGE, 0, bank);
+    c.job = 1;
+    c.on_dst = on_dst;
+    return c;
+  endfunction
+
+  function string cause_name(err_cause_e cause);
+    string name;
+    name = cause.name();
+    return name.substr(4, name.len() - 1);
+  endfunction
+
+  function string failure_name(op_fail_t c);
+    string name;
+    if (c.job) begin
+      name = $sformatf("job line %s", cause_name(c.cause));
+      if (c.cause == ERR_KEY_UE) name = $sformatf("%s on %s's %s word", name, c.on_dst ? "DST" : "SRC",
+                                                  bank_name(c.bank));
+      return name;
+    end
+    name = $sformatf("%s %s", line_op_name(c.port, c.op), cause_name(c.cause));
+    if (c.cause == ERR_KEY_UE) name = $sformatf("%s on %s", name, bank_name(c.bank));
+    if (c.forwarded && c.op == LINE_READ) name = {name, ", forwarded read"};
+    if (c.forwarded && c.op != LINE_READ) name = {name, ", after a read forwarded from it"};
+    if (c.route == 1) name = {name, ", SRC below PTR"};
+    if (c.route == 2) name = {name, ", DST at or above PTR"};
+    return name;
+  endfunction
+
+  // A controller error or a MAC mismatch on a line of one key ID, or of a job's key ID under the remap
+  task host_failure_case(op_fail_t c, string what);
+    line_data_t plain[$];
+    line_data_t old_data;
+    line_idx_t line;
+    kid_t requested;
+    kid_t served;
+    ime_req req;
+    int flipped;
+    bit release_first;
+    if (c.route == 0) begin
+      requested = (c.cause == ERR_MAC || chance(50)) ? mac_kid : quiet_kid;
+      served = requested;
+      line = fresh_lines(1);
+      old_data = random_line();
+      write_and_wait($urandom_range(1), line, requested, old_data, req);
+      expect_resp(req, AXI_RESP_OKAY);
+    end else begin
+      remap_region(remap_src, remap_dst, c.route == 1, plain, line, requested, served, what);
+      old_data = plain[line-job_base];
+    end
+
+    case (c.cause)
+      ERR_DS_RD, ERR_RMW_FETCH: ds.read_error_lines[line] = 1;
+      ERR_DS_WR: ds.write_error_lines[line] = 1;
+      default: begin
+        flipped = $urandom_range(LINE_W - 1);
+        ds.flip_data_bit(line, flipped);
+      end
+    endcase
+    if (c.op == LINE_MERGE && c.cause != ERR_DS_WR) ds.forbidden_writes[line] = 1;
+    issue_line_op(c.port, c.op, line, requested, req);
+    expect_line_failure(req, served, c.cause, what);
+    ds.read_error_lines.delete(line);
+    ds.write_error_lines.delete(line);
+    ds.forbidden_writes.delete(line);
+    if (c.cause == ERR_MAC) ds.flip_data_bit(line, flipped);
+
+    // The controller drops a write that it answers with an error, so every case leaves the old line.
+    release_first = chance(50);
+    if (c.route != 0 && release_first) release_job(what);
+    spare_commands(what);
+    if (c.route != 0 && !release_first) release_job(what);
+    check_line(line, served, old_data);
+  endtask
+
+  // An uncorrectable word of the bank in a key ID of its own
+  task key_word_failure_case(op_fail_t c, string what);
+    kid_t kid;
+    line_idx_t line;
+    line_data_t old_data;
+    ime_req req;
+    kid = unused_kid();
+    mac_key(kid, chance(50) ? CIPH_XTS128 : CIPH_XTS256, c.bank == BANK_RMAC || c.bank == BANK_WMAC || chance(30));
+    line = fresh_lines(1);
+    old_data = random_line();
+    write_and_wait($urandom_range(1), line, kid, old_data, req);
+    expect_resp(req, AXI_RESP_OKAY);
+    double_flip(c.bank, kid);
+    if (c.op == LINE_READ && c.bank == BANK_RK2) ds.forbid_line(line);
+    if (c.op != LINE_READ) ds.forbidden_writes[line] = 1;
+    issue_line_op(c.port, c.op, line, kid, req);
+    expect_line_failure(req, kid, ERR_KEY_UE, what);
+    ds.forbidden.delete(line);
+    ds.forbidden_writes.delete(line);
+    spare_commands(what);
+
+    // a bad word on the write side leaves reads of the line working
+    if (c.bank == BANK_WK2 || c.bank == BANK_WK1 || c.bank == BANK_WMAC) check_line(line, kid, old_data);
+  endtask
+
+  // A full-line write whose B the controller holds, and a read of its line from the other port once it has
+  // been issued. Either the read fails on its R-K2 word, or the write fails with DS_WR after the read has
+  // taken its data.
+  task forwarded_failure_case(op_fail_t c, string what);
+    kid_t kid;
+    line_idx_t line;
+    line_data_t old_data;
+    line_data_t data;
+    ime_req write_req;
+    ime_req read_req;
+    int write_port;
+    int read_port;
+    int reads_before;
+    longint start;
+    kid = unused_kid();
+    mac_key(kid, chance(50) ? CIPH_XTS128 : CIPH_XTS256, chance(30));
+    line = fresh_lines(1);
+    old_data = random_line();
+    write_and_wait($urandom_range(1), line, kid, old_data, write_req);
+    expect_resp(write_req, AXI_RESP_OKAY);
+    write_port = c.op == LINE_READ ? 1 - c.port : c.port;
+    read_port = 1 - write_port;
+    if (c.cause == ERR_KEY_UE) double_flip(BANK_RK2, kid);
+    else ds.write_error_lines[line] = 1;
+
+    ds.hold_write_b_lines[line] = 1;
+    data = random_line();
+    write_req = up[write_port].write_line(addr_of(line), kid, data);
+    raw_wait_issued(line, write_req);
+    reads_before = ds.reads_of(line);
+    read_req = up[read_port].read(addr_of(line), 0, kid, raw_free_read_id(read_port));
+    start = cycle;
+    while (!read_req.done && cycle - start < 80) @(posedge env.ctrl.clk);
+    ds.hold_write_b_lines.delete(line);
+    env.wait_req(write_req);
+    env.wait_req(read_req);
+    ds.write_error_lines.delete(line);
+    if (ds.reads_of(line) != reads_before)
+      tb_fail($sformatf("%s: %s behind a write in the engine sent an AR", what, read_req.describe()));
+
+    if (c.cause == ERR_KEY_UE) begin
+      expect_resp(write_req, AXI_RESP_OKAY);
+      expect_line_failure(read_req, kid, ERR_KEY_UE, what);
+      spare_commands(what);
+      return;
+    end
+    expect_data(read_req, 0, data);
+    expect_line_failure(write_req, kid, ERR_DS_WR, what);
+    spare_commands(what);
+    check_line(line, kid, old_data);
+  endtask
+
+  // Requests that fail at their handshake, each still one admitted line op
+  task handshake_failure_case(op_fail_t c, string what);
+    line_idx_t line;
+    line_data_t beats[$];
+    line_mask_t masks[$];
+    kid_t kid;
+    int len;
+    int burst;
+    ime_req req;
+    line = fresh_lines(2);
+    ds.forbid_line(line);
+    ds.forbid_line(line + 1);
+    kid = c.cause == ERR_KID_INVALID ? unused_kid() : quiet_kid;
+    if (c.cause == ERR_KID_RANGE) fw.ime_port_allow(c.port, 0, 0);
+
+    // unsupported as a two-beat coherent read, a partial coherent write and FIXED bursts on the I/O port
+    len = 0;
+    burst = AXI_BURST_INCR;
+    if (c.cause == ERR_UNSUPPORTED && c.port == PORT_COH && c.op == LINE_READ) len = 1;
+    if (c.cause == ERR_UNSUPPORTED && c.port == PORT_IO) burst = AXI_BURST_FIXED;
+    if (c.op == LINE_READ) begin
+      req = up[c.port].read(addr_of(line), len, kid, -1, AXI_SIZE_LINE, burst);
+    end else begin
+      beats.push_back(random_line());
+      masks.push_back(c.cause == ERR_UNSUPPORTED && c.port == PORT_COH ? partial_mask() : '1);
+      req = up[c.port].write(addr_of(line), 0, kid, beats, masks, -1, AXI_SIZE_LINE, burst);
+    end
+    env.wait_req(req);
+    expect_resp(req, AXI_RESP_SLVERR);
+    if (!req.write && req.r_beats != req.beats())
+      tb_fail($sformatf("%s: %s returned %0d beats", what, req.describe(), req.r_beats));
+    pop_expect_request(req, c.cause);
+    expect_log_empty(what);
+    if (c.cause == ERR_KID_RANGE) fw.ime_port_allow(c.port, 0, NUM_KIDS - 1);
+    ds.forbidden.delete(line);
+    ds.forbidden.delete(line + 1);
+    spare_commands(what);
+  endtask
+
+  // One job line fails and the job stops with it as its one hole. A bad key word would fail every line in
+  // flight, so the job holds one line at a time for it.
+  task job_failure_case(op_fail_t c, string what);
+    kid_t src;
+    kid_t dst;
+    kid_t logged;
+    line_idx_t base;
+    line_idx_t hole;
+    line_idx_t holes[$];
+    line_data_t plain[$];
+    ime_req reqs[$];
+    rekey_ptr_t ptr;
+    int flipped;
+    bit release_first;
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256,
+            c.cause == ERR_MAC || (!c.on_dst && c.bank == BANK_RMAC) || chance(30), src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, (c.on_dst && c.bank == BANK_WMAC) || chance(30), dst);
+    base = fresh_lines(REMAP_LINES);
+    write_batch(base, REMAP_LINES, src, plain);
+    if (c.cause == ERR_KEY_UE) begin
+      hole = base;
+      fw.ime_rekey_share(1, CAP_WINDOW, 1);
+      double_flip(c.bank, c.on_dst ? dst : src);
+    end else begin
+      hole = base + $urandom_range(REMAP_LINES - 1);
+      fw.ime_rekey_share(1, CAP_WINDOW, $urandom_range(REMAP_LINES, 1));
+    end
+    case (c.cause)
+      ERR_RMW_FETCH: ds.read_error_lines[hole] = 1;
+      ERR_DS_WR: ds.write_error_lines[hole] = 1;
+      ERR_MAC: begin
+        flipped = $urandom_range(LINE_W - 1);
+        ds.flip_data_bit(hole, flipped);
+      end
+      default: ;
+    endcase
+
+    start_job(src, dst, base, REMAP_LINES);
+    wait_stopped(1, 1, what);
+    failed_lines(holes);
+    if (holes.size() != 1 || holes[0] != hole)
+      tb_fail($sformatf("%s: %0d failed job lines, expected line %h alone", what, holes.size(), hole));
+    logged = (c.cause == ERR_DS_WR || (c.cause == ERR_KEY_UE && c.on_dst)) ? dst : src;
+    pop_expect_job(hole, c.cause, logged, what);
+    expect_log_empty(what);
+    ds.read_error_lines.delete(hole);
+    ds.write_error_lines.delete(hole);
+    if (c.cause == ERR_MAC) ds.flip_data_bit(hole, flipped);
+    ptr = env.job.next_line(base);
+
+    release_first = chance(50);
+    if (release_first) release_job(what);
+    spare_commands(what);
+    if (!release_first) release_job(what);
+
+    // The hole and the lines from PTR on kept SRC and the rest went to DST. A bad read word of SRC leaves
+    // them unreadable.
+    if (c.cause == ERR_KEY_UE && !c.on_dst && c.bank != BANK_WK2) return;
+    for (int i = 0; i < REMAP_LINES; i++)
+      reqs.push_back(up[i%2].read(addr_of(base + i), 0, (base + i == hole || base + i >= ptr) ? src : dst));
+    wait_all(reqs);
+    foreach (reqs[i]) expect_data(reqs[i], 0, plain[i]);
+  endtask
+
+  task key_cmd_after_op_failures();
+    int read_banks[3];
+    int write_banks[3];
+    int merge_banks[5];
+    op_fail_t all[$];
+    op_fail_t cases[$];
+    string labels[$];
+    int order[$];
+    end_check_setup();
+    read_banks = '{BANK_RK2, BANK_RK1D, BANK_RMAC};
+    write_banks = '{BANK_WK2, BANK_WK1, BANK_WMAC};
+    merge_banks = '{BANK_WK2, BANK_RK1D, BANK_WK1, BANK_RMAC, BANK_WMAC};
+    quiet_kid = unused_kid();
+    mac_key(quiet_kid, chance(50) ? CIPH_XTS128 : CIPH_XTS256, 0);
+    mac_kid = unused_kid();
+    mac_key(mac_kid, chance(50) ? CIPH_XTS128 : CIPH_XTS256, 1);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, 1, remap_src);
+    job_kid(chance(50) ? CIPH_XTS128 : CIPH_XTS256, 1, remap_dst);
+
+    // controller errors and MAC mismatches, without a job and remapped both ways
+    for (int route = 0; route < 3; route++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        all.push_back(failure(ERR_DS_RD, port, LINE_READ, route));
+        all.push_back(failure(ERR_DS_WR, port, LINE_WRITE, route));
+        all.push_back(failure(ERR_MAC, port, LINE_READ, route));
+      end
+      all.push_back(failure(ERR_RMW_FETCH, PORT_IO, LINE_MERGE, route));
+      all.push_back(failure(ERR_DS_WR, PORT_IO, LINE_MERGE, route));
+      all.push_back(failure(ERR_MAC, PORT_IO, LINE_MERGE, route));
+    end
+
+    // uncorrectable key words of every bank each line kind reads
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      foreach (read_banks[b]) all.push_back(failure(ERR_KEY_UE, port, LINE_READ, 0, read_banks[b]));
+      foreach (write_banks[b]) all.push_back(failure(ERR_KEY_UE, port, LINE_WRITE, 0, write_banks[b]));
+    end
+    foreach (merge_banks[b]) all.push_back(failure(ERR_KEY_UE, PORT_IO, LINE_MERGE, 0, merge_banks[b]));
+
+    // forwarding
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      op_fail_t c;
+      c = failure(ERR_KEY_UE, port, LINE_READ, 0, BANK_RK2);
+      c.forwarded = 1;
+      all.push_back(c);
+      c = failure(ERR_DS_WR, port, LINE_WRITE);
+      c.forwarded = 1;
+      all.push_back(c);
+    end
+
+    // handshake failures
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int op = LINE_READ; op <= LINE_WRITE; op++) begin
+        all.push_back(failure(ERR_KID_INVALID, port, op));
+        all.push_back(failure(ERR_KID_RANGE, port, op));
+        all.push_back(failure(ERR_UNSUPPORTED, port, op));
+      end
+    end
+
+    // job lines
+    all.push_back(job_failure(ERR_RMW_FETCH));
+    all.push_back(job_failure(ERR_MAC));
+    all.push_back(job_failure(ERR_DS_WR));
+    foreach (read_banks[b]) begin
+      if (read_banks[b] != BANK_RK2) all.push_back(job_failure(ERR_KEY_UE, read_banks[b], 0));
+    end
+    all.push_back(job_failure(ERR_KEY_UE, BANK_WK2, 0));
+    foreach (write_banks[b]) all.push_back(job_failure(ERR_KEY_UE, write_banks[b], 1));
+
+    foreach (all[i]) begin
+      if (!case_wanted(i)) continue;
+      cases.push_back(all[i]);
+      labels.push_back($sformatf("case %0d, %s", i, failure_name(all[i])));
+    end
+    if (cases.size() == 0) tb_fail("+CASE names no case");
+
+    // in an order of the seed's
+    foreach (cases[i]) order.push_back(i);
+    order.shuffle();
+    foreach (order[n]) begin
+      op_fail_t c;
+      string what;
+      c = cases[order[n]];
+      what = labels[order[n]];
+      tb_info(what);
+      if (c.job) job_failure_case(c, what);
+      else if (c.forwarded) forwarded_failure_case(c, what);
+      else if (c.cause == ERR_KEY_UE) key_word_failure_case(c, what);
+      else if (c.cause inside {ERR_KID_INVALID, ERR_KID_RANGE, ERR_UNSUPPORTED}) handshake_failure_case(c, what);
+      else host_failure_case(c, what);
+    end
+    $display("FIGURE key_cmd_after_op_failures_cases %0d", cases.size());
   endtask
