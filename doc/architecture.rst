@@ -238,7 +238,7 @@ Key updates
 
 One global epoch bit orders key updates for all 512 key IDs. A line op takes its epoch bit when it leaves its intake at admission, and it is counted in the in-flight counter of that epoch from admission until its last key read (R-K1D for a read, W-K1 for a write) or its failure. Two counters exist, one for the current epoch and one for the retiring epoch. They are 10 bits wide, which covers every tag.
 
-The intake registers each counted grant and sends it to the key store a cycle later with the line's epoch bit, which keeps the count adders off the grant path. A re-key job line is counted in the current epoch on an input of its own, also a cycle after its grant. A line op that failed at its handshake is not counted.
+The intake registers each counted grant and sends it to the key store a cycle later with the line's epoch bit, which keeps the count adders off the grant path. A re-key job line is counted in the current epoch on an input of its own, also a cycle after its grant. A line op that failed at its handshake is not counted. A read that the remap fails with KID_RANGE at admission makes no key read, so the top drops its intake's open when it arrives a cycle later. A write that the remap fails takes no tag, and the tracker closes it with the other counted writes that take none, an empty line among them.
 
 A key command (PROGRAM, RANDOM or ZEROIZE) first prepares its words. PROGRAM checks KEY_DATA and refuses k1 equal to k2, RANDOM draws two or four entropy words, and the expander computes the decryption start words. The switch then takes two cycles.
 
@@ -374,7 +374,7 @@ Failing endpoints                   0
 Worst slack between two units       +30.9 ps
 =================================== =============
 
-The worst path of the whole engine is also the worst path between two units. The run took 1,244 s and 6.5 GB in OpenSTA.
+The worst path of the whole engine is also the worst path between two units. The run took 532 s and 6.5 GB in OpenSTA.
 
 The worst path between two units (+30.9 ps) is the loop of the RDB read request and grant. It starts at the R order queue's read pointer in the coherent intake, leaves it as the RDB request after 24 cells (1,143 ps), crosses the read lanes' grant in 3 cells (148 ps) and ends at the tail flags of the I/O intake's R order queue after 22 more (1,022 ps). The same loop from the I/O intake has +97.6 ps. The completion tag of the read lanes into the R order queues, the worst path of release 1.0, has +415.2 ps. Each intake sends its opens (``o_rd_open``, ``o_wr_open``) and their epoch bits to the key store from flops, so they are not in the table. The W-K1 lookup request leaves the write lanes from flops, so the tweak engine's early tag ends inside the write lanes and does not reach the key store in the same cycle.
 
@@ -404,7 +404,7 @@ Signal (bits)                      To                                           
 ``rekey.o_cand_wait`` (4)          regulator                                                             logic from intake1           intake1 6/312 > rekey 12/517 > regulator 3/172 > csr 16/847                                     485.7
 ``csr.o_cmd_we``                   key_unit                                                              logic from ``i_pwdata``      port 706 > key_unit 9/395 > csr 2/85 > key_unit 16/652                                          507.6
 ``csr.o_cmd_op`` (2)               key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/190 > csr 6/210 > top 1/0                                                 541.0
-``regulator.o_rd_grant`` (2)       csr, intake0, intake1                                                 logic from intake0           intake0 1/114 > rekey 10/555 > regulator 2/118 > intake0 23/982                                 574.6
+``regulator.o_rd_grant`` (2)       csr, intake0, intake1, key_store                                      logic from intake0           intake0 1/114 > rekey 10/555 > regulator 2/120 > intake0 23/984                                 571.1
 ``intake0.o_rdb_tag`` (7)          read_lanes                                                            logic after a flop           intake0 21/976 > read_lanes 12/726                                                              627.9
 ``intake1.o_rdb_tag`` (7)          read_lanes                                                            logic after a flop           intake1 20/950 > read_lanes 12/745                                                              634.5
 ``rekey.o_cand_ptr_wait`` (4)      regulator                                                             logic from intake0           intake0 7/357 > rekey 8/356 > regulator 4/139 > csr 16/844                                      637.9
@@ -432,13 +432,13 @@ Signal (bits)                      To                                           
 ``csr.o_kd_we``                    key_unit                                                              logic from ``i_pwrite``      port 706 > csr 5/274 > key_unit 9/402                                                           952.3
 ``ds_port.o_ar_ready``             tracker                                                               logic from ``i_m_arready``   port 706 > ds_port 3/126 > tracker 15/534                                                       968.5
 ``csr.o_rekey_ctrl`` (4)           rekey                                                                 wired from ``i_pwdata``      port 706 > rekey 17/646                                                                         980.4
-``regulator.o_rd_adm_line`` (51)   read_lanes, tracker, tweak_engine                                     logic from rekey             rekey 20/808 > regulator 8/261 > tracker 8/292                                                  983.6
+``regulator.o_rd_adm_line`` (51)   key_store, read_lanes, tracker, tweak_engine                          logic from rekey             rekey 20/808 > regulator 8/261 > tracker 8/292                                                  984.3
 ``tracker.o_wr_adm_tag`` (7)       tweak_engine, write_lanes                                             logic from intake0           intake0 7/357 > regulator 12/553 > tracker 5/324 > tweak_engine 3/100                           1000.2
 ``tweak_engine.o_rk2_kid`` (9)     key_store                                                             wired from ``i_rd_kid``      rekey 20/808 > regulator 6/293 > key_store 3/201                                                1000.3
 ``tracker.o_fetch_take``           rmw_engine                                                            logic from ``i_m_arready``   port 706 > ds_port 3/110 > tracker 6/209 > rmw_engine 9/301                                     1008.4
 ``ds_port.o_w_ready``              write_lanes                                                           logic from ``i_m_wready``    port 706 > ds_port 4/168 > write_lanes 12/452                                                   1019.5
-``regulator.o_rd_adm_valid``       read_lanes, tracker, tweak_engine                                     logic from intake0           intake0 1/114 > rekey 10/555 > regulator 3/212 > tracker 9/414                                  1039.6
-``tweak_engine.o_rk2_req``         key_store                                                             wired from ``i_rd_valid``    rekey 20/808 > regulator 8/261 > top 2/53 > key_store 3/128                                     1052.0
+``tweak_engine.o_rk2_req``         key_store                                                             wired from ``i_rd_valid``    rekey 20/808 > regulator 8/261 > top 2/71 > key_store 3/129                                     1033.9
+``regulator.o_rd_adm_valid``       read_lanes, tracker, tweak_engine                                     logic from intake0           intake0 1/114 > rekey 10/555 > regulator 3/215 > tracker 9/414                                  1036.7
 ``rekey.o_req_valid``              regulator                                                             logic from key_store         key_store 1/94 > rekey 2/40 > regulator 8/380 > tracker 20/764                                  1057.0
 ``regulator.o_wr_adm_port``        tracker                                                               logic from intake1           intake1 6/311 > rekey 14/591 > regulator 3/130 > tracker 6/252                                  1060.4
 ``tracker.o_wr_rel_cnt`` (4)       regulator                                                             logic after a flop           tracker 6/325 > regulator 24/921                                                                1085.4
@@ -470,14 +470,14 @@ Signal (bits)                      To                                           
 ``ds_port.o_r_valid``              read_lanes, tracker                                                   logic after a flop           ds_port 13/557 > top 1/44 > read_lanes 1/42 > rmw_engine 5/182                                  1509.4
 ``read_lanes.o_t0_req``            rmw_engine                                                            logic from ds_port           ds_port 13/557 > top 1/44 > read_lanes 1/42 > rmw_engine 5/182                                  1509.4
 ``csr.o_cmd_xts256``               key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/82                                                                        1546.9
-``csr.o_cmd_integrity``            key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/81                                                                        1547.1
+``csr.o_cmd_integrity``            key_unit                                                              wired from ``i_pwdata``      port 706 > key_unit 3/81                                                                        1547.0
 ``read_lanes.o_rmac_req``          key_store                                                             logic from ds_port           ds_port 12/552 > top 1/41 > read_lanes 1/39 > key_store 3/123                                   1547.1
 ``rekey.o_req_line`` (2)           regulator                                                             wired from ``i_epoch``       key_store 1/114 > regulator 1/59 > tracker 16/596                                               1565.9
-``read_lanes.o_done_err``          intake0, intake1                                                      logic after a flop           read_lanes 8/383 > intake0 7/283                                                                1678.6
+``read_lanes.o_done_err``          intake0, intake1                                                      logic after a flop           read_lanes 8/383 > intake1 7/283                                                                1678.6
 ``ds_port.o_err_valid``            csr                                                                   logic after a flop           ds_port 4/201 > csr 10/445                                                                      1687.5
 ``key_unit.o_sw_req``              key_store                                                             logic after a flop           key_unit 7/338 > key_store 9/292                                                                1703.6
 ``tweak_engine.o_rk2_epoch``       key_store                                                             wired from ``i_rd_epoch``    csr 1/103 > regulator 7/382 > key_store 5/155                                                   1705.3
-``regulator.o_wr_adm_job``         key_store                                                             logic from top               top 1/107 > key_store 12/514                                                                    1712.4
+``regulator.o_wr_adm_job``         key_store                                                             logic from job_open_r$_SDFF_PN0_ top 1/107 > key_store 12/514                                                                    1712.4
 ``read_lanes.o_t0_tag`` (4)        rmw_engine                                                            wired from ``i_r_tag``       ds_port 1/135 > rmw_engine 12/478                                                               1720.5
 ``regulator.o_rd_adm_port``        read_lanes, tracker                                                   logic from csr               csr 1/103 > regulator 7/364 > tracker 4/142                                                     1735.7
 ``read_lanes.o_done_data`` (512)   intake0, intake1                                                      logic after a flop           read_lanes 10/472 > intake1 4/132                                                               1740.9

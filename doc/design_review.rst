@@ -1,7 +1,7 @@
 Guiro-IME design review
 =======================
 
-Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, rows 29 to 33 from the review of the read-after-write forwarding plan, rows 34 to 38 from the review of the clock gating plan, and rows 39 and 40 are faults found in release 1.4 after it was built. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
+Each row is a fault that a reviewer showed by working a concrete case through the architecture plan, with the fix that went into the design. Rows 1 to 10 come from the first review of the plan and rows 11 to 16 from a second one. Rows 17 and 18 are faults that the read-modify-write ordering model (``rmw_order.m``) showed while the engine was planned, which no simulation test caught at first. Rows 19 to 23 come from the review of the integrity MAC plan, rows 24 to 28 from the review of the background re-key plan, rows 29 to 33 from the review of the read-after-write forwarding plan, rows 34 to 38 from the review of the clock gating plan, and rows 39 to 41 are faults found in release 1.4 after it was built. High severity means wrong data, a hang, a key that cannot be revoked or a timing path far over the clock. Medium means degraded service or a budget without margin.
 
 Where a test is named, it is a top-level test unless a testbench is given. A Murphi run is part of ``make model``.
 
@@ -214,3 +214,8 @@ Where a test is named, it is a top-level test unless a testbench is given. A Mur
      - medium
      - BAD_STATE for a STOP only when the state is not RUNNING. The reference model had the same fault and is mended with it.
      - ``rekey_stop_stopping``, the model's self-test
+   * - 41
+     - A job re-keys lines 0x200000 to 0x20000F from kid 150 to kid 151 and ends, and both ports then allow 150 only. Port 0 reads line 0x200000 with kid 150, which is served with kid 151 and fails with KID_RANGE as it should. The intake had counted the read at its grant, but a read that fails at admission makes no key read, so nothing closed the count. The next key command, a ZEROIZE of kid 152, retired that epoch and never ended its drain, and every later KEY_CMD got PSLVERR until reset.
+     - high
+     - The top drops the intake's read open in the cycle it arrives when the remap failed that read. A write that the remap fails already took no tag and was closed by the tracker.
+     - ``key_cmd_after_remap_fail`` (reads and every write kind on both ports, both remap directions, jobs to and from key ID 0), ``key_cmd_after_op_failures`` (the same end check after every other failure at or after admission)

@@ -38,7 +38,6 @@ Not built or not run
 Weaknesses found by probes and by reasoning
 -------------------------------------------
 
-- A host read of SRC or DST that the re-key remap fails with KID_RANGE at admission is counted in the key epoch by its intake, whose own checks passed, but it makes no key read and is never closed. A probe in a scratch copy of the RTL found 17 and 19 counts left after ``rekey_allow`` seeds 1 and 2. The next key command whose switch retires that epoch can then never end its drain, so KEY_STS.BUSY stays set and every later KEY_CMD is refused until reset. Counting from the handshake, as before the key command mend, leaks in the same way (found by reading the code, not run). No test runs a key command after such a read. The likely mend is to drop the intake's open when the served line fails KID_RANGE at the remap, with a top-level test of its own.
 - A key command still waits for every request of its own key ID handshaken before the switch, so a master that holds such a request in its port (W beats held back, or RREADY low with the port's read entries taken) holds the command and every later KEY_CMD for as long. The interface states this as the rule, because that request must use the old key. The engine's own bound (controller latency plus 450 cycles after SWITCHED) holds only when no two operations admitted before the switch are to one line. ``key_cmd_stalled_master`` checks it at a fixed 40-cycle controller latency, and the worst case of the interface (272 tracker entries on one line) is derived, not measured.
 - The cycles from a job line's end to REKEY_STATUS reading DONE or STOPPED are measured with the host idle only. Host write completions share the tracker's completion slot with job lines, so host traffic can probably delay the change, which no test measures.
 - CI meets its time only because it runs no more than the mutant rows that changed since the last full run of the table (about 100 CPU minutes, ``make mutants MUTANTS=changed``). The full table is run outside CI, so a landing that changes RTL without a new full run can leave a row that another file's change made survive until the next full run. The rule re-runs a row only when its own RTL file, its table row, its test's list line or an input of its bench changes (``rtl/ime.f``, ``ime_pkg``, the bench's file list and what it names, and the model's C for the benches that link the model), not when another RTL file that its bench builds changes (``ime_secded_pkg`` or a submodule of the row's unit, for example). A landing that changes ``ime_pkg`` or ``rtl/ime.f`` runs every row, and it lands with a full ``make mutants`` on its landing commit and the table's header moved to it.

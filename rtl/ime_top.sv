@@ -146,6 +146,8 @@ module ime_top
   logic [FLAGS-1:0]                  flag_integrity;
   logic [3:0]                        open;
   logic [3:0]                        open_epoch;
+  logic [NUM_PORTS-1:0]              intake_rd_open;
+  logic [NUM_PORTS-1:0]              rd_remap_fail_r;
   logic [NUM_PORTS-1:0]              old_pending;
   logic                              job_open_r;
   logic [NUM_BANKS-1:0]              lk_req;
@@ -412,6 +414,22 @@ module ime_top
     else job_open_r <= wr_adm_valid && wr_adm_job;
   end
 
+  // A read counted by its intake that the remap then fails with KID_RANGE makes no key read,
+  // so its open is dropped. Both arrive a cycle after the grant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_remap_fail_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rd_remap_fail_r[p] <= rd_grant[p] && (rd_req_line[p].err == ERR_NONE)
+            && (rd_adm_line.err != ERR_NONE);
+      end
+    end
+  end
+
+  assign open[0] = intake_rd_open[0] && !rd_remap_fail_r[0];
+  assign open[2] = intake_rd_open[1] && !rd_remap_fail_r[1];
+
   assign flag_kid[FLAG_SRC] = rekey_cfg.src;
   assign flag_kid[FLAG_DST] = rekey_cfg.dst;
 
@@ -476,7 +494,7 @@ module ime_top
     .i_aw_kid_xts256(flag_xts256[1]),
     .i_aw_kid_integrity(flag_integrity[1]),
     .i_epoch(epoch),
-    .o_rd_open(open[0]),
+    .o_rd_open(intake_rd_open[0]),
     .o_rd_open_epoch(open_epoch[0]),
     .o_wr_open(open[1]),
     .o_wr_open_epoch(open_epoch[1]),
@@ -557,7 +575,7 @@ module ime_top
     .i_aw_kid_xts256(flag_xts256[3]),
     .i_aw_kid_integrity(flag_integrity[3]),
     .i_epoch(epoch),
-    .o_rd_open(open[2]),
+    .o_rd_open(intake_rd_open[1]),
     .o_rd_open_epoch(open_epoch[2]),
     .o_wr_open(open[3]),
     .o_wr_open_epoch(open_epoch[3]),
@@ -1479,6 +1497,14 @@ module ime_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_grant[p] && (wr_req_line[p].epoch != epoch) |-> shadow_live && (wr_req_line[p].kid == shadow_kid))
     else $error("port %0d write line left in the retiring epoch outside its drain", p);
+    a_remap_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_grant[p] && (rd_req_line[p].err != rd_adm_line.err) |->
+          (rd_req_line[p].err == ERR_NONE) && (rd_adm_line.err == ERR_KID_RANGE))
+    else $error("port %0d read took another error than KID_RANGE at the remap", p);
+    a_remap_fail_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_remap_fail_r[p] |-> intake_rd_open[p])
+    else $error("port %0d remap failure drops a read open that its intake did not make", p);
   end
 `endif
 

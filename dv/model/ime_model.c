@@ -2722,15 +2722,18 @@ static void remap_write_failures(const request_t *request, int index, int base, 
   }
 }
 
-/* An empty line of a remapped write reads no bank, but its served key ID can be outside ALLOW at admission.
-   The interface says both that an empty line succeeds and that such a remapped operation fails with KID_RANGE,
-   so either outcome is taken. */
-static void remap_empty_failures(const request_t *request, int index, int base, line_op_t *log) {
+/* An empty line of a remapped write reads no bank, but it fails with KID_RANGE where its served key ID is
+   outside ALLOW at admission. Returns whether some choice of the served key leaves it to succeed. */
+static int remap_empty_failures(const request_t *request, int index, int base, line_op_t *log) {
   choice_t choices[MAX_CHOICES];
   int count = line_choices(request, request->first_line + (uint64_t)index, base, now, 0, choices);
+  int may_pass = 0;
 
-  for (int c = 0; c < count; c++)
+  for (int c = 0; c < count; c++) {
     if (choices[c].outside) log_option(log, version_kid(request, choices[c].version), CAUSE_KID_RANGE);
+    if (choices[c].inside) may_pass = 1;
+  }
+  return may_pass;
 }
 
 int model_b_check(int port, int id, int resp) {
@@ -2778,8 +2781,10 @@ int model_b_check(int port, int id, int resp) {
           line_op_t log;
 
           memset(&log, 0, sizeof(log));
-          remap_empty_failures(request, i, list[c], &log);
-          if (log.log_count) empty_may_fail = 1;
+          if (!remap_empty_failures(request, i, list[c], &log))
+            failed = 1;
+          else if (log.log_count)
+            empty_may_fail = 1;
           continue;
         }
         if ((state == LINE_PENDING || state == LINE_WAIT || state == LINE_RMW) &&
@@ -2834,12 +2839,15 @@ int model_b_check(int port, int id, int resp) {
         line_t *entry = find_line(request->first_line + (uint64_t)i, 0);
         int record;
 
-        /* only an SLVERR that no other line explains shows that the empty lines failed */
-        if (op->state == LINE_NOOP && resp == RESP_SLVERR && !failed_of[chosen] &&
-            remap_may_serve(request, request->first_line + (uint64_t)i)) {
-          op->log_count = 0;
-          remap_empty_failures(request, i, list[chosen], op);
-          if (op->log_count) {
+        /* An empty line that may also have passed failed only where no other line explains the SLVERR */
+        if (op->state == LINE_NOOP && remap_may_serve(request, request->first_line + (uint64_t)i)) {
+          line_op_t log;
+
+          memset(&log, 0, sizeof(log));
+          if (!remap_empty_failures(request, i, list[chosen], &log) ||
+              (log.log_count && resp == RESP_SLVERR && !failed_of[chosen])) {
+            op->log_count = 0;
+            remap_empty_failures(request, i, list[chosen], op);
             op->state = LINE_FAILED;
             op->cause = CAUSE_KID_RANGE;
           }

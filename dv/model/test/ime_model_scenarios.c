@@ -2395,6 +2395,29 @@ static void test_rekey_served(void) {
   report("served key ID at admission, MAC and log", before);
 }
 
+/* EMPTY LINE OUTSIDE ALLOW */
+
+static void test_rekey_empty_outside(void) {
+  uint8_t plain[2][IME_LINE_BYTES];
+  uint64_t base = 0x8800;
+  int before = scenario_failures;
+
+  /* the empty line of base + 1 is served with SRC, which the I/O port does not allow */
+  rekey_setup(0, 0, 1, 0, base, 2, plain);
+  model_port_allow(1, 6, 6);
+  model_req_begin(1, 1, 1, (base + 1) << 6, 0, 6, 1, 6);
+  w_beat(1, plain[0], 0, 1);
+  model_b_check(1, 1, SLVERR);
+  logged((base + 1) << 6, 5, 1, 1, 2);
+  expect_clean("empty line served with SRC outside ALLOW fails with KID_RANGE");
+  model_req_begin(1, 1, 2, (base + 1) << 6, 0, 6, 1, 6);
+  w_beat(1, plain[0], 0, 1);
+  model_b_check(1, 2, 0);
+  expect_fault("empty line served with SRC outside ALLOW answered OKAY");
+  model_port_allow(1, 0, 511);
+  report("empty line whose served key ID is outside ALLOW", before);
+}
+
 /* DONE CHECK */
 
 static void test_rekey_done_check(void) {
@@ -2702,6 +2725,7 @@ int run_model_scenarios(void) {
   test_rekey_end_state();
   test_rekey_held();
   test_rekey_served();
+  test_rekey_empty_outside();
   test_rekey_done_check();
   test_rekey_bypass();
   test_rekey_random();

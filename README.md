@@ -85,7 +85,7 @@ The specification is `doc/interface.rst`, the microarchitecture `doc/architectur
 
 ## Release 1.4
 
-This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 1.3, which added read-after-write forwarding, release 1.2 the background re-key engine, and release 1.1 the per-line integrity MAC, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built and every test passes. No data corruption is known, and one hang is known: a key command can stay busy for good after a host read that the re-key remap failed with KID_RANGE (see Known issues). The table gives each target of the requirements, of the re-key engine, of forwarding and of clock gating beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. One key store shared by two subchannels, the last item that the requirements leave to later work, is not in this release.
+This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 1.3, which added read-after-write forwarding, release 1.2 the background re-key engine, and release 1.1 the per-line integrity MAC, which grew the write tracker from 96 to 128 tags (see Features). Every feature in the list above is built and every test passes. No data corruption or hang is known. The table gives each target of the requirements, of the re-key engine, of forwarding and of clock gating beside the figure measured on this release and the make target that measured it. The targets that are not met, or met only in part, are listed under the table and in the known issues. One key store shared by two subchannels, the last item that the requirements leave to later work, is not in this release.
 
 | Requirement | Target | Measured | Measured by |
 |---|---|---|---|
@@ -308,7 +308,7 @@ The figures are from `make coverage` in the two-core `.ci/run` of `fe296d2`, thi
 | `ime_csr` | 12,824 | 1,630 | +300.9 |
 | `ime_top`, all units linked, one run | about 1,988,000 | | +30.9 |
 
-Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this tree with the STOP mend, after which the key command mend was synthesized again with `make synth UNITS="ime_intake_coh ime_intake_io ime_key_store top"`, so the two intakes, the key store and the linked top give its figures. The 137 clock gates map to `ICGx1_ASAP7_75t_R`, and the script fails on any other latch. OpenSTA times each gate's enable as a clock gating check, and the worst enable slack is +1,330.6 ps (write lanes), so the enables, which are built from each bank's own valid and load terms, are far from critical. Of the top's 202,087 flops, 59,081 (29.2%) are behind a gate: key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438 and MAC check 4,527 of 5,440. Against release 1.3 the write lanes lost 155 ps and the tweak engine 55 ps, and the read lanes and the MAC units gained a little. The cause of each move was not traced, and every gated unit stays above +240 ps. The units that clock gating did not change give the figures of release 1.3. The tightest path between two units (+30.9 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +50.9 ps before the key command mend, +72.7 ps in release 1.3 and +102.8 ps in release 1.2. The mend changed no gate on this loop, and the 20 ps come from the intakes' new synthesis, which was not traced further. Forwarding once put the tracker's write-side admission index on the linked top's worst path (-112.6 ps), which release 1.3 fixed by decoding each write lanes admission entry from the head of its own pool. The I/O intake's line opens now leave from a register, so its worst path (+216.2 ps, was +65.7 ps from AWSIZE through the burst's line count) runs from the read lanes' completion tag into its R order queue. The worst path of `ime_rekey` (+80.4 ps, the worst of any unit) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.6 GB and 1,244 s in OpenSTA on a machine shared with two layouts.
+Every unit meets the clock on its own, and so does the linked top. No path between two units fails. The figures are from one full `make synth` of this tree. The 137 clock gates map to `ICGx1_ASAP7_75t_R`, and the script fails on any other latch. OpenSTA times each gate's enable as a clock gating check, and the worst enable slack is +1,330.6 ps (write lanes), so the enables, which are built from each bank's own valid and load terms, are far from critical. Of the top's 202,087 flops, 59,081 (29.2%) are behind a gate: key unit 1,034 of 1,098, tweak engine 10,207 of 10,679, write lanes 13,197 of 38,058, MAC generator 4,046 of 4,326, read lanes 26,070 of 29,438 and MAC check 4,527 of 5,440. Against release 1.3 the write lanes lost 155 ps and the tweak engine 55 ps, and the read lanes and the MAC units gained a little. The cause of each move was not traced, and every gated unit stays above +240 ps. The units that clock gating did not change give the figures of release 1.3. The tightest path between two units (+30.9 ps) is the loop of the RDB read request and grant between the two intakes and the read lanes, from the R order queue's read pointer of the coherent intake to the tail flags of the I/O intake's R order queue, and it is also the worst path of the whole engine. It was +50.9 ps before the key command mend, +72.7 ps in release 1.3 and +102.8 ps in release 1.2. The mend changed no gate on this loop, and the 20 ps come from the intakes' new synthesis, which was not traced further. Forwarding once put the tracker's write-side admission index on the linked top's worst path (-112.6 ps), which release 1.3 fixed by decoding each write lanes admission entry from the head of its own pool. The I/O intake's line opens now leave from a register, so its worst path (+216.2 ps, was +65.7 ps from AWSIZE through the burst's line count) runs from the read lanes' completion tag into its R order queue. The worst path of `ime_rekey` (+80.4 ps, the worst of any unit) runs from the job registers into the register of the region's end line, BASE + LINES. The regulator's worst path is the admission path at +231.7 ps, and the tracker's (+148.3 ps) runs from an intake's read tag release into the read tag pool's head register, through the forwarded reads' release hold. Every bus into or out of the MAC units has more than 1 ns of slack. The microarchitecture notes list every unit output that reaches another unit through logic, with its slack in the top run (Paths between units). The linked top took 6.6 GB and 532 s in OpenSTA.
 
 ### Layout
 
@@ -420,10 +420,11 @@ Every unit bench of a gated unit runs a gated copy of the unit beside one whose 
 
 ### Mends after the release
 
-Two faults of release 1.4 are mended in this tree, which keeps VERSION 0x0001_0400.
+Three faults of release 1.4 are mended in this tree, which keeps VERSION 0x0001_0400.
 
 - A key command waited for every line operation of every key ID from its AXI handshake to its last key read. A master that held RREADY low or held back its W beats kept its waiting requests in the intake, so KEY_STS.BUSY stayed set for as long as the master stalled and every later KEY_CMD was refused. Line operations are now counted from their admission, and a request of the switched key ID that still waits in an intake at the switch is marked old and waited for. A command now waits only for operations admitted before the switch and for its own key ID's older requests, and the interface gives the bound (Key commands). `key_cmd_stalled_master` runs both cases and a zeroize of the stalled reads' own key ID, which still waits for them.
 - A STOP written while a job was RUNNING with STOPPING set was refused with BAD_STATE. It is now taken, as the interface states, and `rekey_stop_stopping` checks a STOP after a failed job line and a second STOP.
+- A host read that the re-key remap failed with KID_RANGE at admission stayed counted in its key epoch, because such a read makes no key read. The next key command that retired that epoch never ended, and every later KEY_CMD was refused until reset. The top now drops the intake's count of such a read. `key_cmd_after_remap_fail` fails reads and every write kind in this way on both ports, in both remap directions and with jobs to and from key ID 0, and `key_cmd_after_op_failures` checks the command's end after every other failure at or after admission.
 
 `make coverage` now fails on a unit of `rtl/ime.f` without coverage points unless `dv/coverage_waivers.txt` names it with its reason, and the unused `ime_fifo` is gone.
 
