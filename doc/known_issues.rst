@@ -6,7 +6,7 @@ This list holds every feature not built yet, every missed or unmeasured target, 
 Missed targets
 --------------
 
-- CI missed its 90 minutes on two cores on the tree with the two mends after release 1.4. ``.ci/run`` pinned to two cores took 157 min 14 s and 303 CPU minutes beside a full mutant run and two layouts, with 691 passed and 0 failed. A second run alone on the same machine had finished its builds and 151 of 612 tests after 85 minutes and was stopped at the end of the working time. That machine ran the unchanged proofs of ``make formal`` in 1,768 CPU seconds against 1,138 on release 1.4's run, and the mends add about 20 CPU seconds of tests, so most of the rise comes from the machine. This was not confirmed on another machine.
+- CI missed its 90 minutes on two cores on the tree with the two mends after release 1.4. ``.ci/run`` pinned to two cores took 157 min 14 s and 303 CPU minutes beside a full mutant run and two layouts, with 691 passed and 0 failed. A second run alone on the same machine had finished its builds and 151 of 612 tests after 85 minutes and was stopped at the end of the working time. That machine ran the unchanged proofs of ``make formal`` in 1,768 CPU seconds against 1,138 on release 1.4's run, and the mends add about 20 CPU seconds of tests, so most of the rise comes from the machine. This was not confirmed on another machine. The tree with the remap open mend was run on three cores only (111 min 49 s beside mutant runs), so it has no two-core figure.
 - Integrity writes miss the added write latency of 26 cycles for XTS-128 and 34 for XTS-256. They take 39 and 47 cycles (``mac_latency_idle``), because the MAC is formed over the finished ciphertext, which adds the 13 stages of the MAC pipe and one join cycle. The interface states exactly 14 cycles above the same line without integrity, at most 40 and 48, and the test holds them to that. Lines without integrity keep 25 and 33, and integrity reads keep 24 and 32.
 - The requirements give the tracker 96 write entries. It has 128, because the MAC path holds a write's tag about 14 cycles longer, and 96 would then carry only about 0.86 line per cycle.
 - The key store is not laid out to the end (``make pnr``). It had three runs, all on release 1.0's RTL. The first stopped in detailed placement, because the macro placer had put the RAMs against the core edge and six port buffers found no row there. The die is now fixed at 280 um with the RAMs fenced 16 um inside the core. The second stopped in the clock tree step, where the hold repair ran out of buffers while the port delays were still timed from the ideal clock. The third, with the port delays taken from a flop's clock, reached global route with +7.4 ps of setup slack at WC and +21.6 ps of hold slack at BC (48,630 instances, 41% utilisation) and was killed for memory at 18.7 GB in the first pass of detailed route. A fourth run was not started, because it must run alone and needs about 19 GB, more with the two MAC banks of release 1.1, which the shared machine never had free. Its 280 um die was sized for the 16 RAM macros of release 1.0, and this release has 24. The key unit is laid out with its clock gates on the RTL of ``ddfbbc9`` on the second run, after the first was killed for memory in detailed route (see the README).

@@ -120,9 +120,9 @@ This is release 1.4 of Guiro-IME. It adds clock gating of idle lanes to release 
 | Synthesized netlist passes one top-level test, and leaves reset from X with every control output known | yes | met in part. On release 1.3's RTL seven top tests, `mac_mixed`, `rekey_basic` and `raw_basic` among them, passed with the routed CSR block and the synthesized regulator, downstream port and key unit in the RTL top, and these four units replayed them from X with no mismatch and every control output known. On this release's RTL, with the key unit's two clock gates, `err_log` fails in Verilator with the four synthesized units in the top, although each unit replays it from X with no mismatch (see Known issues). The regulator and the key unit also passed their own bench tests on gates. The re-key engine's gates as a fifth unit were run on release 1.2 only. The whole synthesized top is not simulated | `make gls` |
 | Line and branch coverage in every unit, every exclusion with a reason | at least 90% | at least 97.1% of lines and 94.7% of branches in every unit, every unit that clock gating changed and `ime_clock_gate` at 100% of both but the CSR block's branches (99.1%), with three exclusions waived. The seven units without a line or branch point are waived by name with their reason (see Coverage) | `make coverage` |
 | Formal proofs at small sizes on the hazard CAM and the share regulator | proved, a bounded check states its depth | with 128 write tags and the re-key job as a third requester, the regulator is proved, and the CAM is proved but for its wait bound, which is bounded at depth 10 | `make formal` |
-| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 87 rows, 46 in control: 81 killed, 4 proved equivalent, 2 waived and none surviving in the full run of `d296fc7`, with the two mends. `m94` is proved equivalent by identical netlists, and `m14`, `m37` and `m41` rest on reasoning as much as on their eqy proofs (see Known issues) | `make mutants` |
+| One-line RTL faults, half in control, none surviving, at most two waived | 30 | 87 rows, 46 in control: 81 killed, 4 proved equivalent, 2 waived and none surviving in the full run of `f63e9b2`, with the three mends. `m94` is proved equivalent by identical netlists, and `m14`, `m37` and `m41` rest on reasoning as much as on their eqy proofs (see Known issues) | `make mutants` |
 | Lint and elaboration | clean | clean | `make lint`, `make elab` |
-| CI time | at most 90 minutes on two cores, and about half an hour on eight | missed on the tree with the two mends: 157 min 14 s on two cores (303 CPU minutes), 691 passed, 0 failed, on a machine shared with a full mutant run and layouts. The same proofs of `make formal` took 1,768 CPU seconds there against 1,138 on release 1.4's run, so that machine ran slower per CPU second, and the two mends add about 20 CPU seconds of tests and no mutant row. Release 1.4 itself took 62 min 14 s on two cores (122 CPU minutes), 687 passed, 0 failed, with the one mutant row whose table line changed after the full run (`m94`), on a machine shared with a full mutant run and other builds on the other six cores. Release 1.3 took 101 min 54 s there because every mutant row ran (see CI time and cost) | `.ci/run` |
+| CI time | at most 90 minutes on two cores, and about half an hour on eight | missed on the tree with the two mends: 157 min 14 s on two cores (303 CPU minutes), 691 passed, 0 failed, on a machine shared with a full mutant run and layouts. The same proofs of `make formal` took 1,768 CPU seconds there against 1,138 on release 1.4's run, so that machine ran slower per CPU second, and the two mends add about 20 CPU seconds of tests and no mutant row. Release 1.4 itself took 62 min 14 s on two cores (122 CPU minutes), 687 passed, 0 failed, with the one mutant row whose table line changed after the full run (`m94`), on a machine shared with a full mutant run and other builds on the other six cores. Release 1.3 took 101 min 54 s there because every mutant row ran. The tree with the third mend, the remap open drop, was run on three cores only, in 111 min 49 s beside mutant runs, so it has no two-core figure (see CI time and cost) | `.ci/run` |
 
 Not met, or met only in part:
 
@@ -131,7 +131,7 @@ Not met, or met only in part:
 - Layout is finished and checked at both corners for the key unit with its clock gates, the re-key engine, the regulator and the CSR block with CG_CTRL on the RTL of `ddfbbc9`. The downstream port and one GHASH multiply of release 1.1, the hazard CAM at 16 tags and one encrypt and one inverse AES round are laid out too, but were checked only for setup at WC and hold at BC. The key store was not run again, because its detailed route needs more memory than the shared machine had free. The hazard CAM at 32 tags did not finish. The RMW engine, the intakes and the tracker cannot be reduced through parameters and are not laid out, nor are the other units over 40,000 cells and the whole top. Their timing rests on `make synth`.
 - The gate-level runs cover four units of the top, not the whole synthesized netlist. On release 1.3's RTL the top tests passed with the routed CSR block and the synthesized regulator, downstream port and key unit in place of their RTL, and the rest of the top stays RTL. On this release's RTL the top bench fails `err_log` in Verilator with the four synthesized units, while each unit's replay of the same test passes. The re-key engine passed as a fifth unit on release 1.2 and is left out of the default run, because it takes a top test to about 3 times the CPU time of the RTL run. The whole synthesized top, about 1.99 million cells, is too large to simulate here.
 - The hazard CAM's wait bound is a bounded check of depth 10 and is not proved.
-- CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `d296fc7` with the RTL and benches of the two mends, where all 87 rows passed.
+- CI runs only the mutant rows that changed since the last full run of the table, which keeps it within its time. The full table is run outside CI, last on commit `f63e9b2` with the RTL, benches and reference model of the three mends, where all 87 rows passed.
 - `m41` is proved equivalent with eqy only with the CAM array cut to 8 and 32 entries, not at its full 274 (242 in release 1.0). Its proof and those of `m14` and `m37` used eqy's `sat` strategy, which was found unable to fail a partition that holds a flop, so the three rest on the reasoning in their rows as much as on eqy (see Known issues). The waived mutant `m24` is not equivalent as a netlist (eqy finds its head bit differ), and its waiver rests on reasoning about the protocol.
 
 ## Measured results
@@ -186,6 +186,7 @@ The `secded` test moved from the key store bench to its own bench (`dv/bench/sec
 | two cores (`taskset -c 0,1`), release 1.3 with forwarding, its tests and the forwarding-off figure runs | `6f8de56` | 65 min 03 s | 128 | 648 passed, 0 failed |
 | two cores (`taskset -c 0,1`), release 1.4 with clock gating, its unit twins, the twin top and `cg_flop_bits` | `fe296d2` | 62 min 14 s | 122 | 687 passed, 0 failed |
 | two cores (`taskset -c 0,1`), the two mends after release 1.4, beside a full mutant run and layouts | `707294c` | 157 min 14 s | 303 | 691 passed, 0 failed |
+| three cores (`taskset -c 0-2`), the remap open mend and its two tests, the table header moved to the full mutant run, beside mutant runs that used all the memory for a while | `f63e9b2` | 111 min 49 s | 303 | 695 passed, 2 failed. The two failures are planted CAM faults whose proof tasks the kernel killed for memory. `make formal` alone on the same clone then gave 34 passed, 0 failed in 963 CPU seconds |
 
 Each run is `.ci/run` on a clean clone with an empty HOME. The run of `fe296d2` had a full mutant run (three rows at a time) and other builds on the other six cores. Its `make coverage` took 3,642 s (603 runs, 5,618 CPU seconds), `make formal` 1,138 CPU seconds, `make elab` 414 CPU seconds with the gate bits table, and `make mutants` ran only `m94` (92 CPU seconds), whose row gained its proof after the full run. Release 1.3's own two-core run on a clean clone of `e9b1746` took 101 min 54 s and 203 CPU minutes, because `dv/mutants/run.sh` then ran every row after any change under `dv/model`. A row now runs only when an input of its own bench changed, and a landing that changes `rtl/ime_pkg.sv` or `rtl/ime.f` lands with a full run of the table and its header moved, as this release did. Later commits change documents and the gate-level scripts, which CI does not run. The run of `6f8de56` shared the machine with a full mutant run, a layout and a gate-level run on the other six cores. Its `make coverage` took 3,244 s (559 runs), `make formal` 1,293 CPU seconds, and the 11 mutant rows of the key store bench, whose testbench changed after the full run of the table, 1,227 CPU seconds (9 killed, 2 proved equivalent). Later commits change documents, a comment in the top testbench package and the layout of the model's forwarding self-test, after which `make lint`, the four C model entries and `raw_basic`, `raw_fwd_off` and `latency_idle_fwd_off` were run again and passed. The run of `2c3aa3f` shared the machine with a layout, two synthesis runs and RTL builds, which were not pinned away from its two cores. Its `make formal` took 1,374 CPU seconds, because the CAM's proof task grew with the forward properties and has seven more planted faults, and it ran the 20 mutant rows whose files changed since the last full run of the table (715 CPU seconds, 19 killed and `m41` proved equivalent again). Later commits change only documents. The first two-core run had builds and a mutant run on the other six cores, and the others had the machine to themselves. In the first three runs all mutant rows were skipped as unchanged since the full run of the table (see Mutants). The re-key engine adds 120 checks (the re-key and unit tests, one more coverage unit and five planted faults) and about 17 CPU minutes, most of them in `rekey.list` (592 CPU seconds) and the regulator's larger proofs. Its `make formal` took 828 CPU seconds on eight cores.
 
@@ -206,7 +207,7 @@ Release 1.0 took 35 min 52 s and 186 CPU minutes for its checks (388 of them), a
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the row's unit test on it. The 87 rows are one-line faults on lines drawn with `shuf` across the units by `dv/mutants/draw.sh`, 46 of them in control logic, with each fault picked from a fixed list of operators. They are deliberate test bugs and never part of the design. Draw 5 took its 12 lines from the MAC units and from the lines added or changed since release 1.0 in the units that the MAC extends (`DRAW_UNITS` and `DRAW_SINCE`). One of them (`m54`) fell on a comment and was removed before any row was run. Draw 6 took its 12 lines from `ime_rekey` and from the lines that the re-key engine added or changed in the units it extends, and it was committed before any of its rows ran. Rows whose unit's default test runs no job point at a job test of the same bench, as the table's comment lists. Draw 7 took its 12 lines, 7 in control logic, from the lines that forwarding added or changed outside the hazard CAM and the key store (the tracker and its forwarding and completion parts, the write lanes and the write data buffer, the read lanes, the CSR block and the intake's R path), and it was committed before any of its rows ran. Its rows run the forwarding test of their bench, as the table's comment says. `m80` (the RMW releases of a port counted to the other port) survived its first run, because `trk_mixed` checked only their sum, and the tracker bench now checks each port's RMW releases at the end of every test. Draw 8 took its 12 lines, 6 in control logic (three of them gate enables), from the lines that clock gating added or changed, and it was committed before any of its rows ran. Two of its rows (`m95`, `m98`) were removed because slang, the front end of `make lint`, `make synth` and the layout, refuses their out-of-range constant index, so neither could be built by the project's flow, although Verilator only warned and both survived there. That leaves 10 rows. `m89` and `m90` run `csr_cg`, the register test of CG_CTRL, because `csr_registers` does not look at the gating output.
 
-The whole table takes about 150 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, its own table row, its test's list line or an input of its bench differs from the commit that the table's header gives. A bench's inputs are the files that every bench builds (`rtl/ime.f` and `rtl/ime_pkg.sv`), its file list and the files and include folders that the list names, and the reference model's C (`dv/model/*.c`, `*.h`) for the benches whose list names a file of `dv/model/`, which are the only ones that link it. A change of the model's self-test therefore runs no row, and a change of `ime_model.c` runs the rows of the key store, read lanes, tweak engine and write lanes benches (21 rows), as `MUTANTS=changed MUTANTS_DRY=1 make mutants` shows without running them. Without a commit that git knows every row runs. A landing that changes a file which runs every row (`rtl/ime_pkg.sv` or `rtl/ime.f`) lands with a full `make mutants` run on its landing commit and the table's header moved to that commit, because CI could not run every row within its time. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` (`JOBS=4`, pinned to four cores) on a clean clone of commit `d296fc7` on 2026-12-24, which holds the RTL and benches of the two mends after release 1.4. It was needed because the removal of `ime_fifo` changed `rtl/ime.f`. Of its 87 rows 81 were killed, 4 proved equivalent (`m14`, `m37`, `m41` and `m94`) and 2 waived, and none survived, in 22,298 CPU seconds and 2 h 01 min on a machine shared with a `.ci/run`, two layouts and other builds, which is why it took far longer than the 8,774 CPU seconds of the release 1.4 run on `a9748d6`. `m94` ties the unused side input of the MAC core's AES pipe to 1, which reaches only flops that nothing reads, and `EQUIV_SAME=1 dv/mutants/equiv.sh m94 ime_mac_core` finds the flattened netlists identical. On release 1.3 the full run was on `2960137`, where `m33` survived until `ks_ecc` was made to flip a check bit.
+The whole table takes about 150 CPU minutes, so CI runs only the rows that may differ from the last full run (`make mutants MUTANTS=changed`). A row runs when its RTL file, its own table row, its test's list line or an input of its bench differs from the commit that the table's header gives. A bench's inputs are the files that every bench builds (`rtl/ime.f` and `rtl/ime_pkg.sv`), its file list and the files and include folders that the list names, and the reference model's C (`dv/model/*.c`, `*.h`) for the benches whose list names a file of `dv/model/`, which are the only ones that link it. A change of the model's self-test therefore runs no row, and a change of `ime_model.c` runs the rows of the key store, read lanes, tweak engine and write lanes benches (21 rows), as `MUTANTS=changed MUTANTS_DRY=1 make mutants` shows without running them. Without a commit that git knows every row runs. A landing that changes a file which runs every row (`rtl/ime_pkg.sv` or `rtl/ime.f`) lands with a full `make mutants` run on its landing commit and the table's header moved to that commit, because CI could not run every row within its time. A skipped row is printed as skipped and is counted neither as passed nor as killed. The full table must be run again, and the header moved to that commit, at each release and before a change to a unit's RTL is declared done. The last full run was `make mutants` (`JOBS=4`, pinned to six cores) on a clean clone of commit `f63e9b2` on 2026-12-25, which holds the RTL, benches and reference model of the three mends after release 1.4. It was needed because the reference model changed, which the key store, read lanes, tweak engine, write lanes and MAC benches link. Of its 87 rows 81 were killed, 4 proved equivalent (`m14`, `m37`, `m41` and `m94`) and 2 waived, and none survived, in 8,172 CPU seconds and 38 minutes. `m94` ties the unused side input of the MAC core's AES pipe to 1, which reaches only flops that nothing reads, and `EQUIV_SAME=1 dv/mutants/equiv.sh m94 ime_mac_core` finds the flattened netlists identical. On release 1.3 the full run was on `2960137`, where `m33` survived until `ks_ecc` was made to flip a check bit.
 
 | Rows | In control logic | Killed | Proved equivalent | Waived | Survived |
 |---|---|---|---|---|---|
