@@ -2968,11 +2968,7 @@
     fw.ime_port_allow(1, requested, requested);
     ds.forbid_line(line);
     issue_line_op(c.port, c.op, line, requested, req);
-
-    // The interface lets an empty-mask line end either way here: untouched with OKAY, as an empty line, or
-    // with KID_RANGE, as a remapped line whose served key ID is outside ALLOW.
-    if (c.op == LINE_EMPTY && req.b_resp == AXI_RESP_OKAY) expect_log_empty(what);
-    else expect_line_failure(req, served, ERR_KID_RANGE, what);
+    expect_line_failure(req, served, ERR_KID_RANGE, what);
     ds.forbidden.delete(line);
     fw.ime_port_allow(0, 0, NUM_KIDS - 1);
     fw.ime_port_allow(1, 0, NUM_KIDS - 1);
